@@ -1,0 +1,50 @@
+// ============================================================================
+// eyd_data_if.sv : data array ports for pipeline and fill path
+// ============================================================================
+
+interface eyd_data_if
+  import eyd_pkg::*;
+(
+  input logic clk,
+  input logic rst_n
+);
+
+  // pipeline access in W, read data in D2
+  logic                 pipe_valid;
+  logic                 pipe_write;
+  logic [SetW-1:0]      pipe_set;
+  logic [WayW-1:0]      pipe_way;
+  logic [LineW-1:0]     pipe_wdata;
+  logic                 pipe_wpoison;
+
+  logic                 rd_valid;
+  logic [LineW-1:0]     rd_data;
+  logic                 rd_corrected;
+  logic                 rd_double;
+  logic [15:0]          rd_syndrome;
+
+  // fill write to the bank the pipeline leaves free
+  logic                 fill_valid;
+  logic                 fill_ready;
+  logic [SetW-1:0]      fill_set;
+  logic [WayW-1:0]      fill_way;
+  logic [LineW-1:0]     fill_data;
+
+  modport array (
+    input  pipe_valid, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
+    output rd_valid, rd_data, rd_corrected, rd_double, rd_syndrome,
+    input  fill_valid, fill_set, fill_way, fill_data,
+    output fill_ready
+  );
+
+  modport pipe (
+    output pipe_valid, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
+    input  rd_valid, rd_data, rd_corrected, rd_double, rd_syndrome
+  );
+
+  modport fill (
+    output fill_valid, fill_set, fill_way, fill_data,
+    input  fill_ready
+  );
+
+endinterface
