@@ -1,0 +1,352 @@
+=================================
+Eurydome-LLC Microarchitecture
+=================================
+
+.. sectnum::
+
+Block Structure
+===============
+
+``eyd_llc`` is built from a top level and four identical slices. The top level
+turns port beats into whole messages, checks them, routes each one to the
+slice that owns its line, and turns the slices' messages back into beats. A
+slice (``eyd_slice``) is a complete inclusive cache and directory for one
+quarter of the address space, with its own trackers, data array and AXI4
+master. The whole block runs on ``clk`` with the one reset ``rst_n``.
+
+The protocol is the extended MESI directory protocol of "Pipelining an
+Open-Source Last-Level Cache" (OSCAR 2023, Table I), extended for
+containment. Owners answer forwards to the home, and the home collects every
+Inv-Ack and forwards data to requesters, so every answer that a tracker waits
+for arrives at the tracker and can be timed out. The ports, messages and
+protocol cells are specified in ``doc/interface.rst``.
+
+The following table lists the units and what each owns.
+
+=========================== ========== =============================================
+Unit                        Where      Owns
+=========================== ========== =============================================
+Ingress                     top        beat assembly, parity, format, source, fence
+                                       and partition checks, error responses to
+                                       fenced requesters
+Egress                      top        slice arbitration, forward multicast, beat
+                                       splitting, parity, leaky drain counter
+Crossbar                    top        hash routing to slices, per-slice input
+                                       arbitration with age priority
+DMA port                    top        burst split into line operations, per-stream
+                                       ordering, read reorder buffer
+Registers and errors        top        APB4 register file, fence vector, error
+                                       aggregation, log, counters, interrupt
+Arbiter and replay queue    slice      slot choice, tracker allocation, same-line
+                                       chain lookup
+Tag and directory pipeline  slice      tag, directory and RRIP arrays, SECDED, set
+                                       bypass, victim choice
+Protocol engine             slice      the protocol table, one decision per op in
+                                       stage P
+Tracker file                slice      64 trackers, chains, response matching,
+                                       timeouts, line buffer
+Data array                  slice      two banks of line storage with SECDED per
+                                       64 bits, merge writes, patrol scrubber
+Writeback buffer            slice      victim and flush data, ordering against
+                                       memory reads
+AXI master and fill path    slice      reads per tracker, fill buffer, writes,
+                                       retries, lost-line table
+Maintenance                 slice      flush and invalidate walks, release sweep,
+                                       directory read, set recall, flag clears
+=========================== ========== =============================================
+
+Inside the block, units exchange whole messages over message-wide channels
+(``eyd_chan_if``) and meet through the interfaces of ``rtl/if``. The slice has
+flat ports, because it is also the top of the layout run.
+
+Slice Pipeline
+==============
+
+Stages
+------
+
+Every operation of a slice takes one slot of a single in-order valid-ready
+pipeline. An operation is a new request, a DMA line, a replay of a waiting
+tracker, a completion, a fill that needs the directory, a maintenance step, a
+scrub read, the write half of a merge, or an error response without a tracker.
+The stages are given in the following table.
+
+====== ====================================================================
+Stage  Work
+====== ====================================================================
+A      arbitration, tracker allocation, same-line and duplicate lookup, line
+       buffer write of request data
+T1     tag, directory and RRIP read of the set, busy-way lookup in the
+       tracker file
+T2     SECDED check and correction of the 16 entries, tag compare
+P      protocol decision, victim choice, tracker update, memory read issue,
+       line and fill buffer read
+W      SECDED encode and write of the set, data array read or write
+D2     data SECDED check, byte merge, response assembly
+O      output registers toward the forward, response, DMA and writeback paths
+====== ====================================================================
+
+Set Bypass
+----------
+
+The directory of a set is written back whole in W, as a read-modify-write of
+the copy read in T1. Every directory and RRIP write is merged into each
+younger operation that read the same set before the write landed, whatever
+its stage and however long it has been stalled. P therefore always decides on
+the newest copy of its set and re-checks its own hit against it, and
+same-set operations can issue back to back. P decides only. The check bits
+and the array writes are produced in W, which the bypass also covers.
+
+Stalls and Parking
+------------------
+
+The pipeline stalls only when an output refuses its message. An operation
+that finds a resource missing at P (a victim tracker, a read credit, a
+writeback entry or a free way) is parked with its tracker and replayed when
+the resource frees, so it never blocks the operations behind it.
+
+Data Banks and Merges
+---------------------
+
+The data array has two banks, interleaved by set. The line buffer is read in
+P, because its index is the tracker number known since A, so a write to the
+data array has its data at the W edge. A write that depends on a merge (a
+byte-masked DMA write to a present line, or a scrub or correction write-back)
+takes three slots: the read, one slot that the arbiter leaves empty, and the
+write. No other operation can reach P between the read and the write of that
+way.
+
+Fills
+-----
+
+A miss writes the final state of its line (E, M or V) at P, and its tracker
+keeps the way busy until the fill has been written. A clean fill takes no
+pipeline slot. The fill path writes the data array bank that the pipeline
+leaves free and sends the response itself on two channels of its own, one for
+agent responses and one for DMA lines. The slice output stage merges these
+with the O stage. The pipeline goes first, and a fill that has waited 8
+cycles goes next. A fill that carries an AXI error or poison, a DMA merge or a
+fenced requester takes one pipeline slot (``OPK_FILL_ERR``,
+``OPK_FILL_MRG``) so that the directory can be updated.
+
+Trackers and Chains
+===================
+
+Allocation
+----------
+
+Tracker allocation in stage A is the serialization point of the slice. Sixty
+trackers serve requests and DMA lines, and four are reserved for victims, set
+recalls and maintenance. A slice offers ``src_full`` for every source that
+holds its quota (``SRC_QUOTA``, 16 after reset), and the crossbar does not
+offer requests of that source. A second live request of one source to one
+line is found by the same lookup and answered with an error response.
+
+Chains
+------
+
+At allocation the line address is compared with every live tracker. A match
+links the new tracker behind the youngest one of its line, where it waits. A
+tracker that completes wakes its successor, which enters the replay queue
+and runs the pipeline again. Same-line operations thus complete in arrival
+order, and the first message for each follows that order.
+
+A tracker that has passed P records its set and way. Victim choice never
+takes a busy way or a way in a transient state. A miss takes its victim at
+once in P and issues its memory read. A dirty victim gets a writeback entry
+with its address at P, and its data follows from the W read. A victim with
+private copies also gets a reserved tracker, placed at the head of the victim
+line's chain and holding the victim's transient state, because its way now
+belongs to the new line. An operation on the victim line that is already
+between A and P finds the victim tag in the bypass, sees that it is no longer
+the head, and parks.
+
+Responses
+---------
+
+A tracker waits with a 12-bit pending mask and names the one agent that may
+send Data. Inv-Ack clears its sender's bit and Data clears the owner's bit.
+Any other response is unexpected and is dropped without touching the
+tracker. The tracker file takes one inbound response per cycle at all times
+and writes its data into the tracker's line buffer entry, so the response
+plane never waits for requests or outputs. When the entry already holds DMA
+write bytes, owner data is written only under the inverse of the DMA byte
+mask. When a response write and a stage A write meet on the one write port of
+the line buffer, the response goes first and A holds for a cycle.
+
+When the mask is empty, when the forward timeout expires or when a fence
+removes the last pending agent, the tracker queues a completion op that
+carries a summary of the answers (``rsp_sum_t``). The protocol engine then
+writes the final state.
+
+Owner Recall
+------------
+
+Owners are recalled with Fwd-GetM, as the reference table does for Evict, and
+sharers are invalidated with Inv. The agent can then tell a sharer
+invalidation, which it acknowledges at once in every state, from a recall of
+a copy it owns or is about to own, which it defers until its own data has
+arrived.
+
+Protocol Engine
+===============
+
+The protocol engine is one combinational stage in P. Its input
+(``proto_in_t``) holds the op, the corrected entry of the hit way, the victim
+candidate, the fence vector and the availability of victim trackers, read
+credits and writeback entries. Its output (``proto_out_t``) holds the
+directory writes, the forward and response messages with their data sources,
+the memory read and writeback, the data array action, the tracker action with
+its pending mask and owner, and any error event or fence request. Transient
+states are written into the directory at P, and the completion op writes the
+final state. A miss has no transient state, as described in Fills.
+
+The cells of the table, including races, fences and poison, are those of
+``doc/interface.rst``. The rumur model of the protocol (``make model``), with
+three agents and two lines, and what it covers are described in
+``doc/protocol_model.rst``.
+
+Memory Path
+===========
+
+The AXI master of a slice issues one read per missing line with the tracker
+number as ``arid``, up to 48 at once. Read data is gathered in a fill buffer
+of 64 lines, indexed by tracker, with a poison bit per line. Writes come from
+the writeback buffer in order on one AXI ID. A writeback entry lives until
+its write has an OKAY response, and a memory read of a line that has an entry
+waits for it. A write answered with an error is issued once more with
+``wuser`` poison on both beats. If that also fails, the entry is freed and the
+line is recorded in the lost-line table of the slice (16 records of aligned
+power-of-two blocks, widened to merge when full). A fill of a line covered by
+a record, or of a set whose loss flag is set, is poisoned and marked dirty.
+
+Maintenance, Scrubbing and Set Recall
+=====================================
+
+Each slice has one maintenance sequencer, which issues its ops through the
+arbiter at low priority. A range flush or invalidate walks the line addresses
+of the range and skips lines of other slices. A whole-cache op walks every
+set and way. The same sequencer runs the fence release sweep, the directory
+read for software, and the set loss flag and lost-line table clears. The
+patrol scrubber reads one line every ``SCRUB_CTRL.INTERVAL`` cycles.
+
+A double-bit error in a directory entry starts a set recall. One reserved
+tracker heads every line of the set, the readable ways are evicted as usual,
+and an Inv-Set naming the slice and set goes to every unfenced agent. Each
+agent returns its dirty lines of that set, which are written to memory, and an
+ack. The set is then rewritten as invalid with fresh check bits and its loss
+flag is set. The loss flag is kept beside the RRIP bits of the set.
+
+Top Level
+=========
+
+Ingress assembles the beats of each port into a message, checks parity,
+format, source, fence and partition in that order, and drops a failing
+message after logging it. A request from a fenced agent is turned into an
+error response. The crossbar routes messages by the slice hash and arbitrates
+per slice with an age counter per source. Egress takes forward messages with
+a destination mask and replicates them into each agent's queue, splits
+messages into beats with parity, and keeps the leaky drain counter that
+fences an agent that stops draining. The DMA ports split bursts into line
+operations with byte masks, issue the writes of a stream one line at a time
+after the previous one has completed, issue the reads of a stream back to
+back, and return read data in order through a 16-line reorder buffer per
+port. A port issues a line read only after it has reserved space for its
+data. The register block holds the configuration (``cfg_t``), the fence
+vector, the error log and the interrupt, and drives each slice's maintenance
+port.
+
+Storage
+=======
+
+Every RAM sits behind a wrapper (``eyd_ram_1rw``, ``eyd_ram_1r1w``) with a
+behavioural model for simulation and a macro mapping for layout. The
+following table lists the storage of one slice at full size.
+
+==================== =============================================== ====== ===========
+RAM                  Organization                                    Ports  Bits
+==================== =============================================== ====== ===========
+Tag and directory    2,048 sets of 16 entries of 48 bits + 7 check   1R1W   1.8 M
+RRIP and loss flag   2,048 sets of 16 x 2 bits + 1                   1R1W   67 K
+Data                 2 banks of 16,384 lines of 8 x 72 bits          1RW    18.9 M
+Line buffer          64 lines with parity and byte mask              1R1W   38 K
+Fill buffer          64 lines with parity and poison                 1R1W   34 K
+Writeback buffer     48 lines with addresses and poison              1R1W   27 K
+==================== =============================================== ====== ===========
+
+Line and fill buffers keep the 32-bit parity of the ports. A mismatch when a
+line is encoded into the data array or sent out poisons the line. Buffers of
+4,096 bits or less, or that map poorly to macros, may be built from flops.
+
+Flow Control and Progress
+=========================
+
+A slice accepts a new request only when a tracker is free for it and its
+source is below its quota. Completions and replays have priority over new
+work in the arbiter, and the age counters raise any source that has waited
+past a limit. Forward-plane messages leave a slice once with a destination
+mask.
+
+The forward timeout (1,024 cycles after reset) bounds how long a tracker
+waits for an agent, and the egress timeout (512 after reset) bounds how long
+an agent that stops draining can hold a queue full. A conforming agent
+answers within the forward timeout even with the most responses queued that
+the home can demand of it, and takes at least one beat in every 16 cycles
+while a beat is offered. DMA read data never stalls a slice, because space for
+it is reserved before the read is issued.
+
+Budgets
+=======
+
+The following table gives the budgets against the requirements' targets.
+Measured results come from the make targets of ``doc/interface.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Item
+     - Budget
+     - Requirement
+   * - Unloaded GetS hit
+     - ingress 1, crossbar 1, slice 7, egress 1 cycle for the header beat,
+       first data beat 11 cycles after the request header
+     - 12 cycles
+   * - GetS hit throughput
+     - one slot and one data read per hit, 45% occupancy
+     - 0.45 lines per cycle
+   * - Streaming misses, warm L2s
+     - two slots per line (the miss and the Put that frees an L2 line), 80%
+       occupancy, fills take no slot
+     - 0.4 lines per cycle
+   * - Data array under streaming
+     - one fill write per line, or three accesses per line with dirty
+       victims, 0.6 per bank
+     - 0.4 lines per cycle
+   * - Reads and trackers in flight
+     - about 33 reads and 38 trackers at the 80-cycle mean latency
+     - 48 reads, 60 request trackers
+   * - Writeback entries
+     - dirty victims hold an entry about 85 cycles, 34 entries at 0.4 lines
+       per cycle
+     - 48 entries
+   * - Stage P timing
+     - decision only, about 17 gate levels, SECDED encode in W
+     - 3 ns at the slow corner
+   * - Conforming request under two rogues
+     - at most one request per source ahead on a line, each rogue costs at
+       most one forward timeout, about 2,100 cycles
+     - 4,000 cycles
+
+The layout configuration (one slice, 256 sets) needs about 30 data macros
+(``fakeram7_2048x39``), 28 tag macros (``fakeregfile_128x64``) and about 30
+more for RRIP and the buffers.
+
+Reset
+=====
+
+``rst_n`` resets all control state at once. After its release each slice
+sweeps its tag, directory and RRIP arrays to invalid, one set per cycle, and
+clears its lost-line table, while the agent and DMA ports stay not ready. APB
+is usable during the sweep and reports it in ``STATUS``. Data array contents
+are not reset, and no line is read before it is written.

@@ -1,0 +1,254 @@
+============================
+Eurydome-LLC Design Review
+============================
+
+.. sectnum::
+
+Findings
+========
+
+The microarchitecture was reviewed before design work by reviewers who had
+only the requirements and the plan. Each finding below was shown with a
+concrete failing case, and the plan was changed as the Fix column states.
+Rows DR-18 to DR-23 record six further failing cases and the fixes taken
+for them. The specification that results is
+``doc/interface.rst``, and the microarchitecture is ``doc/architecture.rst``.
+
+The last column names the test or run meant to cover each case. A name marked
+"not yet written" does not exist in the tree yet. Whether a named test passes
+is reported by ``make test`` and is not restated here.
+
+Review Table
+============
+
+The following table lists the findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A tracker on line Y waits for Data from agent 8. Another tracker times
+       out on agent 8 and fences it. Clearing bit 8 empties the first
+       tracker's pending mask, so it completes normally and serves stale Y
+       without poison. An egress-timeout fence, or a later request to a line
+       that agent 8 owns, fails the same way.
+     - high
+     - A fence acts on every tracker waiting for the agent as that tracker's
+       own timeout would. A line the fenced agent owns in E or M is completed
+       from the LLC copy and poisoned, at once or when it is next used.
+     - ``proto_table`` (fenced-owner cells), ``trk_unit``,
+       ``dr01_two_forwards_silent_owner`` (not yet written),
+       ``rogue_agents`` (not yet written)
+   * - DR-02
+     - A coherent DMA write invalidates sharers 0 and 9. Rogue agent 9
+       answers with Data carrying the right tracker ID, the pending mask takes
+       it, and its bytes overwrite the DMA bytes in the line buffer and reach
+       the LLC.
+     - high
+     - Each tracker names the one agent allowed to send Data. Sharers may
+       only send Inv-Ack. Any other response is unexpected, dropped and
+       logged.
+     - ``trk_unit``, ``dr02_data_from_sharer`` (not yet written),
+       ``rogue_agents`` (not yet written)
+   * - DR-03
+     - A byte-masked DMA write hits way 3 and reads it. In the next slot a
+       miss in the same set, whose partition allows only way 3, takes way 3
+       and moves the unmerged data to the writeback buffer. The merged write
+       then lands in the new line's way and the fill overwrites it, so the DMA
+       write is lost. A scrub write-back racing a PutM fails the same way.
+     - high
+     - A merge write takes three slots: the read, an empty slot, the write.
+     - ``proto_table`` (merge-write cells),
+       ``dr03_masked_write_one_way_partition`` (not yet written), pipeline
+       model (not yet written)
+   * - DR-04
+     - Agent 9 is fenced while it holds X in S. Core 0 takes X in M and
+       writes it. Software releases agent 9, which still holds stale X. A
+       request of agent 9 that completes after the release sweep also
+       re-registers it as a sharer.
+     - high
+     - Release requires the agent to be reset with an empty cache. The sweep
+       waits until no tracker names the agent. A fenced requester is left out
+       of the directory and gets an error response.
+     - ``proto_table`` (release cells), ``dr04_fence_release_first_access``
+       (not yet written)
+   * - DR-05
+     - A dirty victim's write gets SLVERR and its entry is freed. A later miss
+       reads the old line from memory with OKAY and serves it unpoisoned.
+     - high
+     - The writeback entry lives until OKAY. A failed write is repeated once
+       with ``wuser`` poison. A second failure is logged as lost and raises
+       the interrupt (see also DR-21).
+     - ``dr05_write_slverr_reread``
+   * - DR-06
+     - An op stalls for three cycles on output backpressure. A write to its
+       set, made after its tag read, falls out of a bypass that counts cycles.
+       The op then writes back its old copy of the set and an M line returns
+       to V.
+     - high
+     - Every directory and RRIP write is merged into each op that read the
+       same set before it landed, whatever the op's stage or stall.
+     - pipeline model (not yet written), ``dr06_bypass_under_stall`` (not yet
+       written)
+   * - DR-07
+     - B's GetS hits in S and its data leaves on the response plane. D's GetM
+       sends Inv to B on the forward plane, which overtakes the data. B acks,
+       D writes, and B then installs stale data in S.
+     - high
+     - An Inv that arrives while a GetS waits for data is acked at once. The
+       data serves one load and the line ends in I (see DR-18 for a grant of
+       E). This is an agent obligation of the interface.
+     - protocol model, ``dr07_inv_overtakes_data``
+   * - DR-08
+     - A miss on X picks dirty V line Y, with no private copies, as victim.
+       B's GetS on Y, one slot behind, misses and issues its read before Y's
+       data reaches the writeback buffer. The read overtakes the write and B
+       gets old Y.
+     - high
+     - The writeback entry and its address are recorded at the evicting op's
+       stage P, and memory reads are checked against it from then on.
+     - ``dr08_dirty_victim_reread``
+   * - DR-09
+     - Core A holds Y in M. A coherent DMA writes 16 bytes of Y. A's recalled
+       Data overwrites the DMA bytes in the line buffer and the DMA write is
+       lost.
+     - high
+     - Owner data is written only under the inverse of the DMA byte mask.
+     - ``trk_unit``, ``proto_corner`` (masked DMA cells),
+       ``dr09_masked_dma_to_m``
+   * - DR-10
+     - With the private caches full, each streamed line costs a miss slot, a
+       fill slot and a Put slot, 1.2 slots per cycle at 0.4 lines per cycle,
+       so the pipeline tops out at 0.33 lines per cycle.
+     - high
+     - Fills take no pipeline slot. The miss writes the final state, its
+       tracker keeps the way busy and the fill path writes the bank that the
+       pipeline leaves free. The data array has two set-interleaved banks.
+     - ``perf_stream_warm``
+   * - DR-11
+     - Dirty victims hold a writeback entry for about 85 cycles, so 16
+       entries sustain only 0.19 lines per cycle.
+     - high
+     - 48 writeback entries per slice.
+     - ``perf_stream_warm`` with dirty victims
+   * - DR-12
+     - Stage P holding the bypass, victim choice, entry update and SECDED
+       encode is about 23 gate levels (3.35 ns), and splitting it breaks
+       back-to-back same-set issue.
+     - high
+     - P only decides. Encode and array writes move to W, which the bypass
+       covers. Younger ops check the victim tags in the bypass themselves.
+     - synthesis (``make synth``, not yet written)
+   * - DR-13
+     - A data array write sourced from a buffer read in the same stage has
+       no data at the write edge, so every buffer-sourced write hides a
+       second slot.
+     - high
+     - The line buffer is read in P. The merge write follows two slots
+       behind its read.
+     - synthesis (``make synth``, not yet written), pipeline model (not yet
+       written)
+   * - DR-14
+     - A PutM in stage A and an owner Data response in the same cycle both
+       need the one write port of the line buffer.
+     - medium
+     - The response wins and A holds for a cycle.
+     - ``dr14_putm_and_data_same_cycle`` (not yet written)
+   * - DR-15
+     - Two slow rogue agents each keep many requests chained on one line and
+       answer each forward just before the timeout, so a conforming request
+       behind them waits far beyond 4,000 cycles.
+     - medium
+     - One live request per source and line. A second gets an error response
+       and ERR_DUPLICATE.
+     - ``proto_table`` (duplicate cells), ``dr15_duplicate_request``,
+       ``rogue_agents`` (not yet written)
+   * - DR-16
+     - The partition ID is taken unchecked from the header, so a rogue agent
+       can evict lines from any partition's ways.
+     - medium
+     - Each source has a register of the partitions it may name (SRC_PARTS).
+       Any other is dropped with ERR_PARTITION.
+     - ``dr16_forbidden_partition``
+   * - DR-17
+     - With a forward timeout shorter than the time an owner needs to send
+       every answer the home can demand of it, a busy conforming owner is
+       fenced and its lines are poisoned.
+     - medium
+     - Forward timeout of 1,024 cycles and egress timeout of 512 after reset,
+       with the rule that a conforming agent answers within the forward
+       timeout.
+     - ``mesi_random`` at full load with no timeout
+   * - DR-18
+     - A core still listed as a stale sharer of X sends GetS and acks at once
+       an Inv of an older eviction that arrives first (IS_D_I). Its GetS is
+       then served as a miss and granted E, so the directory records the core
+       as owner. Under the rule of DR-07 the data serves one load and the line
+       ends in I. The next Fwd-GetS to the core goes unanswered, the core is
+       fenced and the line poisoned, although the core conformed.
+     - high
+     - Data granting E in IS_D_I serves one load. The agent then sends a
+       clean PutS as owner and keeps the data to answer forwards until the
+       Put-Ack (EI_A). Data granting S still ends in I.
+     - protocol model, ``dr18_early_inv_then_e_grant`` (not yet written),
+       ``mesi_random``
+   * - DR-19
+     - The requester of a GetM is fenced while its tracker waits in MD. The
+       conforming owner returns dirty Data. Under the rule of DR-04 the
+       tracker writes nothing to the directory, so the only current copy of
+       the line is discarded.
+     - high
+     - The tracker still collects every answer, writes the returned data and
+       a directory state that reflects them (an owner that gave up its copy
+       leaves V, dirty if the data was dirty), leaves the requester out and
+       sends it an error response.
+     - ``proto_table`` (requester-fenced cells),
+       ``dr19_fenced_requester_owner_data`` (not yet written)
+   * - DR-20
+     - An E or M copy is lost to a timeout, fence, victim recall or release
+       sweep while the LLC copy is clean. Only the poison bit is set, so the
+       eviction of the clean line writes nothing, and a later miss reads the
+       old data from memory without poison.
+     - high
+     - A lost copy sets the dirty bit together with the poison bit, so the
+       eviction writes the line with ``wuser`` poison.
+     - ``proto_table`` (timeout and release cells), ``proto_corner``,
+       ``dr20_lost_copy_evict_reread`` (not yet written)
+   * - DR-21
+     - Memory answers both a write and its poisoned repeat with SLVERR. Under
+       the rule of DR-05 the entry waits for OKAY forever. After 48 such
+       lines the slice can no longer evict a dirty line and stops.
+     - high
+     - After the second failure the entry is freed and its line recorded in
+       a 16-record lost-line table of the slice. Fills of recorded lines are
+       poisoned. A full table merges the new line into the record with the
+       nearest base, widened to the smallest aligned power-of-two block
+       covering both. LOST_CLEAR empties the table.
+     - ``dr21_write_fails_twice`` (not yet written)
+   * - DR-22
+     - An agent takes one beat just before each egress timeout expires. It
+       never stays idle for a whole timeout, yet holds its queue full almost
+       all the time and stalls its slice without limit.
+     - high
+     - Each egress queue keeps a leaky counter: +1 for each cycle the queue
+       is full and its head beat is refused, -16 for each beat taken, floor
+       0. The agent is fenced when the counter reaches EGRESS_TIMEOUT. A
+       conforming agent takes a beat at least every 16 cycles.
+     - ``dr22_slow_drain`` (not yet written), ``rogue_agents`` (not yet
+       written)
+   * - DR-23
+     - A double-bit tag error hits a way holding a dirty line. The set recall
+       rewrites the set as invalid, the dirty data is lost, and a later miss
+       reads old data from memory without poison.
+     - high
+     - Each set has a loss flag beside its RRIP bits, set by a set recall.
+       While it is set, memory fills for the set are poisoned. LOSS_CLEAR
+       clears it.
+     - ``proto_corner`` (dirty victim tag error cells), ``proto_table``
+       (loss clear cell), ``dr23_tag_error_dirty_reread`` (not yet written)
