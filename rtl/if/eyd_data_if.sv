@@ -29,22 +29,27 @@ interface eyd_data_if
   logic [SetW-1:0]      fill_set;
   logic [WayW-1:0]      fill_way;
   logic [LineW-1:0]     fill_data;
+  logic                 fill_starved;
 
   modport array (
     input  pipe_valid, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
     output rd_valid, rd_data, rd_corrected, rd_double, rd_syndrome,
     input  fill_valid, fill_set, fill_way, fill_data,
-    output fill_ready
+    output fill_ready,
+    output fill_starved
   );
 
   modport pipe (
     output pipe_valid, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
-    input  rd_valid, rd_data, rd_corrected, rd_double, rd_syndrome
+    input  rd_valid, rd_data, rd_corrected, rd_double, rd_syndrome,
+    input  fill_starved
   );
 
   modport fill (
     output fill_valid, fill_set, fill_way, fill_data,
     input  fill_ready
   );
+
+  modport arb (input fill_starved);
 
 endinterface

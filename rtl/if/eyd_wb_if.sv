@@ -29,12 +29,31 @@ interface eyd_wb_if
   // entry freed after an OKAY write response
   logic                 free_valid;
 
+  // memory reads that hit a lost-line record are served poisoned
+  logic                 check_lost;
+
+  // AXI write channels, driven by the buffer and passed on by the AXI master
+  logic                 aw_valid;
+  logic                 aw_ready;
+  logic [AddrW-1:0]     aw_addr;
+  logic                 w_valid;
+  logic                 w_ready;
+  logic [AxiDataW-1:0]  w_data;
+  logic                 w_last;
+  logic                 w_user;
+  logic                 b_valid;
+  logic                 b_ready;
+  logic [1:0]           b_resp;
+
   modport wb (
     input  alloc_valid, alloc_line,
     output alloc_avail, alloc_id,
     input  data_valid, data_id, data, data_poison,
     input  check_line,
-    output check_hit, any_pending, free_valid
+    output check_hit, any_pending, free_valid,
+    output check_lost,
+    output aw_valid, aw_addr, w_valid, w_data, w_last, w_user, b_ready,
+    input  aw_ready, w_ready, b_valid, b_resp
   );
 
   modport pipe (
@@ -46,7 +65,10 @@ interface eyd_wb_if
 
   modport axi (
     output check_line,
-    input  check_hit
+    input  check_hit,
+    input  check_lost, free_valid,
+    input  aw_valid, aw_addr, w_valid, w_data, w_last, w_user, b_ready,
+    output aw_ready, w_ready, b_valid, b_resp
   );
 
 endinterface

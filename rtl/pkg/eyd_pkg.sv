@@ -347,7 +347,9 @@ package eyd_pkg;
     MNT_INVALIDATE = 3'd1,
     MNT_RELEASE    = 3'd2,
     MNT_DIR_READ   = 3'd3,
-    MNT_SET_RECALL = 3'd4
+    MNT_SET_RECALL = 3'd4,
+    MNT_LOSS_CLEAR = 3'd5,
+    MNT_LOST_CLEAR = 3'd6
   } maint_op_e;
 
   // summary of the responses a tracker collected
@@ -378,6 +380,7 @@ package eyd_pkg;
     maint_op_e            maint_op;
     logic [WayW-1:0]      way;
     rsp_sum_t             rsp;
+    logic                 poison;         // PutM data carried the poison flag
   } op_t;
 
   // ==========================================================================
@@ -468,6 +471,10 @@ package eyd_pkg;
     logic                 wb_avail;
     logic                 wb_pending;
     logic [NumAgents-1:0] fence;
+    logic                 hit_busy;       // a live tracker holds the hit way
+    logic                 set_busy;       // a live tracker holds any way of the set
+    logic                 merge_armed;    // this merge write follows its own read
+    logic                 recall_ready;   // maintenance can take a set recall request
   } proto_in_t;
 
   typedef struct packed {
@@ -520,6 +527,12 @@ package eyd_pkg;
     logic                 err_valid;
     err_class_e           err_class;
     logic [NumAgents-1:0] fence_req;
+    // fills, recalls and maintenance
+    logic                 fill_merge;     // fill returns as OPK_FILL_MRG, also for a full mask
+    logic                 set_recall;     // request a recall of this set
+    logic                 set_invalidate; // rewrite the whole set as invalid
+    logic                 maint_done;     // maintenance op finished
+    logic                 maint_retry;    // maintenance op without a tracker must be reissued
   } proto_out_t;
 
   // ==========================================================================
@@ -554,6 +567,7 @@ package eyd_pkg;
   localparam logic [ApbAddrW-1:0] REG_FENCE_RELEASE  = 16'h00D8;
   localparam logic [ApbAddrW-1:0] REG_SCRUB_CTRL     = 16'h00E0;
   localparam logic [ApbAddrW-1:0] REG_SCRUB_STATUS   = 16'h00E4;
+  localparam logic [ApbAddrW-1:0] REG_SCRUB_COUNT    = 16'h00F0;  // 4 words
   localparam logic [ApbAddrW-1:0] REG_MAINT_CMD      = 16'h0100;
   localparam logic [ApbAddrW-1:0] REG_MAINT_START_LO = 16'h0104;
   localparam logic [ApbAddrW-1:0] REG_MAINT_START_HI = 16'h0108;
@@ -576,6 +590,7 @@ package eyd_pkg;
   localparam logic [ApbAddrW-1:0] REG_ERR_LOG_AHI    = 16'h0228;
   localparam logic [ApbAddrW-1:0] REG_ERR_LOG_SYND   = 16'h022C;
   localparam logic [ApbAddrW-1:0] REG_IRQ_STATUS     = 16'h0230;
+  localparam logic [ApbAddrW-1:0] REG_IRQ_ENABLE     = 16'h0234;
   localparam logic [ApbAddrW-1:0] REG_ERR_COUNT      = 16'h0280;  // 32 words
   localparam logic [ApbAddrW-1:0] REG_SLICE_STATUS   = 16'h0300;  // 4 words
 
