@@ -301,11 +301,14 @@ package eyd_pkg;
     return s;
   endfunction
 
+  // the set index takes a field of the address and leaves the rest
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SetW-1:0] set_of(logic [AddrW-1:0] addr, int unsigned sets);
     logic [SetW-1:0] s;
     s = SetW'(addr[LineOffW+:SetW]);
     return s & SetW'(sets - 1);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [TagW-1:0] tag_of(logic [AddrW-1:0] addr, int unsigned sets);
     return TagW'(addr >> (LineOffW + $clog2(sets)));
@@ -349,7 +352,8 @@ package eyd_pkg;
     MNT_DIR_READ   = 3'd3,
     MNT_SET_RECALL = 3'd4,
     MNT_LOSS_CLEAR = 3'd5,
-    MNT_LOST_CLEAR = 3'd6
+    MNT_LOST_CLEAR = 3'd6,
+    MNT_RECALL_WAY = 3'd7    // set recall step: write back one readable dirty way
   } maint_op_e;
 
   // summary of the responses a tracker collected
@@ -475,6 +479,7 @@ package eyd_pkg;
     logic                 set_busy;       // a live tracker holds any way of the set
     logic                 merge_armed;    // this merge write follows its own read
     logic                 recall_ready;   // maintenance can take a set recall request
+    logic                 victim_readable; // victim way decoded without a double-bit error
   } proto_in_t;
 
   typedef struct packed {

@@ -1,0 +1,262 @@
+// ============================================================================
+// eyd_proto_cpl.sv : protocol table for completions, fills and merges
+// ============================================================================
+
+module eyd_proto_cpl
+  import eyd_pkg::*;
+  import eyd_proto_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */  // victims, resources and recall inputs belong to requests
+    input  proto_in_t  in_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output proto_out_t out_o
+);
+
+  // ==========================================================================
+  // Op decode
+  // ==========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */  // completions read only the op fields they answer
+  op_t                        op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dir_entry_t                 entry;
+  logic                       is_dma;
+  logic       [   AgentW-1:0] req;
+  logic       [NumAgents-1:0] req_bit;
+  logic                       victim_op;
+  logic                       get_s;
+  logic                       get_m;
+
+  assign op        = in_i.op;
+  assign entry     = in_i.entry;
+  assign victim_op = (op.opcode == OP_INV) || (op.opcode == OP_FWD_GETM);
+  assign is_dma    = !victim_op && is_dma_source(op.source);
+  assign req       = op.source[AgentW-1:0];
+  assign req_bit   = is_dma ? '0 : agent_bit(req);
+  assign get_s     = !is_dma && (op.opcode == OP_GETS);
+  assign get_m     = !is_dma && (op.opcode == OP_GETM);
+
+  // ==========================================================================
+  // Collected answers
+  // ==========================================================================
+
+  logic [NumAgents-1:0] owner_bit;
+  logic                 owner_missing;
+  logic                 data_keep;
+  logic                 data_bad;
+  logic                 lost;
+  logic                 req_fenced;
+
+  assign owner_bit = agent_bit(entry.owner);
+  assign owner_missing = (op.rsp.missing & owner_bit) != '0;
+
+  // owner data that differs from memory has to land in the LLC or memory
+  assign data_keep = op.rsp.data_valid && op.rsp.data_dirty;
+  assign data_bad = op.rsp.data_valid && op.rsp.data_poison;
+  assign req_fenced = op.rsp.requester_fenced || ((req_bit & in_i.fence) != '0);
+
+  // an E or M copy that never answered is gone
+  assign lost          = (entry.state inside {DIR_SD, DIR_MD, DIR_EID, DIR_MID})
+                         && owner_missing && !op.rsp.data_valid;
+
+  // ==========================================================================
+  // Decision
+  // ==========================================================================
+
+  always_comb begin
+    dir_entry_t next;
+    proto_out_t out;
+    logic       poison;
+
+    out    = idle_out(in_i.hit_way, in_i.entry);
+    next   = entry;
+    poison = 1'b0;
+
+    case (op.kind)
+
+      // ----------------------------------------------------------------------
+      // Victim recall finished, the line has already left the directory
+      // ----------------------------------------------------------------------
+      // A victim completion that waited for a writeback entry comes back as a
+      // replay without its answer summary. It had to write memory, so it
+      // writes the line buffer with poison, which is never stale.
+      OPK_REPLAY: begin
+        if (!victim_op) begin
+          out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
+        end else if (!in_i.wb_avail) begin
+          out = with_park(out, TRK_PARK_RES, RES_WB_ENTRY);
+        end else begin
+          out = with_wb(out, 1'b0, DSRC_LBUF, 1'b1);
+          out = with_retire(out, op.trk_valid);
+        end
+      end
+
+      OPK_COMPLETE: begin
+        if (victim_op) begin
+          out = with_retire(out, op.trk_valid);
+          if ((op.opcode == OP_FWD_GETM) && (data_keep || (op.rsp.missing != '0))) begin
+            if (!in_i.wb_avail) begin
+              out = with_park(out, TRK_PARK_RES, RES_WB_ENTRY);
+            end else begin
+              // a silent owner leaves memory poisoned whatever the buffer holds
+              out = with_wb(out, 1'b0, DSRC_LBUF, data_keep ? op.rsp.data_poison : 1'b1);
+            end
+          end
+
+        end else if (!in_i.hit) begin
+          out = with_error(out, op.source, op.trk_valid, ERR_UNEXPECTED);
+
+          // --------------------------------------------------------------------
+          // GetS waiting for the owner
+          // --------------------------------------------------------------------
+        end else if (get_s && (entry.state == DIR_SD)) begin
+          next.owner = '0;
+          next.sharers = (op.rsp.requester_fenced ? '0 : req_bit)
+                       | (op.rsp.data_valid ? owner_bit : '0);
+          next.sharers = next.sharers & ~in_i.fence;
+          next.state = (next.sharers != '0) ? DIR_S : DIR_V;
+          if (data_keep) begin
+            next.dirty = 1'b1;
+            next.poison = op.rsp.data_poison;
+            out = with_array_write(out, DSRC_LBUF);
+          end else if (data_bad) begin
+            next.poison = 1'b1;
+          end else if (lost) begin
+            next.dirty  = 1'b1;
+            next.poison = 1'b1;
+          end
+          out = with_dir(out, in_i.hit_way, next);
+          if (op.rsp.requester_fenced) out = with_error(out, op.source, op.trk_valid, ERR_FENCED);
+          else if (op.rsp.data_valid)
+            out = with_data(out, req, GRANT_S, op.rsp.data_poison, DSRC_LBUF);
+          else out = with_data(out, req, GRANT_S, next.poison, DSRC_ARRAY);
+          out = with_retire(out, op.trk_valid);
+
+          // --------------------------------------------------------------------
+          // GetM waiting for the owner or for the other sharers
+          // --------------------------------------------------------------------
+        end else if (get_m && (entry.state inside {DIR_MD, DIR_SMA})) begin
+          next.sharers = '0;
+          if (data_keep) begin
+            next.dirty = 1'b1;
+            next.poison = op.rsp.data_poison;
+            out = with_array_write(out, DSRC_LBUF);
+          end else if (data_bad) begin
+            next.poison = 1'b1;
+          end else if (lost) begin
+            next.dirty  = 1'b1;
+            next.poison = 1'b1;
+          end
+          if (op.rsp.requester_fenced) begin
+            next.state = DIR_V;
+            next.owner = '0;
+            out = with_error(out, op.source, op.trk_valid, ERR_FENCED);
+          end else begin
+            next.state = DIR_M;
+            next.owner = req;
+            if (op.rsp.data_valid)
+              out = with_data(out, req, GRANT_M, op.rsp.data_poison, DSRC_LBUF);
+            else out = with_data(out, req, GRANT_M, next.poison, DSRC_ARRAY);
+          end
+          out = with_dir(out, in_i.hit_way, next);
+          out = with_retire(out, op.trk_valid);
+
+          // --------------------------------------------------------------------
+          // Coherent DMA after its invalidation or recall, now on V
+          // --------------------------------------------------------------------
+        end else if (is_dma && (entry.state inside {DIR_SIA, DIR_EID, DIR_MID})) begin
+          next.state   = DIR_V;
+          next.owner   = '0;
+          next.sharers = '0;
+          if (lost) begin
+            next.dirty  = 1'b1;
+            next.poison = 1'b1;
+          end
+          out = with_retire(out, op.trk_valid);
+          if (!op.dma_write) begin
+            if (data_keep) begin
+              next.dirty = 1'b1;
+              next.poison = op.rsp.data_poison;
+              out = with_array_write(out, DSRC_LBUF);
+            end else if (data_bad) begin
+              next.poison = 1'b1;
+            end
+            if (op.rsp.data_valid) out = with_dma(out, op.rsp.data_poison, DSRC_LBUF);
+            else out = with_dma(out, next.poison, DSRC_ARRAY);
+          end else if (op.rsp.data_valid || op.dma_full_mask) begin
+            // owner bytes sit under the inverse of the DMA mask
+            next.dirty = 1'b1;
+            next.poison = op.rsp.data_valid && op.rsp.data_poison && !op.dma_full_mask;
+            out = with_array_write(out, DSRC_LBUF);
+            out = with_dma(out, next.poison, DSRC_NONE);
+          end else begin
+            next.dirty        = 1'b1;
+            out.array_read    = 1'b1;
+            out.merge_pending = 1'b1;
+            out.trk_action    = TRK_NONE;
+          end
+          out = with_dir(out, in_i.hit_way, next);
+
+        end else begin
+          out = with_error(out, op.source, op.trk_valid, ERR_UNEXPECTED);
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Memory fill that needs a slot: poisoned, merged under DMA bytes, or
+      // for a requester fenced while its miss was in flight
+      // ----------------------------------------------------------------------
+      OPK_FILL_ERR, OPK_FILL_MRG: begin
+        if (!in_i.hit) begin
+          out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
+        end else begin
+          // the fill path flags poison taken from the lost-line table or the
+          // set loss flag as dirty, so that an eviction writes it back
+          if (op.kind == OPK_FILL_ERR) begin
+            next.poison = 1'b1;
+            next.dirty  = entry.dirty || op.rsp.data_dirty;
+          end
+          if (is_dma && op.dma_write) begin
+            next.dirty = 1'b1;
+            out = with_array_write(out, DSRC_FMRG);
+            out = with_dma(out, next.poison, DSRC_NONE);
+          end else if (is_dma) begin
+            out = with_array_write(out, DSRC_FILL);
+            out = with_dma(out, next.poison, DSRC_FILL);
+          end else if (req_fenced) begin
+            next.state = DIR_V;
+            next.owner = '0;
+            out = with_array_write(out, DSRC_FILL);
+            out = with_error(out, op.source, op.trk_valid, ERR_FENCED);
+          end else begin
+            out = with_array_write(out, DSRC_FILL);
+            out = with_data(out, req, (entry.state == DIR_M) ? GRANT_M : GRANT_E, next.poison,
+                            DSRC_FILL);
+          end
+          if (next != entry) out = with_dir(out, in_i.hit_way, next);
+          out = with_retire(out, op.trk_valid);
+        end
+      end
+
+      // ----------------------------------------------------------------------
+      // Second half of a read-modify-write
+      // ----------------------------------------------------------------------
+      OPK_MERGE_WR: begin
+        if (in_i.merge_armed) begin
+          out.dir_way = op.way;
+          out = with_array_write(out, DSRC_MERGE);
+          if (op.trk_valid && is_dma && op.dma_write) begin
+            poison = in_i.hit && entry.poison;
+            out = with_dma(out, poison, DSRC_NONE);
+            out = with_retire(out, op.trk_valid);
+          end
+        end
+      end
+
+      default: out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
+    endcase
+
+    out_o = out;
+  end
+
+endmodule
