@@ -16,6 +16,25 @@ module eyd_secded_dec #(
 
   localparam int unsigned HamW = CheckW - 1;
 
+  typedef logic [DataW-1:0][HamW-1:0] positions_t;
+
+  // position of each data bit in the Hamming code, built at elaboration
+  function automatic positions_t make_positions();
+    positions_t  positions;
+    int unsigned seen;
+    positions = '0;
+    seen      = 0;
+    for (int unsigned p = 1; p < (1 << HamW); p++) begin
+      if ((p & (p - 1)) != 0) begin
+        if (seen < DataW) positions[seen] = HamW'(p);
+        seen++;
+      end
+    end
+    return positions;
+  endfunction
+
+  localparam positions_t Positions = make_positions();
+
   // the recomputed overall bit is not needed, data and check bits are XORed whole
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CheckW-1:0] recomputed;
@@ -31,20 +50,6 @@ module eyd_secded_dec #(
     .check_o(recomputed)
   );
 
-  function automatic int unsigned data_pos(int unsigned d);
-    int unsigned pos;
-    int unsigned seen;
-    pos  = 0;
-    seen = 0;
-    for (int unsigned p = 1; p < (1 << HamW); p++) begin
-      if ((p & (p - 1)) != 0) begin
-        if (seen == d) pos = p;
-        seen++;
-      end
-    end
-    return pos;
-  endfunction
-
   // overall parity covers data, Hamming bits and itself
   assign ham_syndrome = recomputed[HamW-1:0] ^ check_i[HamW-1:0];
   assign overall_bad  = (^data_i) ^ (^check_i);
@@ -53,11 +58,8 @@ module eyd_secded_dec #(
   assign double_o     = !overall_bad && (ham_syndrome != '0);
 
   always_comb begin
-    data_o = data_i;
-    if (overall_bad) begin
-      for (int unsigned d = 0; d < DataW; d++) begin
-        if (ham_syndrome == HamW'(data_pos(d))) data_o[d] = !data_i[d];
-      end
+    for (int unsigned d = 0; d < DataW; d++) begin
+      data_o[d] = data_i[d] ^ (overall_bad && (ham_syndrome == Positions[d]));
     end
   end
 

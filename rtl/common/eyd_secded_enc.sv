@@ -12,30 +12,38 @@ module eyd_secded_enc #(
 
   localparam int unsigned HamW = CheckW - 1;
 
-  // Data bit d sits at the d-th position of 1..2**HamW that is not a power of two.
-  function automatic int unsigned data_pos(int unsigned d);
-    int unsigned pos;
+  typedef logic [HamW-1:0][DataW-1:0] masks_t;
+
+  // Data bit d sits at the d-th position of 1..2**HamW that is not a power of
+  // two, and check bit c covers every position with bit c set. The masks are
+  // built at elaboration so that simulation sees plain XOR trees.
+  function automatic masks_t make_masks();
+    masks_t      masks;
     int unsigned seen;
-    pos  = 0;
-    seen = 0;
+    masks = '0;
+    seen  = 0;
     for (int unsigned p = 1; p < (1 << HamW); p++) begin
       if ((p & (p - 1)) != 0) begin
-        if (seen == d) pos = p;
+        if (seen < DataW) begin
+          for (int unsigned c = 0; c < HamW; c++) begin
+            if (((p >> c) & 1) != 0) masks[c][seen] = 1'b1;
+          end
+        end
         seen++;
       end
     end
-    return pos;
+    return masks;
   endfunction
 
+  localparam masks_t Masks = make_masks();
+
+  logic [HamW-1:0] ham;
+
   always_comb begin
-    logic [HamW-1:0] ham;
-    ham = '0;
-    for (int unsigned d = 0; d < DataW; d++) begin
-      for (int unsigned c = 0; c < HamW; c++) begin
-        if (((data_pos(d) >> c) & 1) != 0) ham[c] ^= data_i[d];
-      end
-    end
-    check_o = {(^data_i) ^ (^ham), ham};
+    for (int unsigned c = 0; c < HamW; c++) ham[c] = ^(data_i & Masks[c]);
   end
+
+  // overall parity over data and Hamming bits
+  assign check_o = {(^data_i) ^ (^ham), ham};
 
 endmodule

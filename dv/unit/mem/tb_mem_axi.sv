@@ -1,0 +1,1077 @@
+// ============================================================================
+// tb_mem_axi.sv : AXI master, fill path and writeback testbench
+// ============================================================================
+
+module tb_mem_axi;
+  import eyd_pkg::*;
+
+  localparam int unsigned Sets = SetsLayout;
+  localparam int unsigned SetIdxW = $clog2(Sets);
+  localparam longint Watchdog = 400_000;
+
+  string                         test_name;
+  string                         test_kind;
+
+  logic                          clk;
+  logic                          rst_n;
+
+  // ==========================================================================
+  // DUT signals
+  // ==========================================================================
+
+  logic                          pipe_valid;
+  logic                          pipe_write;
+  logic          [     SetW-1:0] pipe_set;
+  logic          [     WayW-1:0] pipe_way;
+  logic          [    LineW-1:0] pipe_wdata;
+  logic                          pipe_wpoison;
+  logic                          rd_valid;
+  logic          [    LineW-1:0] rd_data;
+  logic                          rd_corrected;
+  logic                          rd_double;
+  logic          [         15:0] rd_syndrome;
+  logic                          fill_starved;
+
+  logic                          wb_alloc_valid;
+  logic          [LineAddrW-1:0] wb_alloc_line;
+  logic                          wb_alloc_avail;
+  logic          [    WbIdW-1:0] wb_alloc_id;
+  logic                          wb_data_valid;
+  logic          [    WbIdW-1:0] wb_data_id;
+  logic          [    LineW-1:0] wb_data;
+  logic                          wb_data_poison;
+  logic                          wb_any_pending;
+  logic                          wb_free_valid;
+  logic                          lost_clear;
+  logic          [      WbIdW:0] wb_live;
+  logic          [          4:0] lost_count;
+
+  logic                          mem_rd_valid;
+  logic                          mem_rd_avail;
+  logic          [     TrkW-1:0] mem_rd_trk;
+  logic          [LineAddrW-1:0] mem_rd_line;
+  logic          [     SetW-1:0] mem_rd_set;
+  logic          [     WayW-1:0] mem_rd_way;
+  logic                          mem_rd_to_dma;
+  rsp_t                          mem_rd_rsp;
+  dma_line_rsp_t                 mem_rd_dma_rsp;
+  logic                          mem_rd_needs_op;
+  logic                          fb_rd_valid;
+  logic          [     TrkW-1:0] fb_rd_trk;
+  logic          [    LineW-1:0] fb_rd_data;
+  logic                          fb_rd_poison;
+  logic                          op_valid;
+  logic                          op_ready;
+  op_t                           op;
+  logic                          op_done_valid;
+  logic          [     TrkW-1:0] op_done_trk;
+
+  logic                          fill_done_valid;
+  logic          [     TrkW-1:0] fill_done_id;
+  logic                          read_free;
+  logic                          wb_free;
+  logic          [       TrkW:0] reads_live;
+
+  logic                          rsp_valid;
+  logic                          rsp_ready;
+  rsp_t                          rsp_msg;
+  logic                          dma_rsp_valid;
+  logic                          dma_rsp_ready;
+  dma_line_rsp_t                 dma_rsp_msg;
+
+  logic                          rd_err_valid;
+  logic                          rd_err_ready;
+  err_event_t                    rd_err_ev;
+  logic                          wr_err_valid;
+  logic                          wr_err_ready;
+  err_event_t                    wr_err_ev;
+
+  logic                          m_axi_arvalid;
+  logic                          m_axi_arready;
+  logic          [   AxiIdW-1:0] m_axi_arid;
+  logic          [    AddrW-1:0] m_axi_araddr;
+  logic          [          7:0] m_axi_arlen;
+  logic          [          2:0] m_axi_arsize;
+  logic          [          1:0] m_axi_arburst;
+  logic                          m_axi_rvalid;
+  logic                          m_axi_rready;
+  logic          [   AxiIdW-1:0] m_axi_rid;
+  logic          [ AxiDataW-1:0] m_axi_rdata;
+  logic          [          1:0] m_axi_rresp;
+  logic                          m_axi_rlast;
+  logic                          m_axi_ruser;
+  logic                          m_axi_awvalid;
+  logic                          m_axi_awready;
+  logic          [   AxiIdW-1:0] m_axi_awid;
+  logic          [    AddrW-1:0] m_axi_awaddr;
+  logic          [          7:0] m_axi_awlen;
+  logic          [          2:0] m_axi_awsize;
+  logic          [          1:0] m_axi_awburst;
+  logic                          m_axi_wvalid;
+  logic                          m_axi_wready;
+  logic          [ AxiDataW-1:0] m_axi_wdata;
+  logic          [ AxiStrbW-1:0] m_axi_wstrb;
+  logic                          m_axi_wlast;
+  logic                          m_axi_wuser;
+  logic                          m_axi_bvalid;
+  logic                          m_axi_bready;
+  logic          [   AxiIdW-1:0] m_axi_bid;
+  logic          [          1:0] m_axi_bresp;
+
+  eyd_mem_dut #(
+      .Sets   (Sets),
+      .SliceId(2'd1)
+  ) dut (
+      .*
+  );
+
+  eyd_tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .ruser  (m_axi_ruser),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wlast  (m_axi_wlast),
+      .wuser  (m_axi_wuser),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp)
+  );
+
+  // ==========================================================================
+  // Clock, reset, watchdog, failures
+  // ==========================================================================
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  longint cycles = 0;
+  int     errors = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > Watchdog) begin
+      $display("TEST FAILED %s: watchdog at cycle %0d", test_name, cycles);
+      $fatal(1);
+    end
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cycles, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED %s: too many errors", test_name);
+      $fatal(1);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Expected memory
+  // ==========================================================================
+
+  // same pattern the memory model returns for a line never written
+  function automatic logic [LineW-1:0] pattern(logic [LineAddrW-1:0] line);
+    logic [LineW-1:0] p;
+    for (int w = 0; w < LineW / 32; w++)
+    p[32*w+:32] = 32'(line) * 32'h9e37_79b9 + 32'(w) * 32'h0101_0101;
+    return p;
+  endfunction
+
+  function automatic logic [LineW-1:0] rand_line();
+    logic [LineW-1:0] l;
+    for (int i = 0; i < LineW / 32; i++) l[32*i+:32] = $urandom();
+    return l;
+  endfunction
+
+  logic [LineW-1:0] exp_mem        [logic [LineAddrW-1:0]];
+  bit               exp_poison     [logic [LineAddrW-1:0]];
+  bit               wb_pending_line[logic [LineAddrW-1:0]];
+
+  function automatic logic [LineW-1:0] exp_data(logic [LineAddrW-1:0] line);
+    return exp_mem.exists(line) ? exp_mem[line] : pattern(line);
+  endfunction
+
+  // ==========================================================================
+  // Lost-line reference
+  // ==========================================================================
+
+  // Written from the table rule: a free record takes the line, a full table
+  // widens the record with the nearest base to the smallest aligned block
+  // holding both.
+  logic        [LineAddrW-1:0] ref_base                 [$];
+  int unsigned                 ref_size                 [$];
+  longint                      lost_last_change = -1000;
+
+  function automatic bit ref_covers(logic [LineAddrW-1:0] line);
+    foreach (ref_base[i]) begin
+      if ((line >> ref_size[i]) == (ref_base[i] >> ref_size[i])) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void ref_insert(logic [LineAddrW-1:0] line);
+    longint      best_dist;
+    int          best;
+    int unsigned size;
+    lost_last_change = cycles;
+    if (ref_covers(line)) return;
+    if (ref_base.size() < 16) begin
+      ref_base.push_back(line);
+      ref_size.push_back(0);
+      return;
+    end
+    best_dist = -1;
+    best      = 0;
+    foreach (ref_base[i]) begin
+      longint d;
+      d = (ref_base[i] > line) ? longint'(ref_base[i] - line) : longint'(line - ref_base[i]);
+      if (best_dist < 0 || d < best_dist) begin
+        best_dist = d;
+        best      = i;
+      end
+    end
+    size = ref_size[best];
+    while ((line >> size) != (ref_base[best] >> size)) size++;
+    ref_size[best] = size;
+    ref_base[best] = (ref_base[best] >> size) << size;
+  endfunction
+
+  // the memory model reports each failed retry, which is what makes a line lost
+  int unsigned lost_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      while (u_mem.lost_log.size() > lost_seen) begin
+        ref_insert(u_mem.lost_log[lost_seen]);
+        lost_seen++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Trackers
+  // ==========================================================================
+
+  typedef enum {
+    K_AGENT,
+    K_DMA_READ,
+    K_DMA_WRITE_FULL,
+    K_DMA_WRITE_PART
+  } kind_e;
+
+  typedef struct {
+    bit                   busy;
+    kind_e                kind;
+    logic [LineAddrW-1:0] line;
+    logic [SetW-1:0]      set;
+    logic [WayW-1:0]      way;
+    logic [AgentW-1:0]    dest;
+    logic [1:0]           grant;
+    bit                   ar_seen;
+    bit                   rsp_seen;
+    bit                   op_seen;
+    bit                   must_be_lost;
+    longint               issued;
+  } trk_t;
+
+  trk_t trk                    [NumTrackers];
+
+  int   n_issued = 0;
+  int   n_fill_done = 0;
+  int   n_ops = 0;
+  int   n_err_ops = 0;
+  int   n_mrg_ops = 0;
+  int   n_rsp = 0;
+  int   n_dma = 0;
+  int   n_read_free = 0;
+  int   n_readback = 0;
+  int   n_expect_readback = 0;
+  int   n_rd_events = 0;
+  int   n_wr_events = 0;
+  int   n_lost_events = 0;
+  int   peak_live = 0;
+  bit   avail_low_seen = 0;
+  int   n_expect_rd_events = 0;
+
+  function automatic bit any_free_trk();
+    foreach (trk[t]) if (!trk[t].busy) return 1;
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // Read issue, stage P
+  // ==========================================================================
+
+  task automatic issue_read(logic [LineAddrW-1:0] line, kind_e kind, bit must_be_lost = 0);
+    int t;
+    // wait for a free tracker and a read credit
+    forever begin
+      if (mem_rd_avail && any_free_trk()) break;
+      if (!mem_rd_avail) avail_low_seen = 1;
+      @(negedge clk);
+    end
+    do t = $urandom_range(NumTrackers - 1); while (trk[t].busy);
+
+    trk[t].busy          = 1;
+    trk[t].kind          = kind;
+    trk[t].line          = line;
+    trk[t].set           = SetW'({2'b10, 6'(t)});
+    trk[t].way           = WayW'($urandom());
+    trk[t].dest          = AgentW'($urandom_range(NumAgents - 1));
+    trk[t].grant         = 2'($urandom_range(3));
+    trk[t].ar_seen       = 0;
+    trk[t].rsp_seen      = 0;
+    trk[t].op_seen       = 0;
+    trk[t].must_be_lost  = must_be_lost;
+    trk[t].issued        = cycles;
+
+    mem_rd_valid         = 1'b1;
+    mem_rd_trk           = TrkW'(t);
+    mem_rd_line          = line;
+    mem_rd_set           = trk[t].set;
+    mem_rd_way           = trk[t].way;
+    mem_rd_to_dma        = (kind != K_AGENT);
+    mem_rd_needs_op      = (kind == K_DMA_WRITE_PART);
+    mem_rd_rsp           = '0;
+    mem_rd_rsp.opcode    = OP_DATA_RSP;
+    mem_rd_rsp.dest      = trk[t].dest;
+    mem_rd_rsp.tid       = TagIdW'(t);
+    mem_rd_rsp.grant     = trk[t].grant;
+    mem_rd_rsp.addr      = {line, 6'b0};
+    mem_rd_rsp.has_data  = 1'b1;
+    mem_rd_rsp.data      = rand_line();
+    mem_rd_dma_rsp       = '0;
+    mem_rd_dma_rsp.write = (kind == K_DMA_WRITE_FULL) || (kind == K_DMA_WRITE_PART);
+    mem_rd_dma_rsp.port  = 2'(t >> 4);
+    mem_rd_dma_rsp.slot  = DmaSlotW'(t);
+    @(negedge clk);
+    mem_rd_valid = 1'b0;
+    n_issued++;
+  endtask
+
+  // expected outcome, decided when the data comes back
+  typedef enum {
+    P_CLEAN,
+    P_POISON,
+    P_EITHER
+  } pexp_e;
+
+  function automatic pexp_e poison_expect(int t);
+    logic [LineAddrW-1:0] line;
+    line = trk[t].line;
+    if (trk[t].must_be_lost) return P_POISON;
+    if (u_mem.rd_injected.exists(
+            AxiIdW'(t)
+        ) && u_mem.rd_injected[AxiIdW'(t)] != 0 && trk[t].ar_seen)
+      return P_POISON;
+    if (exp_poison.exists(line) && exp_poison[line]) return P_POISON;
+    if (ref_covers(line)) begin
+      return (lost_last_change > trk[t].issued - 40) ? P_EITHER : P_POISON;
+    end
+    if (lost_last_change > trk[t].issued - 40) return P_EITHER;
+    return P_CLEAN;
+  endfunction
+
+  // ==========================================================================
+  // Pipeline traffic and read-back of fills
+  // ==========================================================================
+
+  typedef struct {
+    logic [SetW-1:0]  set;
+    logic [WayW-1:0]  way;
+    logic [LineW-1:0] data;
+    bit               check;
+    int               t;
+  } rb_t;
+
+  rb_t                     rb_wait       [$];
+  rb_t                     rb_flight     [$];
+  logic        [LineW-1:0] pipe_ref      [logic [SetIdxW+WayW-1:0]];
+  int unsigned             pipe_pct = 70;
+
+  always @(negedge clk) begin
+    pipe_valid   = 1'b0;
+    pipe_write   = 1'b0;
+    pipe_wpoison = 1'b0;
+    if (rst_n && !fill_starved && $urandom_range(99) < pipe_pct) begin
+      rb_t r;
+      if (rb_wait.size() != 0) begin
+        r          = rb_wait.pop_front();
+        pipe_valid = 1'b1;
+        pipe_set   = r.set;
+        pipe_way   = r.way;
+        rb_flight.push_back(r);
+      end else if ($urandom_range(1) == 0) begin
+        pipe_valid = 1'b1;
+        pipe_write = 1'b1;
+        pipe_set = SetW'($urandom_range(127));
+        pipe_way = WayW'($urandom());
+        pipe_wdata = rand_line();
+        pipe_ref[{pipe_set[SetIdxW-1:0], pipe_way}] = pipe_wdata;
+      end else begin
+        r.set      = SetW'($urandom_range(127));
+        r.way      = WayW'($urandom());
+        r.check    = pipe_ref.exists({r.set[SetIdxW-1:0], r.way});
+        r.data     = r.check ? pipe_ref[{r.set[SetIdxW-1:0], r.way}] : '0;
+        r.t        = -1;
+        pipe_valid = 1'b1;
+        pipe_set   = r.set;
+        pipe_way   = r.way;
+        rb_flight.push_back(r);
+      end
+    end
+  end
+
+  // read data is sampled one cycle after the access
+  always @(posedge clk) begin
+    if (rst_n && rd_valid) begin
+      rb_t r;
+      r = rb_flight.pop_front();
+      if (r.check && (rd_data !== r.data || rd_double || rd_corrected)) begin
+        fail($sformatf("array read set %0d way %0d mismatch (fill of trk %0d)", r.set, r.way, r.t));
+      end
+      if (r.t >= 0) begin
+        n_readback++;
+        trk[r.t].busy = 0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Response channels
+  // ==========================================================================
+
+  int unsigned rsp_ready_pct = 70;
+
+  always @(negedge clk) begin
+    rsp_ready     = ($urandom_range(99) < rsp_ready_pct);
+    dma_rsp_ready = ($urandom_range(99) < rsp_ready_pct);
+    rd_err_ready  = ($urandom_range(99) < 90);
+    wr_err_ready  = ($urandom_range(99) < 90);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_valid && rsp_ready) begin
+      int t;
+      t = int'(rsp_msg.tid);
+      n_rsp++;
+      if (t >= NumTrackers || !trk[t].busy || trk[t].kind != K_AGENT || trk[t].rsp_seen) begin
+        fail($sformatf("unexpected agent response tid %0d", t));
+      end else begin
+        trk[t].rsp_seen = 1;
+        if (poison_expect(t) == P_POISON) fail($sformatf("trk %0d answered without poison", t));
+        if (rsp_msg.data !== exp_data(trk[t].line)) fail($sformatf("trk %0d response data", t));
+        if (rsp_msg.parity !== line_parity(rsp_msg.data))
+          fail($sformatf("trk %0d response parity", t));
+        if (rsp_msg.dest != trk[t].dest || rsp_msg.grant != trk[t].grant ||
+            rsp_msg.addr != {trk[t].line, 6'b0} || rsp_msg.opcode != OP_DATA_RSP || !rsp_msg.has_data) begin
+          fail($sformatf("trk %0d response header", t));
+        end
+      end
+    end
+
+    if (rst_n && dma_rsp_valid && dma_rsp_ready) begin
+      int t;
+      t = int'({dma_rsp_msg.port, dma_rsp_msg.slot});
+      n_dma++;
+      if (!trk[t].busy || trk[t].kind == K_AGENT || trk[t].kind == K_DMA_WRITE_PART || trk[t].rsp_seen) begin
+        fail($sformatf("unexpected DMA response for trk %0d", t));
+      end else begin
+        trk[t].rsp_seen = 1;
+        if (poison_expect(t) == P_POISON) fail($sformatf("trk %0d DMA answered without poison", t));
+        if (trk[t].kind == K_DMA_READ) begin
+          if (dma_rsp_msg.write) fail("DMA read answered as write");
+          if (dma_rsp_msg.data !== exp_data(trk[t].line)) fail($sformatf("trk %0d DMA data", t));
+          if (dma_rsp_msg.parity !== line_parity(dma_rsp_msg.data)) fail("DMA parity");
+        end else if (!dma_rsp_msg.write) begin
+          fail("DMA write answered as read");
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fill completion
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && fill_done_valid) begin
+      int t;
+      t = int'(fill_done_id);
+      n_fill_done++;
+      if (!trk[t].busy || !trk[t].rsp_seen || trk[t].op_seen) begin
+        fail($sformatf("fill_done for trk %0d busy %0d rsp %0d", t, trk[t].busy, trk[t].rsp_seen));
+      end else if (trk[t].kind == K_DMA_WRITE_FULL) begin
+        trk[t].busy = 0;
+      end else begin
+        rb_t r;
+        r.set   = trk[t].set;
+        r.way   = trk[t].way;
+        r.data  = exp_data(trk[t].line);
+        r.check = 1;
+        r.t     = t;
+        rb_wait.push_back(r);
+        n_expect_readback++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fill ops: accept, read the fill buffer in P, check in W, done later
+  // ==========================================================================
+
+  int unsigned op_ready_pct = 70;
+  op_t         op_q              [$];
+
+  always @(posedge clk) begin
+    if (rst_n && op_valid && op_ready) begin
+      int t;
+      t = int'(op.trk);
+      n_ops++;
+      if (!trk[t].busy || trk[t].rsp_seen || trk[t].op_seen)
+        fail($sformatf("unexpected op for trk %0d", t));
+      trk[t].op_seen = 1;
+      op_q.push_back(op);
+    end
+  end
+
+  initial begin
+    op_ready      = 1'b0;
+    fb_rd_valid   = 1'b0;
+    fb_rd_trk     = '0;
+    op_done_valid = 1'b0;
+    op_done_trk   = '0;
+    forever begin
+      @(negedge clk);
+      op_ready = ($urandom_range(99) < op_ready_pct);
+      if (op_q.size() != 0 && $urandom_range(3) == 0) begin
+        op_t   o;
+        int    t;
+        pexp_e pe;
+        int    ep;
+        o = op_q.pop_front();
+        t = int'(o.trk);
+        pe = poison_expect(t);
+        ep = epoch;
+        fb_rd_valid = 1'b1;
+        fb_rd_trk = o.trk;
+        @(negedge clk);
+        op_ready    = ($urandom_range(99) < op_ready_pct);
+        fb_rd_valid = 1'b0;
+        if (o.kind == OPK_FILL_ERR) n_err_ops++;
+        if (o.kind == OPK_FILL_MRG) n_mrg_ops++;
+        if (o.line != trk[t].line || !o.trk_valid)
+          fail($sformatf("op for trk %0d names the wrong line", t));
+        if (o.kind == OPK_FILL_ERR) begin
+          if (!fb_rd_poison) fail($sformatf("trk %0d error op without fill buffer poison", t));
+          if (pe == P_CLEAN)
+            fail($sformatf("trk %0d poisoned, none expected (line %h)", t, trk[t].line));
+        end else if (o.kind == OPK_FILL_MRG) begin
+          if (trk[t].kind != K_DMA_WRITE_PART)
+            fail($sformatf("trk %0d merge op for a plain read", t));
+          if (fb_rd_poison) fail($sformatf("trk %0d merge op with poison", t));
+          if (pe == P_POISON) fail($sformatf("trk %0d merge op, poison expected", t));
+          if (fb_rd_data !== exp_data(trk[t].line)) fail($sformatf("trk %0d fill buffer data", t));
+        end else begin
+          fail($sformatf("op kind %0d", o.kind));
+        end
+        if (trk[t].must_be_lost && trk[t].ar_seen)
+          fail($sformatf("lost line of trk %0d went to memory", t));
+        repeat ($urandom_range(3)) @(negedge clk);
+        // an op caught by a reset is dropped with everything else
+        if (ep == epoch) begin
+          op_done_valid = 1'b1;
+          op_done_trk   = o.trk;
+          @(negedge clk);
+          op_done_valid = 1'b0;
+          trk[t].busy   = 0;
+        end
+      end else if (!rst_n) begin
+        op_q.delete();
+      end
+    end
+  end
+
+  // ==========================================================================
+  // AXI and credit monitors
+  // ==========================================================================
+
+  int tb_live = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        int t;
+        t = int'(m_axi_arid);
+        if (!trk[t].busy || trk[t].ar_seen) fail($sformatf("AR for idle trk %0d", t));
+        if (m_axi_araddr[AddrW-1:LineOffW] != trk[t].line)
+          fail($sformatf("AR address of trk %0d", t));
+        if (wb_pending_line.exists(trk[t].line))
+          fail($sformatf("AR for line %h with a writeback pending", trk[t].line));
+        trk[t].ar_seen = 1;
+      end
+      tb_live = tb_live + int'(mem_rd_valid && mem_rd_avail) - int'(read_free);
+      if (read_free) n_read_free++;
+      if (int'(reads_live) > peak_live) peak_live = int'(reads_live);
+      if (rd_err_valid && rd_err_ready) begin
+        n_rd_events++;
+        if (rd_err_ev.cls != ERR_AXI_READ || rd_err_ev.slice != 2'd1 || !rd_err_ev.slice_valid)
+          fail("read event fields");
+      end
+      if (wr_err_valid && wr_err_ready) begin
+        if (wr_err_ev.cls == ERR_AXI_WRITE) n_wr_events++;
+        else if (wr_err_ev.cls == ERR_AXI_WRITE_LOST) n_lost_events++;
+        else fail("write event class");
+      end
+    end
+  end
+
+  // the R side counts the reads that should raise an event
+  always @(posedge clk) begin
+    if (rst_n && m_axi_rvalid && m_axi_rlast && u_mem.rd_injected[m_axi_rid] != 0)
+      n_expect_rd_events++;
+  end
+
+  // ==========================================================================
+  // Writebacks
+  // ==========================================================================
+
+  typedef struct {
+    logic [WbIdW-1:0]     id;
+    logic [LineAddrW-1:0] line;
+    logic [LineW-1:0]     data;
+    bit                   poison;
+    longint               due;
+  } wbd_t;
+
+  wbd_t                 wb_data_q [           $];
+  logic [LineAddrW-1:0] data_order[           $];
+  logic [LineAddrW-1:0] wb_line_of[NumWbEntries];
+
+  task automatic alloc_wb(logic [LineAddrW-1:0] line, int delay, bit poison = 0);
+    wbd_t d;
+    while (!wb_alloc_avail) @(negedge clk);
+    wb_alloc_valid        = 1'b1;
+    wb_alloc_line         = line;
+    d.id                  = wb_alloc_id;
+    d.line                = line;
+    d.data                = rand_line();
+    d.poison              = poison;
+    d.due                 = cycles + 2 + delay;
+    wb_line_of[d.id]      = line;
+    wb_pending_line[line] = 1;
+    exp_mem[line]         = d.data;
+    exp_poison[line]      = poison;
+    wb_data_q.push_back(d);
+    @(negedge clk);
+    wb_alloc_valid = 1'b0;
+  endtask
+
+  // data follows its allocation, possibly out of allocation order
+  always @(negedge clk) begin
+    wb_data_valid = 1'b0;
+    if (rst_n) begin
+      foreach (wb_data_q[i]) begin
+        if (wb_data_q[i].due <= cycles) begin
+          wb_data_valid  = 1'b1;
+          wb_data_id     = wb_data_q[i].id;
+          wb_data        = wb_data_q[i].data;
+          wb_data_poison = wb_data_q[i].poison;
+          data_order.push_back(wb_data_q[i].line);
+          wb_data_q.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // A line stays pending until its write is answered OKAY or its retry
+  // fails. A first failure poisons the expected line.
+  int unsigned b_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      while (u_mem.b_line_log.size() > b_seen) begin
+        logic [LineAddrW-1:0] l;
+        l = u_mem.b_line_log[b_seen];
+        if (u_mem.b_kind_log[b_seen] != 2'd1) wb_pending_line.delete(l);
+        if (u_mem.b_kind_log[b_seen] != 2'd0) exp_poison[l] = 1;
+        b_seen++;
+      end
+    end
+  end
+
+  task automatic wait_wb_idle(int limit = 5000);
+    int n;
+    n = 0;
+    while ((wb_any_pending || wb_data_q.size() != 0) && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= limit) fail("writebacks did not drain");
+  endtask
+
+  task automatic wait_reads_idle(int limit = 20000);
+    int n;
+    bit busy;
+    n = 0;
+    do begin
+      busy = 0;
+      foreach (trk[t]) if (trk[t].busy) busy = 1;
+      if (busy) @(negedge clk);
+      n++;
+    end while (busy && n < limit);
+    if (n >= limit) fail("reads did not drain");
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  int unsigned line_base = 32'h0010_0000;
+  int          epoch = 0;
+
+  function automatic logic [LineAddrW-1:0] fresh_line();
+    logic [LineAddrW-1:0] l;
+    bit clash;
+    do begin
+      l     = LineAddrW'(line_base + $urandom_range(8191));
+      clash = wb_pending_line.exists(l);
+      foreach (trk[t]) if (trk[t].busy && trk[t].line == l) clash = 1;
+    end while (clash);
+    return l;
+  endfunction
+
+  function automatic kind_e rand_kind();
+    int r;
+    r = $urandom_range(99);
+    if (r < 60) return K_AGENT;
+    if (r < 80) return K_DMA_READ;
+    if (r < 90) return K_DMA_WRITE_FULL;
+    return K_DMA_WRITE_PART;
+  endfunction
+
+  // random reads with read errors and poison, credits up to the limit
+  task automatic t_axi();
+    u_mem.rd_err_pct = 3;
+    u_mem.ruser_pct  = 2;
+    for (int i = 0; i < 3000; i++) issue_read(fresh_line(), rand_kind());
+    wait_reads_idle();
+    $display("reads %0d, fills %0d, ops %0d (error %0d, merge %0d), peak in flight %0d, %0d cycles",
+             n_issued, n_fill_done, n_ops, n_err_ops, n_mrg_ops, peak_live, cycles);
+    if (peak_live != NumReads)
+      fail($sformatf("peak reads in flight %0d, limit %0d never reached", peak_live, NumReads));
+    if (!avail_low_seen) fail("rd_avail never dropped");
+    if (n_err_ops == 0 || n_mrg_ops == 0) fail("no error or merge ops seen");
+    if (n_rd_events != n_expect_rd_events)
+      fail($sformatf("read events %0d, expected %0d", n_rd_events, n_expect_rd_events));
+  endtask
+
+  // streaming reads with the fixed 80-cycle memory, all fills ordinary
+  task automatic t_stream();
+    longint start;
+    int     first;
+    u_mem.fixed_lat = 80;
+    u_mem.ready_pct = 100;
+    rsp_ready_pct   = 100;
+    pipe_pct        = 80;
+    start           = cycles;
+    first           = n_fill_done;
+    for (int i = 0; i < 2000; i++) issue_read(fresh_line(), K_AGENT);
+    wait_reads_idle();
+    $display("stream: %0d fills in %0d cycles, %0.3f lines per cycle", n_fill_done - first,
+             cycles - start, real'(n_fill_done - first) / real'(cycles - start));
+    // the slice streaming target, which the memory side alone must carry
+    if (real'(n_fill_done - first) / real'(cycles - start) < 0.4)
+      fail("streaming fills below 0.4 lines per cycle");
+  endtask
+
+  // writebacks: order without errors, then random write errors
+  task automatic t_wb();
+    int n_aw;
+    for (int i = 0; i < 600; i++) begin
+      alloc_wb(fresh_line(), $urandom_range(30), $urandom_range(19) == 0);
+      if ($urandom_range(3) == 0) @(negedge clk);
+    end
+    wait_wb_idle();
+    n_aw = u_mem.aw_log.size();
+    if (n_aw != data_order.size())
+      fail($sformatf("%0d writes for %0d lines", n_aw, data_order.size()));
+    foreach (data_order[i]) begin
+      if (i < n_aw && u_mem.aw_log[i] != data_order[i]) begin
+        fail($sformatf("write %0d to line %h, expected %h", i, u_mem.aw_log[i], data_order[i]));
+        break;
+      end
+    end
+    foreach (exp_mem[l]) begin
+      if (u_mem.line_data[l] !== exp_mem[l]) fail($sformatf("memory line %h", l));
+      if ((u_mem.line_poison[l] != 2'b00) != exp_poison[l])
+        fail($sformatf("memory poison line %h", l));
+    end
+
+    // reads of lines just written back, with write errors
+    u_mem.wr_err_pct = 4;
+    for (int i = 0; i < 800; i++) begin
+      logic [LineAddrW-1:0] l;
+      l = fresh_line();
+      alloc_wb(l, $urandom_range(40), $urandom_range(19) == 0);
+      if ($urandom_range(1) == 0) issue_read(l, rand_kind());
+    end
+    wait_wb_idle();
+    wait_reads_idle();
+    $display("writebacks: %0d writes, %0d write errors, %0d write events, %0d lost",
+             u_mem.aw_log.size(), u_mem.b_err_count, n_wr_events, n_lost_events);
+    if (n_wr_events + n_lost_events != int'(u_mem.b_err_count))
+      fail("write events do not match errors");
+  endtask
+
+  // DR-08: a read right behind the writeback of its line sees the new data
+  task automatic t_dr08();
+    u_mem.b_lat_min = 120;
+    u_mem.b_lat_max = 200;
+    for (int i = 0; i < 60; i++) begin
+      logic [LineAddrW-1:0] l;
+      l = fresh_line();
+      alloc_wb(l, (i % 3 == 0) ? 25 : 0);
+      issue_read(l, (i % 2 == 0) ? K_AGENT : K_DMA_READ);
+      if (i % 4 == 0) wait_reads_idle();
+    end
+    wait_reads_idle();
+    wait_wb_idle();
+  endtask
+
+  // one failed write: retried with poison, later reads return poison
+  task automatic t_retry();
+    logic [LineAddrW-1:0] a;
+    int n_aw;
+    a = LineAddrW'(32'h0020_0040);
+    u_mem.force_wr_err[a] = 1;
+    n_aw = u_mem.aw_log.size();
+    alloc_wb(a, 3);
+    wait_wb_idle();
+    if (u_mem.aw_log.size() != n_aw + 2) fail("failed write not repeated once");
+    if (u_mem.aw_user_log[n_aw] != 2'b00 || u_mem.aw_user_log[n_aw+1] != 2'b11)
+      fail("retry without poison on both beats");
+    if (u_mem.line_poison[a] != 2'b11) fail("memory not poisoned by the retry");
+    if (n_wr_events != 1 || n_lost_events != 0 || lost_count != 0) fail("retry events");
+    issue_read(a, K_AGENT);
+    wait_reads_idle();
+    if (n_err_ops != 1) fail("read after a retried write not poisoned");
+
+    // a clean write heals the line
+    alloc_wb(a, 0);
+    wait_wb_idle();
+    issue_read(a, K_AGENT);
+    wait_reads_idle();
+    if (n_err_ops != 1 || n_fill_done != 1) fail("healed line not served clean");
+  endtask
+
+  // two failed writes: lost-line record, merge when full, software clear
+  task automatic t_lost();
+    logic [LineAddrW-1:0] b;
+    logic [LineAddrW-1:0] base5;
+    b = LineAddrW'(32'h0030_0000);
+    u_mem.force_wr_err[b] = 2;
+    alloc_wb(b, 0);
+    wait_wb_idle();
+    if (n_wr_events != 1 || n_lost_events != 1 || lost_count != 1)
+      fail("lost-line events or count");
+    issue_read(b, K_AGENT, 1);
+    wait_reads_idle();
+    if (n_err_ops != 1) fail("read of a lost line not poisoned");
+
+    // fill the table
+    for (int i = 1; i < 16; i++) begin
+      logic [LineAddrW-1:0] l;
+      l = LineAddrW'(32'h0040_0000 + (i << 12));
+      u_mem.force_wr_err[l] = 2;
+      alloc_wb(l, 0);
+    end
+    wait_wb_idle();
+    repeat (20) @(negedge clk);
+    if (lost_count != 16) fail($sformatf("lost count %0d after 16 lines", lost_count));
+
+    // a 17th line widens the nearest record to an aligned block of four
+    base5 = LineAddrW'(32'h0040_0000 + (5 << 12));
+    u_mem.force_wr_err[base5+3] = 2;
+    alloc_wb(base5 + 3, 0);
+    wait_wb_idle();
+    repeat (40) @(negedge clk);
+    if (lost_count != 16) fail($sformatf("lost count %0d after merge", lost_count));
+    if (!ref_covers(base5 + 1) || ref_covers(base5 + 4)) fail("reference merge");
+    issue_read(base5 + 1, K_AGENT, 1);
+    issue_read(base5 + 2, K_DMA_READ, 1);
+    issue_read(base5 + 4, K_AGENT);
+    issue_read(LineAddrW'(32'h0040_0000 + (7 << 12) + 1), K_AGENT);
+    wait_reads_idle();
+    if (n_err_ops != 3 || n_fill_done != 2)
+      fail($sformatf("merged block reads: %0d poisoned, %0d clean", n_err_ops, n_fill_done));
+
+    // software clear
+    @(negedge clk);
+    lost_clear = 1'b1;
+    @(negedge clk);
+    lost_clear = 1'b0;
+    ref_base.delete();
+    ref_size.delete();
+    lost_last_change = -1000;
+    if (lost_count != 0) fail("lost table not cleared");
+    issue_read(base5 + 1, K_AGENT);
+    wait_reads_idle();
+    if (n_err_ops != 3 || n_fill_done != 3) fail("read after clear not served clean");
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after it. The
+  // testbench drops its own state with the reset and moves to fresh lines,
+  // because writes caught by the reset leave memory undefined for theirs.
+  task automatic t_reset();
+    for (int round = 0; round < 3; round++) begin
+      fork
+        begin : traffic
+          u_mem.wr_err_pct = 3;
+          u_mem.rd_err_pct = 2;
+          forever begin
+            logic [LineAddrW-1:0] l;
+            l = fresh_line();
+            if ($urandom_range(2) == 0) alloc_wb(l, $urandom_range(30));
+            else issue_read(l, rand_kind());
+          end
+        end
+        begin
+          repeat (300 + $urandom_range(400)) @(negedge clk);
+        end
+      join_any
+      disable fork;
+
+      // reset for a few cycles with everything in flight
+      mem_rd_valid   = 1'b0;
+      wb_alloc_valid = 1'b0;
+      rst_n          = 1'b0;
+      epoch++;
+      $display("[%0d] reset with %0d reads and %0d writebacks live", cycles, reads_live, wb_live);
+      repeat (3 + $urandom_range(5)) @(negedge clk);
+      foreach (trk[t]) trk[t].busy = 0;
+      n_expect_readback = n_readback;
+      rb_wait.delete();
+      rb_flight.delete();
+      wb_data_q.delete();
+      wb_pending_line.delete();
+      op_q.delete();
+      exp_mem.delete();
+      exp_poison.delete();
+      ref_base.delete();
+      ref_size.delete();
+      lost_seen = u_mem.lost_log.size();
+      b_seen    = u_mem.b_line_log.size();
+      tb_live   = 0;
+      line_base += 32'h0001_0000;
+
+      // First cycle out of reset: every port is still closed. The next
+      // cycle takes a writeback and a read at once.
+      rst_n = 1'b1;
+      if (mem_rd_avail || wb_alloc_avail || m_axi_rready)
+        fail("a port is open in the first cycle after reset");
+      @(negedge clk);
+      if (!mem_rd_avail || !wb_alloc_avail)
+        fail("ports still closed in the second cycle after reset");
+      if (op_valid || rsp_valid || dma_rsp_valid || fill_done_valid || m_axi_arvalid || m_axi_awvalid)
+        fail("outputs active after reset");
+      begin
+        logic [LineAddrW-1:0] l;
+        l = fresh_line();
+        alloc_wb(l, 0);
+        issue_read(l, K_AGENT);
+        issue_read(fresh_line(), K_DMA_READ);
+      end
+
+      // ordinary work afterwards
+      u_mem.wr_err_pct = 0;
+      u_mem.rd_err_pct = 0;
+      for (int i = 0; i < 300; i++) begin
+        logic [LineAddrW-1:0] l;
+        l = fresh_line();
+        if (i % 3 == 0) alloc_wb(l, $urandom_range(10));
+        issue_read(l, rand_kind());
+      end
+      wait_reads_idle();
+      wait_wb_idle();
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "mem_axi";
+    if (!$value$plusargs("test=%s", test_kind)) test_kind = "mem_axi";
+    if ($value$plusargs("name=%s", test_name)) $display("running %s as %s", test_kind, test_name);
+    rst_n           = 1'b0;
+    pipe_set        = '0;
+    pipe_way        = '0;
+    pipe_wdata      = '0;
+    wb_alloc_valid  = 1'b0;
+    wb_alloc_line   = '0;
+    wb_data_valid   = 1'b0;
+    wb_data_id      = '0;
+    wb_data         = '0;
+    wb_data_poison  = 1'b0;
+    lost_clear      = 1'b0;
+    mem_rd_valid    = 1'b0;
+    mem_rd_trk      = '0;
+    mem_rd_line     = '0;
+    mem_rd_set      = '0;
+    mem_rd_way      = '0;
+    mem_rd_to_dma   = 1'b0;
+    mem_rd_rsp      = '0;
+    mem_rd_dma_rsp  = '0;
+    mem_rd_needs_op = 1'b0;
+    foreach (trk[t]) trk[t].busy = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    case (test_kind)
+      "mem_axi":    t_axi();
+      "mem_stream": t_stream();
+      "mem_wb":     t_wb();
+      "mem_dr08":   t_dr08();
+      "mem_retry":  t_retry();
+      "mem_lost":   t_lost();
+      "mem_reset":  t_reset();
+      default:      fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    repeat (20) @(negedge clk);
+    if (tb_live != 0 || reads_live != 0)
+      fail($sformatf("credits not returned: %0d / %0d", tb_live, reads_live));
+    if (n_readback != n_expect_readback)
+      fail($sformatf("%0d fills read back, %0d expected", n_readback, n_expect_readback));
+
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %0d errors", test_name, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,184 @@
+// ============================================================================
+// eyd_wb_buf_chk.sv : writeback buffer assertions
+// ============================================================================
+
+module eyd_wb_buf_chk
+  import eyd_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          alloc_valid,
+    input logic                          alloc_avail,
+    input logic       [       WbIdW-1:0] alloc_id,
+    input logic                          data_valid,
+    input logic       [       WbIdW-1:0] data_id,
+    input logic       [NumWbEntries-1:0] valid,
+    input logic                          free_valid,
+    input logic                          free_ok,
+    input logic                          free_lost,
+    input logic       [       WbIdW-1:0] free_ok_id,
+    input logic       [       WbIdW-1:0] free_lost_id,
+    input logic       [         WbIdW:0] live_count,
+    input logic                          aw_valid,
+    input logic                          aw_ready,
+    input logic       [       AddrW-1:0] aw_addr,
+    input logic                          w_valid,
+    input logic                          w_ready,
+    input logic       [    AxiDataW-1:0] w_data,
+    input logic                          w_last,
+    input logic                          w_user,
+    input logic                          b_valid,
+    input logic                          b_ready,
+    input logic       [             1:0] b_resp,
+    input logic                          b_take,
+    input logic       [   LineAddrW-1:0] resp_line,
+    input logic                          err_valid,
+    input logic                          err_ready,
+    input err_event_t                    err_ev
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // AXI write handshakes
+  // ==========================================================================
+
+  a_aw_hold :
+  assert property (aw_valid && !aw_ready |=> aw_valid);
+  a_aw_stable :
+  assert property (aw_valid && !aw_ready |=> $stable(aw_addr));
+  a_aw_aligned :
+  assert property (aw_valid |-> aw_addr[LineOffW-1:0] == '0);
+  a_w_hold :
+  assert property (w_valid && !w_ready |=> w_valid);
+  a_w_stable :
+  assert property (w_valid && !w_ready |=> $stable(w_data) && $stable(w_last) && $stable(w_user));
+  a_b_hold :
+  assert property (b_valid && !b_ready |=> b_valid && $stable(b_resp));
+  a_err_hold :
+  assert property (err_valid && !err_ready |=> err_valid && $stable(err_ev));
+
+  // two beats per burst, the poison flag the same on both
+  logic beat;
+  logic first_user;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat       <= 1'b0;
+      first_user <= 1'b0;
+    end else if (w_valid && w_ready) begin
+      beat       <= !beat;
+      first_user <= w_user;
+    end
+  end
+
+  a_w_last :
+  assert property (w_valid |-> w_last == beat);
+  a_w_user_same :
+  assert property (w_valid && beat |-> w_user == first_user);
+
+  // ==========================================================================
+  // Response order
+  // ==========================================================================
+
+  // Writes use one ID, so each response belongs to the oldest open address.
+  // The buffer takes responses from its own port queue.
+  localparam int unsigned QDepth = 64;
+
+  logic [QDepth-1:0][LineAddrW-1:0] aw_q;
+  logic [       5:0]                q_wr;
+  logic [       5:0]                q_rd;
+  logic [       6:0]                q_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q_wr    <= '0;
+      q_rd    <= '0;
+      q_count <= '0;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        aw_q[q_wr] <= aw_addr[AddrW-1:LineOffW];
+        q_wr       <= q_wr + 1'b1;
+      end
+      if (b_take) q_rd <= q_rd + 1'b1;
+      q_count <= q_count + 7'(aw_valid && aw_ready) - 7'(b_take);
+    end
+  end
+
+  a_b_has_aw :
+  assert property (b_take |-> q_count != '0);
+  a_b_in_order :
+  assert property (b_take |-> resp_line == aw_q[q_rd]);
+  a_open_bound :
+  assert property (q_count <= 7'(NumWbEntries));
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+
+  logic [NumWbEntries-1:0] has_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      has_data <= '0;
+    end else begin
+      if (data_valid) has_data[data_id] <= 1'b1;
+      if (free_ok) has_data[free_ok_id] <= 1'b0;
+      if (free_lost) has_data[free_lost_id] <= 1'b0;
+    end
+  end
+
+  a_alloc_avail :
+  assert property (alloc_valid |-> alloc_avail);
+  a_alloc_free_entry :
+  assert property (alloc_avail |-> !valid[alloc_id]);
+  a_data_allocated :
+  assert property (data_valid |-> valid[data_id] && !has_data[data_id]);
+  a_free_once :
+  assert property (!(free_ok && free_lost));
+  a_free_pulse :
+  assert property (free_valid == (free_ok || free_lost));
+  a_free_ok_live :
+  assert property (free_ok |-> valid[free_ok_id] && has_data[free_ok_id]);
+  a_free_lost_live :
+  assert property (free_lost |-> valid[free_lost_id]);
+  a_live_bound :
+  assert property (live_count <= (WbIdW + 1)'(NumWbEntries));
+
+endmodule
+
+bind eyd_wb_buf eyd_wb_buf_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .alloc_valid (wb.alloc_valid),
+    .alloc_avail (wb.alloc_avail),
+    .alloc_id    (wb.alloc_id),
+    .data_valid  (wb.data_valid),
+    .data_id     (wb.data_id),
+    .valid       (valid),
+    .free_valid  (wb.free_valid),
+    .free_ok     (free_ok),
+    .free_lost   (free_lost),
+    .free_ok_id  (free_ok_id),
+    .free_lost_id(free_lost_id),
+    .live_count  (live_count),
+    .aw_valid    (wb.aw_valid),
+    .aw_ready    (wb.aw_ready),
+    .aw_addr     (wb.aw_addr),
+    .w_valid     (wb.w_valid),
+    .w_ready     (wb.w_ready),
+    .w_data      (wb.w_data),
+    .w_last      (wb.w_last),
+    .w_user      (wb.w_user),
+    .b_valid     (wb.b_valid),
+    .b_ready     (wb.b_ready),
+    .b_resp      (wb.b_resp),
+    .b_take      (b_take),
+    .resp_line   (line[out_id]),
+    .err_valid   (err.valid),
+    .err_ready   (err.ready),
+    .err_ev      (err.ev)
+);

@@ -1,0 +1,641 @@
+// ============================================================================
+// eyd_axi_master.sv : slice AXI4 master, reads and fill path
+// ============================================================================
+
+// FIFO ready and count outputs stay open where the depth covers every entry
+/* verilator lint_off PINCONNECTEMPTY */
+module eyd_axi_master
+  import eyd_pkg::*;
+#(
+    parameter logic [SliceW-1:0] SliceId = '0
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+           eyd_mem_if.axi            mem,
+           eyd_wb_if.axi             wbq,
+           eyd_data_if.fill          data,
+           eyd_trk_if.fill           trk,
+           eyd_chan_if.tx            rsp_out,
+           eyd_chan_if.tx            dma_out,
+           eyd_err_if.src            err,
+    output logic            [TrkW:0] reads_live,
+
+    output logic                m_axi_arvalid,
+    input  logic                m_axi_arready,
+    output logic [  AxiIdW-1:0] m_axi_arid,
+    output logic [   AddrW-1:0] m_axi_araddr,
+    output logic [         7:0] m_axi_arlen,
+    output logic [         2:0] m_axi_arsize,
+    output logic [         1:0] m_axi_arburst,
+    input  logic                m_axi_rvalid,
+    output logic                m_axi_rready,
+    input  logic [  AxiIdW-1:0] m_axi_rid,
+    input  logic [AxiDataW-1:0] m_axi_rdata,
+    input  logic [         1:0] m_axi_rresp,
+    input  logic                m_axi_rlast,
+    input  logic                m_axi_ruser,
+    output logic                m_axi_awvalid,
+    input  logic                m_axi_awready,
+    output logic [  AxiIdW-1:0] m_axi_awid,
+    output logic [   AddrW-1:0] m_axi_awaddr,
+    output logic [         7:0] m_axi_awlen,
+    output logic [         2:0] m_axi_awsize,
+    output logic [         1:0] m_axi_awburst,
+    output logic                m_axi_wvalid,
+    input  logic                m_axi_wready,
+    output logic [AxiDataW-1:0] m_axi_wdata,
+    output logic [AxiStrbW-1:0] m_axi_wstrb,
+    output logic                m_axi_wlast,
+    output logic                m_axi_wuser,
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // every write uses ID 0, so BID carries nothing
+    input  logic [  AxiIdW-1:0] m_axi_bid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [         1:0] m_axi_bresp
+);
+
+  localparam int unsigned Trackers = NumTrackers;
+  localparam logic [2:0] AxiSize = 3'd5;
+  localparam logic [1:0] AxiIncr = 2'b01;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam int unsigned OpDepth = 2;
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotCntW = $clog2(Slots + 1);
+
+  // per-read context, kept until the fill leaves
+  typedef struct packed {
+    logic [SetW-1:0]     set;
+    logic [WayW-1:0]     way;
+    logic                to_dma;
+    logic [OpcodeW-1:0]  opcode;
+    logic [AgentW-1:0]   dest;
+    logic [TagIdW-1:0]   tid;
+    logic [1:0]          grant;
+    logic                poison;
+    logic                dirty;
+    logic [AddrW-1:0]    addr;
+    logic                has_data;
+    logic                dma_write;
+    logic [1:0]          dma_port;
+    logic [DmaSlotW-1:0] dma_slot;
+    logic                dma_poison;
+    logic                dma_error;
+  } meta_t;
+
+  // ==========================================================================
+  // Write channels
+  // ==========================================================================
+
+  assign m_axi_awvalid = wbq.aw_valid;
+  assign wbq.aw_ready  = m_axi_awready;
+  assign m_axi_awid    = '0;
+  assign m_axi_awaddr  = wbq.aw_addr;
+  assign m_axi_awlen   = 8'(AxiLen);
+  assign m_axi_awsize  = AxiSize;
+  assign m_axi_awburst = AxiIncr;
+  assign m_axi_wvalid  = wbq.w_valid;
+  assign wbq.w_ready   = m_axi_wready;
+  assign m_axi_wdata   = wbq.w_data;
+  assign m_axi_wstrb   = '1;
+  assign m_axi_wlast   = wbq.w_last;
+  assign m_axi_wuser   = wbq.w_user;
+  assign wbq.b_valid   = m_axi_bvalid;
+  assign m_axi_bready  = wbq.b_ready;
+  assign wbq.b_resp    = m_axi_bresp;
+
+  assign trk.wb_free   = wbq.free_valid;
+
+  // ==========================================================================
+  // Read accept, stage P
+  // ==========================================================================
+
+  logic                               rd_take;
+  logic [Trackers-1:0][LineAddrW-1:0] trk_line;
+  logic [Trackers-1:0]                needs_op;
+  logic [Trackers-1:0]                fb_poison;
+  logic [Trackers-1:0]                fb_beat;
+  logic [      TrkW:0]                inflight;
+  logic                               credit_back;
+
+  // no port takes a transfer before the first cycle out of reset
+  logic                               running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  assign rd_take      = mem.rd_valid && mem.rd_avail;
+  assign mem.rd_avail = running && (inflight < (TrkW + 1)'(NumReads));
+  assign reads_live   = inflight;
+
+  always_ff @(posedge clk) begin
+    if (rd_take) begin
+      trk_line[mem.rd_trk] <= mem.rd_line;
+      needs_op[mem.rd_trk] <= mem.rd_needs_op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight <= '0;
+    end else begin
+      inflight <= inflight + (TrkW + 1)'(rd_take) - (TrkW + 1)'(credit_back);
+    end
+  end
+
+  assign trk.read_free = credit_back;
+
+  // the templates' data fields are filled here, from the fill buffer
+  logic unused_template;
+
+  assign unused_template = ^{mem.rd_rsp.data, mem.rd_rsp.parity, mem.rd_dma_rsp.data,
+                             mem.rd_dma_rsp.parity, mem.op_done_valid, mem.op_done_trk};
+
+  meta_t meta_in;
+  meta_t meta_out;
+  logic meta_re;
+  logic [TrkW-1:0] meta_raddr;
+
+  always_comb begin
+    meta_in            = '0;
+    meta_in.set        = mem.rd_set;
+    meta_in.way        = mem.rd_way;
+    meta_in.to_dma     = mem.rd_to_dma;
+    meta_in.opcode     = mem.rd_rsp.opcode;
+    meta_in.dest       = mem.rd_rsp.dest;
+    meta_in.tid        = mem.rd_rsp.tid;
+    meta_in.grant      = mem.rd_rsp.grant;
+    meta_in.poison     = mem.rd_rsp.poison;
+    meta_in.dirty      = mem.rd_rsp.dirty;
+    meta_in.addr       = mem.rd_rsp.addr;
+    meta_in.has_data   = mem.rd_rsp.has_data;
+    meta_in.dma_write  = mem.rd_dma_rsp.write;
+    meta_in.dma_port   = mem.rd_dma_rsp.port;
+    meta_in.dma_slot   = mem.rd_dma_rsp.slot;
+    meta_in.dma_poison = mem.rd_dma_rsp.poison;
+    meta_in.dma_error  = mem.rd_dma_rsp.error;
+  end
+
+  eyd_ram_1r1w #(
+      .Width($bits(meta_t)),
+      .Depth(Trackers)
+  ) u_meta (
+      .clk  (clk),
+      .re   (meta_re),
+      .raddr(meta_raddr),
+      .rdata(meta_out),
+      .we   (rd_take),
+      .waddr(mem.rd_trk),
+      .wdata(meta_in)
+  );
+
+  // ==========================================================================
+  // Read check and issue
+  // ==========================================================================
+
+  // A read whose line still has a writeback entry parks in wait_mask and
+  // is checked again after every entry free. A read that hits a lost-line
+  // record never goes to memory and is completed poisoned.
+  logic            arq_valid;
+  logic            arq_pop;
+  logic [TrkW-1:0] arq_head;
+
+  eyd_fifo #(
+      .Width(TrkW),
+      .Depth(Trackers)
+  ) u_ar_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_take),
+      .in_ready (),
+      .in_data  (mem.rd_trk),
+      .out_valid(arq_valid),
+      .out_ready(arq_pop),
+      .out_data (arq_head),
+      .count    ()
+  );
+
+  logic [Trackers-1:0] wait_mask;
+  logic [Trackers-1:0] armed;
+  logic                armed_any;
+  logic [    TrkW-1:0] armed_id;
+
+  always_comb begin
+    armed_any = 1'b0;
+    armed_id  = '0;
+    for (int t = Trackers - 1; t >= 0; t--) begin
+      if (armed[t]) begin
+        armed_any = 1'b1;
+        armed_id  = TrkW'(t);
+      end
+    end
+  end
+
+  // C0 picks a read and registers its line, C1 compares it against the
+  // writeback entries and the lost-line records.
+  logic                 cand_valid;
+  logic [     TrkW-1:0] cand_id;
+  logic                 c0_take;
+  logic                 c1_valid;
+  logic [     TrkW-1:0] c1_id;
+  logic [LineAddrW-1:0] c1_line;
+  logic                 c1_wait;
+  logic                 c1_lost;
+  logic                 c1_issue;
+  logic                 c1_go;
+  logic                 ar_in_ready;
+  logic                 r_done;
+  logic                 lost_done;
+
+  assign cand_valid = armed_any || arq_valid;
+  assign cand_id = armed_any ? armed_id : arq_head;
+  assign c0_take = cand_valid && (!c1_valid || c1_go);
+  assign arq_pop = c0_take && !armed_any;
+
+  assign wbq.check_line = c1_line;
+  assign c1_wait = wbq.check_hit;
+  assign c1_lost = !wbq.check_hit && wbq.check_lost;
+  assign c1_issue = !wbq.check_hit && !wbq.check_lost;
+
+  // one credit return per cycle, so a lost-line completion yields to R
+  assign c1_go = c1_valid && (c1_wait || (c1_lost && !r_done) || (c1_issue && ar_in_ready));
+  assign lost_done = c1_go && c1_lost;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c1_valid <= 1'b0;
+      c1_id    <= '0;
+      c1_line  <= '0;
+    end else if (c0_take) begin
+      c1_valid <= 1'b1;
+      c1_id    <= cand_id;
+      c1_line  <= trk_line[cand_id];
+    end else if (c1_go) begin
+      c1_valid <= 1'b0;
+    end
+  end
+
+  // A read leaves wait_mask when C0 takes it again and returns if C1 still
+  // finds the entry. A free re-arms everything waiting, including a read
+  // that C1 parks in the same cycle, because its compare saw the entry
+  // before the free.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_mask <= '0;
+      armed     <= '0;
+    end else begin
+      logic [Trackers-1:0] next_wait;
+      logic [Trackers-1:0] next_armed;
+      next_wait  = wait_mask;
+      next_armed = armed;
+      if (c0_take && armed_any) begin
+        next_wait[cand_id]  = 1'b0;
+        next_armed[cand_id] = 1'b0;
+      end
+      if (c1_go && c1_wait) next_wait[c1_id] = 1'b1;
+      wait_mask <= next_wait;
+      armed     <= wbq.free_valid ? next_wait : next_armed;
+    end
+  end
+
+  typedef struct packed {
+    logic [TrkW-1:0]      id;
+    logic [LineAddrW-1:0] line;
+  } ar_t;
+
+  ar_t ar_in;
+  ar_t ar_head;
+
+  assign ar_in.id   = c1_id;
+  assign ar_in.line = c1_line;
+
+  eyd_fifo #(
+      .Width($bits(ar_t)),
+      .Depth(2)
+  ) u_ar_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (c1_go && c1_issue),
+      .in_ready (ar_in_ready),
+      .in_data  (ar_in),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data (ar_head),
+      .count    ()
+  );
+
+  assign m_axi_arid    = ar_head.id;
+  assign m_axi_araddr  = {ar_head.line, {LineOffW{1'b0}}};
+  assign m_axi_arlen   = 8'(AxiLen);
+  assign m_axi_arsize  = AxiSize;
+  assign m_axi_arburst = AxiIncr;
+
+  // ==========================================================================
+  // Read data into the fill buffer
+  // ==========================================================================
+
+  // R is never refused. Each beat is registered at the port, then goes to
+  // its tracker's fill buffer line.
+  logic                r_valid_q;
+  logic [    TrkW-1:0] r_id;
+  logic [AxiDataW-1:0] r_data_q;
+  logic [         1:0] r_resp_q;
+  logic                r_last_q;
+  logic                r_user_q;
+  logic                r_beat;
+  logic                r_bad;
+
+  assign m_axi_rready = running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= m_axi_rvalid && m_axi_rready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_rvalid && m_axi_rready) begin
+      r_id     <= m_axi_rid;
+      r_data_q <= m_axi_rdata;
+      r_resp_q <= m_axi_rresp;
+      r_last_q <= m_axi_rlast;
+      r_user_q <= m_axi_ruser;
+    end
+  end
+
+  assign r_beat      = fb_beat[r_id];
+  assign r_bad       = (r_resp_q == RespSlvErr) || (r_resp_q == 2'b11) || r_user_q;
+  assign r_done      = r_valid_q && r_last_q;
+  assign credit_back = r_done || lost_done;
+
+  logic                fb_re;
+  logic [    TrkW-1:0] fb_raddr;
+  logic [AxiDataW-1:0] fb_lo_rdata;
+  logic [AxiDataW-1:0] fb_hi_rdata;
+
+  eyd_ram_1r1w #(
+      .Width(AxiDataW),
+      .Depth(Trackers)
+  ) u_fb_lo (
+      .clk  (clk),
+      .re   (fb_re),
+      .raddr(fb_raddr),
+      .rdata(fb_lo_rdata),
+      .we   (r_valid_q && !r_beat),
+      .waddr(r_id),
+      .wdata(r_data_q)
+  );
+
+  eyd_ram_1r1w #(
+      .Width(AxiDataW),
+      .Depth(Trackers)
+  ) u_fb_hi (
+      .clk  (clk),
+      .re   (fb_re),
+      .raddr(fb_raddr),
+      .rdata(fb_hi_rdata),
+      .we   (r_valid_q && r_beat),
+      .waddr(r_id),
+      .wdata(r_data_q)
+  );
+
+  logic            fill_done_take;
+  logic [TrkW-1:0] fill_done_trk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fb_poison <= '0;
+      fb_beat   <= '0;
+    end else begin
+      if (rd_take) begin
+        fb_poison[mem.rd_trk] <= 1'b0;
+        fb_beat[mem.rd_trk]   <= 1'b0;
+      end
+      if (r_valid_q) begin
+        fb_beat[r_id] <= !r_beat;
+        if (r_bad) fb_poison[r_id] <= 1'b1;
+      end
+      if (lost_done) fb_poison[c1_id] <= 1'b1;
+    end
+  end
+
+  // completed reads, from R or from the lost-line table, never both at once
+  logic            done_valid;
+  logic            done_pop;
+  logic [TrkW-1:0] done_head;
+
+  eyd_fifo #(
+      .Width(TrkW),
+      .Depth(Trackers)
+  ) u_done_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (r_done || lost_done),
+      .in_ready (),
+      .in_data  (r_done ? r_id : c1_id),
+      .out_valid(done_valid),
+      .out_ready(done_pop),
+      .out_data (done_head),
+      .count    ()
+  );
+
+  // ==========================================================================
+  // Read error events
+  // ==========================================================================
+
+  // R cannot be held, so an event that finds the queue full is dropped.
+  // The line is still poisoned.
+  err_event_t ev_in;
+  logic       ev_push;
+
+  always_comb begin
+    ev_in              = '0;
+    ev_in.cls          = ERR_AXI_READ;
+    ev_in.source       = SourceNone;
+    ev_in.source_valid = 1'b0;
+    ev_in.slice        = SliceId;
+    ev_in.slice_valid  = 1'b1;
+    ev_in.addr         = {trk_line[r_id], {LineOffW{1'b0}}};
+    ev_in.syndrome     = 16'({r_user_q, r_resp_q});
+  end
+
+  // one event per line, on its last beat
+  assign ev_push = r_done && (r_bad || fb_poison[r_id]);
+
+  eyd_fifo #(
+      .Width($bits(err_event_t)),
+      .Depth(4)
+  ) u_ev_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ev_push),
+      .in_ready (),
+      .in_data  (ev_in),
+      .out_valid(err.valid),
+      .out_ready(err.ready),
+      .out_data (err.ev),
+      .count    ()
+  );
+
+  // ==========================================================================
+  // Fill dispatch
+  // ==========================================================================
+
+  // The pipeline owns the fill buffer read port in the cycles it asserts
+  // fb_rd_valid. Dispatch reads the buffer and the context in F0 and sends
+  // the fill on in F1, to the op queue or to a response slot reserved at F0.
+  logic                f0_is_op;
+  logic                f0_go;
+  logic                f1_valid;
+  logic                f1_is_op;
+  logic [    TrkW-1:0] f1_trk;
+  logic                f1_poison;
+  logic [SlotCntW-1:0] free_slots;
+  logic [         1:0] opq_count;
+  logic                op_room;
+  logic                slot_room;
+
+  assign f0_is_op   = fb_poison[done_head] || needs_op[done_head];
+  assign op_room    = (32'(opq_count) + 32'(f1_valid && f1_is_op)) < OpDepth;
+  assign slot_room  = (32'(free_slots) > 32'(f1_valid && !f1_is_op));
+  assign f0_go      = done_valid && !mem.fb_rd_valid && (f0_is_op ? op_room : slot_room);
+  assign done_pop   = f0_go;
+
+  assign fb_re      = f0_go || mem.fb_rd_valid;
+  assign fb_raddr   = mem.fb_rd_valid ? mem.fb_rd_trk : done_head;
+  assign meta_re    = f0_go;
+  assign meta_raddr = done_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f1_valid  <= 1'b0;
+      f1_is_op  <= 1'b0;
+      f1_trk    <= '0;
+      f1_poison <= 1'b0;
+    end else begin
+      f1_valid <= f0_go;
+      if (f0_go) begin
+        f1_is_op  <= f0_is_op;
+        f1_trk    <= done_head;
+        f1_poison <= fb_poison[done_head];
+      end
+    end
+  end
+
+  // pipeline fill buffer read, data in the next cycle
+  logic fb_rd_poison_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fb_rd_poison_q <= 1'b0;
+    end else if (mem.fb_rd_valid) begin
+      fb_rd_poison_q <= fb_poison[mem.fb_rd_trk];
+    end
+  end
+
+  assign mem.fb_rd_data   = {fb_hi_rdata, fb_lo_rdata};
+  assign mem.fb_rd_poison = fb_rd_poison_q;
+
+  // ==========================================================================
+  // Fill ops
+  // ==========================================================================
+
+  op_t op_in;
+
+  always_comb begin
+    op_in = '0;
+    op_in.kind = f1_poison ? OPK_FILL_ERR : OPK_FILL_MRG;
+    op_in.trk = f1_trk;
+    op_in.trk_valid = 1'b1;
+    op_in.opcode = meta_out.opcode;
+    op_in.source = meta_out.to_dma ? SourceW'(NumAgents + 32'(meta_out.dma_port)) : meta_out.dest;
+    op_in.tid = meta_out.tid;
+    op_in.line = trk_line[f1_trk];
+    op_in.has_data = 1'b1;
+    op_in.dma_write = meta_out.to_dma && meta_out.dma_write;
+    op_in.dma_port = meta_out.dma_port;
+    op_in.dma_slot = meta_out.dma_slot;
+    op_in.way = meta_out.way;
+    op_in.rsp.data_valid = 1'b1;
+    op_in.rsp.data_poison = f1_poison;
+  end
+
+  eyd_fifo #(
+      .Width($bits(op_t)),
+      .Depth(OpDepth)
+  ) u_op_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (f1_valid && f1_is_op),
+      .in_ready (),
+      .in_data  (op_in),
+      .out_valid(mem.op_valid),
+      .out_ready(mem.op_ready),
+      .out_data (mem.op),
+      .count    (opq_count)
+  );
+
+  // ==========================================================================
+  // Ordinary fills
+  // ==========================================================================
+
+  logic          [LineW-1:0] f1_data;
+  rsp_t                      load_rsp;
+  dma_line_rsp_t             load_dma;
+
+  assign f1_data = {fb_hi_rdata, fb_lo_rdata};
+
+  always_comb begin
+    load_rsp          = '0;
+    load_rsp.opcode   = meta_out.opcode;
+    load_rsp.dest     = meta_out.dest;
+    load_rsp.tid      = meta_out.tid;
+    load_rsp.grant    = meta_out.grant;
+    load_rsp.poison   = meta_out.poison;
+    load_rsp.dirty    = meta_out.dirty;
+    load_rsp.addr     = meta_out.addr;
+    load_rsp.has_data = meta_out.has_data;
+    load_rsp.data     = f1_data;
+    load_rsp.parity   = line_parity(f1_data);
+
+    load_dma          = '0;
+    load_dma.write    = meta_out.dma_write;
+    load_dma.port     = meta_out.dma_port;
+    load_dma.slot     = meta_out.dma_slot;
+    load_dma.poison   = meta_out.dma_poison;
+    load_dma.error    = meta_out.dma_error;
+  end
+
+  // A DMA write miss that reached memory without a merge had a full mask.
+  // Its data is already in the array, so only the write ack is sent.
+  eyd_fill_out #(
+      .Slots(Slots)
+  ) u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load_valid (f1_valid && !f1_is_op),
+      .load_trk   (f1_trk),
+      .load_set   (meta_out.set),
+      .load_way   (meta_out.way),
+      .load_write (!(meta_out.to_dma && meta_out.dma_write)),
+      .load_to_dma(meta_out.to_dma),
+      .load_rsp   (load_rsp),
+      .load_dma   (load_dma),
+      .free_slots (free_slots),
+      .data       (data),
+      .rsp_out    (rsp_out),
+      .dma_out    (dma_out),
+      .done_valid (fill_done_take),
+      .done_trk   (fill_done_trk)
+  );
+
+  assign trk.fill_done_valid = fill_done_take;
+  assign trk.fill_done_id    = fill_done_trk;
+
+endmodule
+/* verilator lint_on PINCONNECTEMPTY */

@@ -1,0 +1,185 @@
+// ============================================================================
+// eyd_fill_out.sv : fill array write and fill response issue
+// ============================================================================
+
+module eyd_fill_out
+  import eyd_pkg::*;
+#(
+    parameter  int unsigned Slots  = 4,
+    localparam int unsigned CountW = $clog2(Slots + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // completed fill, space reserved through free_slots
+    input  logic                       load_valid,
+    input  logic          [  TrkW-1:0] load_trk,
+    input  logic          [  SetW-1:0] load_set,
+    input  logic          [  WayW-1:0] load_way,
+    input  logic                       load_write,
+    input  logic                       load_to_dma,
+    input  rsp_t                       load_rsp,
+    input  dma_line_rsp_t              load_dma,
+    output logic          [CountW-1:0] free_slots,
+
+    // array write, response channels, tracker completion
+           eyd_data_if.fill            data,
+           eyd_chan_if.tx              rsp_out,
+           eyd_chan_if.tx              dma_out,
+    output logic                       done_valid,
+    output logic            [TrkW-1:0] done_trk
+);
+
+  localparam int unsigned PtrW = $clog2(Slots);
+
+  // ==========================================================================
+  // Slots
+  // ==========================================================================
+
+  // Slots complete in load order. The array write and the response of a
+  // slot proceed on their own pointers, so a refused response never holds
+  // up the next array write, and the reverse.
+  typedef struct packed {
+    logic [TrkW-1:0]     trk;
+    logic [SetW-1:0]     set;
+    logic [WayW-1:0]     way;
+    logic                to_dma;
+    rsp_t                rsp;
+    logic                dma_write;
+    logic [1:0]          dma_port;
+    logic [DmaSlotW-1:0] dma_slot;
+    logic                dma_poison;
+    logic                dma_error;
+  } slot_t;
+
+  // data comes from the agent response of the same fill
+  logic unused_dma_data;
+
+  assign unused_dma_data = ^{load_dma.data, load_dma.parity};
+
+  slot_t              slot     [Slots];
+  logic  [ Slots-1:0] occupied;
+  logic  [ Slots-1:0] wr_done;
+  logic  [ Slots-1:0] rsp_done;
+  logic  [  PtrW-1:0] load_ptr;
+  logic  [  PtrW-1:0] wr_ptr;
+  logic  [  PtrW-1:0] rsp_ptr;
+  logic  [  PtrW-1:0] done_ptr;
+
+  logic  [CountW-1:0] wr_ahead;
+  logic               wr_busy;
+  logic               rsp_busy;
+  logic               wr_skip;
+  logic               wr_take;
+  logic               rsp_take;
+  logic               retire;
+
+  assign wr_busy  = occupied[wr_ptr] && !wr_done[wr_ptr];
+  assign rsp_busy = occupied[rsp_ptr] && !rsp_done[rsp_ptr];
+
+  // The write pointer steps over slots loaded without a write. It counts
+  // the slots it has yet to pass, because a full ring looks the same at
+  // the pointer as an empty one.
+  assign wr_skip  = (wr_ahead != '0) && wr_done[wr_ptr];
+
+  assign wr_take  = wr_busy && data.fill_ready;
+  assign rsp_take = rsp_busy && (slot[rsp_ptr].to_dma ? dma_out.ready : rsp_out.ready);
+  assign retire   = occupied[done_ptr] && wr_done[done_ptr] && rsp_done[done_ptr];
+
+  always_comb begin
+    free_slots = '0;
+    for (int s = 0; s < Slots; s++) free_slots += CountW'(!occupied[s]);
+  end
+
+  function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Slots - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupied <= '0;
+      wr_done  <= '0;
+      rsp_done <= '0;
+      load_ptr <= '0;
+      wr_ahead <= '0;
+      wr_ptr   <= '0;
+      rsp_ptr  <= '0;
+      done_ptr <= '0;
+    end else begin
+      if (load_valid) begin
+        occupied[load_ptr] <= 1'b1;
+        wr_done[load_ptr]  <= !load_write;
+        rsp_done[load_ptr] <= 1'b0;
+        load_ptr           <= next_ptr(load_ptr);
+      end
+
+      if (wr_take) wr_done[wr_ptr] <= 1'b1;
+      if (wr_take || wr_skip) wr_ptr <= next_ptr(wr_ptr);
+      wr_ahead <= wr_ahead + CountW'(load_valid) - CountW'(wr_take || wr_skip);
+
+      if (rsp_take) begin
+        rsp_done[rsp_ptr] <= 1'b1;
+        rsp_ptr           <= next_ptr(rsp_ptr);
+      end
+
+      if (retire) begin
+        occupied[done_ptr] <= 1'b0;
+        done_ptr           <= next_ptr(done_ptr);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_valid) begin
+      slot[load_ptr].trk        <= load_trk;
+      slot[load_ptr].set        <= load_set;
+      slot[load_ptr].way        <= load_way;
+      slot[load_ptr].to_dma     <= load_to_dma;
+      slot[load_ptr].rsp        <= load_rsp;
+      slot[load_ptr].dma_write  <= load_dma.write;
+      slot[load_ptr].dma_port   <= load_dma.port;
+      slot[load_ptr].dma_slot   <= load_dma.slot;
+      slot[load_ptr].dma_poison <= load_dma.poison;
+      slot[load_ptr].dma_error  <= load_dma.error;
+    end
+  end
+
+  // ==========================================================================
+  // Array write
+  // ==========================================================================
+
+  assign data.fill_valid = wr_busy;
+  assign data.fill_set = slot[wr_ptr].set;
+  assign data.fill_way = slot[wr_ptr].way;
+  assign data.fill_data = slot[wr_ptr].rsp.data;
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+
+  assign rsp_out.valid = rsp_busy && !slot[rsp_ptr].to_dma;
+  assign rsp_out.msg = slot[rsp_ptr].rsp;
+
+  assign dma_out.valid = rsp_busy && slot[rsp_ptr].to_dma;
+
+  always_comb begin
+    dma_out.msg        = '0;
+    dma_out.msg.write  = slot[rsp_ptr].dma_write;
+    dma_out.msg.port   = slot[rsp_ptr].dma_port;
+    dma_out.msg.slot   = slot[rsp_ptr].dma_slot;
+    dma_out.msg.poison = slot[rsp_ptr].dma_poison;
+    dma_out.msg.error  = slot[rsp_ptr].dma_error;
+    if (!slot[rsp_ptr].dma_write) begin
+      dma_out.msg.data   = slot[rsp_ptr].rsp.data;
+      dma_out.msg.parity = slot[rsp_ptr].rsp.parity;
+    end
+  end
+
+  // ==========================================================================
+  // Completion
+  // ==========================================================================
+
+  assign done_valid = retire;
+  assign done_trk   = slot[done_ptr].trk;
+
+endmodule

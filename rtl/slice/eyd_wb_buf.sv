@@ -1,0 +1,447 @@
+// ============================================================================
+// eyd_wb_buf.sv : writeback buffer and AXI write issue
+// ============================================================================
+
+// FIFO ready and count outputs stay open where the depth covers every entry
+/* verilator lint_off PINCONNECTEMPTY */
+module eyd_wb_buf
+  import eyd_pkg::*;
+#(
+    parameter logic [SliceW-1:0] SliceId = '0
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+           eyd_wb_if.wb             wb,
+           eyd_err_if.src           err,
+    input  logic                    lost_clear,
+    output logic          [WbIdW:0] live_count,
+    output logic          [    4:0] lost_count
+);
+
+  localparam int unsigned Entries = NumWbEntries;
+  localparam int unsigned EvDepth = 4;
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+
+  logic [Entries-1:0]                valid;
+  logic [Entries-1:0]                retried;
+  logic [Entries-1:0]                poison;
+  logic [Entries-1:0][LineAddrW-1:0] line;
+
+  logic                              alloc_take;
+  logic                              data_take;
+  logic                              free_ok;
+  logic                              free_lost;
+  logic [  WbIdW-1:0]                free_ok_id;
+  logic [  WbIdW-1:0]                free_lost_id;
+  logic                              retry_set;
+  logic [  WbIdW-1:0]                retry_id;
+
+  // The next free entry is chosen a cycle ahead from the next valid vector,
+  // so alloc_avail and alloc_id leave flops for the pipeline's stage P.
+  logic [Entries-1:0]                valid_next;
+  logic                              avail_next;
+  logic [  WbIdW-1:0]                id_next;
+
+  assign alloc_take = wb.alloc_valid && wb.alloc_avail;
+  assign data_take  = wb.data_valid;
+
+  always_comb begin
+    valid_next = valid;
+    if (alloc_take) valid_next[wb.alloc_id] = 1'b1;
+    if (free_ok) valid_next[free_ok_id] = 1'b0;
+    if (free_lost) valid_next[free_lost_id] = 1'b0;
+  end
+
+  always_comb begin
+    avail_next = 1'b0;
+    id_next    = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (!valid_next[e]) begin
+        avail_next = 1'b1;
+        id_next    = WbIdW'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb.alloc_avail <= 1'b0;
+      wb.alloc_id    <= '0;
+    end else begin
+      wb.alloc_avail <= avail_next;
+      wb.alloc_id    <= id_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid   <= '0;
+      retried <= '0;
+      poison  <= '0;
+    end else begin
+      valid <= valid_next;
+      if (alloc_take) retried[wb.alloc_id] <= 1'b0;
+      if (data_take) poison[wb.data_id] <= wb.data_poison;
+      if (retry_set) begin
+        retried[retry_id] <= 1'b1;
+        poison[retry_id]  <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_take) line[wb.alloc_id] <= wb.alloc_line;
+  end
+
+  always_comb begin
+    live_count = '0;
+    for (int e = 0; e < Entries; e++) live_count += (WbIdW + 1)'(valid[e]);
+  end
+
+  assign wb.any_pending = (valid != '0);
+  assign wb.free_valid  = free_ok || free_lost;
+
+  // same-line check for memory reads
+  always_comb begin
+    wb.check_hit = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      if (valid[e] && (line[e] == wb.check_line)) wb.check_hit = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Line storage
+  // ==========================================================================
+
+  logic             ram_re;
+  logic [WbIdW-1:0] ram_raddr;
+  logic [LineW-1:0] ram_rdata;
+
+  eyd_ram_1r1w #(
+      .Width(LineW),
+      .Depth(Entries)
+  ) u_ram (
+      .clk  (clk),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata),
+      .we   (data_take),
+      .waddr(wb.data_id),
+      .wdata(wb.data)
+  );
+
+  // ==========================================================================
+  // Issue queues
+  // ==========================================================================
+
+  // Entries queue for issue when their data lands. A write answered with an
+  // error goes to the retry queue, which is served first.
+  logic             issue_valid;
+  logic             issue_pop;
+  logic [WbIdW-1:0] issue_id;
+  logic             retry_valid;
+  logic             retry_pop;
+  logic [WbIdW-1:0] retry_head;
+  logic             retry_in_ready;
+
+  eyd_fifo #(
+      .Width(WbIdW),
+      .Depth(Entries)
+  ) u_issue_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (data_take),
+      .in_ready (),
+      .in_data  (wb.data_id),
+      .out_valid(issue_valid),
+      .out_ready(issue_pop),
+      .out_data (issue_id),
+      .count    ()
+  );
+
+  eyd_fifo #(
+      .Width(WbIdW),
+      .Depth(Entries)
+  ) u_retry_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (retry_set),
+      .in_ready (retry_in_ready),
+      .in_data  (retry_id),
+      .out_valid(retry_valid),
+      .out_ready(retry_pop),
+      .out_data (retry_head),
+      .count    ()
+  );
+
+  // ==========================================================================
+  // Read and stage
+  // ==========================================================================
+
+  // The RAM read takes a cycle, so a line slot is reserved when the read is
+  // issued. Two line slots keep the W channel busy back to back.
+  typedef struct packed {
+    logic             poison;
+    logic [LineW-1:0] data;
+  } wline_t;
+
+  localparam int unsigned WDepth = 2;
+
+  logic             rd_pending;
+  logic [WbIdW-1:0] rd_id;
+  logic             pick_valid;
+  logic [WbIdW-1:0] pick_id;
+  logic [      1:0] wq_count;
+  logic             aw_in_ready;
+  logic             slot_free;
+
+  assign pick_valid = retry_valid || issue_valid;
+  assign pick_id    = retry_valid ? retry_head : issue_id;
+  assign slot_free  = (32'(wq_count) + 32'(rd_pending)) < WDepth;
+  assign ram_re     = pick_valid && slot_free && aw_in_ready;
+  assign ram_raddr  = pick_id;
+  assign retry_pop  = ram_re && retry_valid;
+  assign issue_pop  = ram_re && !retry_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_pending <= 1'b0;
+      rd_id      <= '0;
+    end else begin
+      rd_pending <= ram_re;
+      if (ram_re) rd_id <= pick_id;
+    end
+  end
+
+  // write address queue, pushed with the read
+  typedef struct packed {
+    logic [WbIdW-1:0]     id;
+    logic [LineAddrW-1:0] line;
+  } aw_t;
+
+  aw_t  aw_in;
+  aw_t  aw_head;
+  logic aw_valid;
+
+  assign aw_in.id   = pick_id;
+  assign aw_in.line = line[pick_id];
+
+  eyd_fifo #(
+      .Width($bits(aw_t)),
+      .Depth(WDepth)
+  ) u_aw_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ram_re),
+      .in_ready (aw_in_ready),
+      .in_data  (aw_in),
+      .out_valid(aw_valid),
+      .out_ready(wb.aw_ready),
+      .out_data (aw_head),
+      .count    ()
+  );
+
+  assign wb.aw_valid = aw_valid;
+  assign wb.aw_addr  = {aw_head.line, {LineOffW{1'b0}}};
+
+  // write data queue, one line per entry
+  wline_t wq_in;
+  wline_t wq_head;
+  logic   wq_valid;
+  logic   wq_pop;
+  logic   beat;
+
+  assign wq_in.poison = poison[rd_id];
+  assign wq_in.data   = ram_rdata;
+
+  eyd_fifo #(
+      .Width($bits(wline_t)),
+      .Depth(WDepth)
+  ) u_w_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_pending),
+      .in_ready (),
+      .in_data  (wq_in),
+      .out_valid(wq_valid),
+      .out_ready(wq_pop),
+      .out_data (wq_head),
+      .count    (wq_count)
+  );
+
+  assign wb.w_valid = wq_valid;
+  assign wb.w_data  = beat ? wq_head.data[LineW-1-:AxiDataW] : wq_head.data[AxiDataW-1:0];
+  assign wb.w_last  = beat;
+  assign wb.w_user  = wq_head.poison;
+  assign wq_pop     = wq_valid && wb.w_ready && beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat <= 1'b0;
+    end else if (wb.w_valid && wb.w_ready) begin
+      beat <= !beat;
+    end
+  end
+
+  // ==========================================================================
+  // Write responses
+  // ==========================================================================
+
+  // Writes share one AXI ID, so responses return in address issue order.
+  logic             out_valid;
+  logic [WbIdW-1:0] out_id;
+  logic             b_take;
+  logic             b_error;
+  logic             lost_ins_ready;
+  logic             lost_q_ready;
+
+  eyd_fifo #(
+      .Width(WbIdW),
+      .Depth(Entries)
+  ) u_out_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wb.aw_valid && wb.aw_ready),
+      .in_ready (),
+      .in_data  (aw_head.id),
+      .out_valid(out_valid),
+      .out_ready(b_take),
+      .out_data (out_id),
+      .count    ()
+  );
+
+  logic       ev_in_ready;
+
+  // Responses are registered at the port in a two-entry queue, which is
+  // closed until the first cycle out of reset.
+  logic       running;
+  logic       b_in_ready;
+  logic       b_valid;
+  logic [1:0] b_resp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  eyd_fifo #(
+      .Width(2),
+      .Depth(2)
+  ) u_b_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wb.b_valid && running),
+      .in_ready (b_in_ready),
+      .in_data  (wb.b_resp),
+      .out_valid(b_valid),
+      .out_ready(b_take),
+      .out_data (b_resp),
+      .count    ()
+  );
+
+  assign wb.b_ready = b_in_ready && running;
+  assign b_error    = (b_resp == 2'b10) || (b_resp == 2'b11);
+
+  // an error response needs room in the retry, lost and event queues
+  assign b_take     = b_valid && out_valid && lost_q_ready && ev_in_ready && retry_in_ready;
+
+  assign free_ok    = b_take && !b_error;
+  assign free_ok_id = out_id;
+  assign retry_set  = b_take && b_error && !retried[out_id];
+  assign retry_id   = out_id;
+
+  logic lost_push;
+
+  assign lost_push = b_take && b_error && retried[out_id];
+
+  // ==========================================================================
+  // Lost lines
+  // ==========================================================================
+
+  // An entry whose retry failed stays valid, and keeps holding off reads of
+  // its line, until its lost-line record is in place.
+  logic             lost_valid;
+  logic [WbIdW-1:0] lost_id;
+  logic             lost_done_valid;
+  logic             lost_done_ready;
+  logic [WbIdW-1:0] lost_done_id;
+
+  eyd_fifo #(
+      .Width(WbIdW),
+      .Depth(4)
+  ) u_lost_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lost_push),
+      .in_ready (lost_q_ready),
+      .in_data  (out_id),
+      .out_valid(lost_valid),
+      .out_ready(lost_ins_ready),
+      .out_data (lost_id),
+      .count    ()
+  );
+
+  eyd_lost_lines #(
+      .NumRecords(16),
+      .IdW       (WbIdW)
+  ) u_lost (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ins_valid (lost_valid),
+      .ins_ready (lost_ins_ready),
+      .ins_line  (line[lost_id]),
+      .ins_id    (lost_id),
+      .done_valid(lost_done_valid),
+      .done_ready(lost_done_ready),
+      .done_id   (lost_done_id),
+      .check_line(wb.check_line),
+      .check_hit (wb.check_lost),
+      .clear     (lost_clear),
+      .count     (lost_count)
+  );
+
+  // one free per cycle, so the OKAY path goes first
+  assign lost_done_ready = !free_ok;
+  assign free_lost       = lost_done_valid && lost_done_ready;
+  assign free_lost_id    = lost_done_id;
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+
+  err_event_t ev_in;
+  logic       ev_push;
+
+  always_comb begin
+    ev_in              = '0;
+    ev_in.cls          = retried[out_id] ? ERR_AXI_WRITE_LOST : ERR_AXI_WRITE;
+    ev_in.source       = SourceNone;
+    ev_in.source_valid = 1'b0;
+    ev_in.slice        = SliceId;
+    ev_in.slice_valid  = 1'b1;
+    ev_in.addr         = {line[out_id], {LineOffW{1'b0}}};
+    ev_in.syndrome     = 16'(b_resp);
+  end
+
+  assign ev_push = b_take && b_error;
+
+  eyd_fifo #(
+      .Width($bits(err_event_t)),
+      .Depth(EvDepth)
+  ) u_ev_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ev_push),
+      .in_ready (ev_in_ready),
+      .in_data  (ev_in),
+      .out_valid(err.valid),
+      .out_ready(err.ready),
+      .out_data (err.ev),
+      .count    ()
+  );
+
+endmodule
+/* verilator lint_on PINCONNECTEMPTY */
