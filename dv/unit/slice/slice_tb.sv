@@ -1,0 +1,761 @@
+// ============================================================================
+// slice_tb.sv : directed slice test against a simple memory model
+// ============================================================================
+
+module slice_tb;
+
+  import eyd_pkg::*;
+  import slice_tb_pkg::*;
+
+  localparam int unsigned Sets = 256;
+  localparam int unsigned Watchdog = 30000;
+  localparam int unsigned HitBudget = 7;
+  localparam int unsigned RspWait = 3000;
+
+  // Egress, ingress and the crossbar put at least three cycles between a
+  // response leaving the slice and the same agent's next request. The
+  // +turn=<n> plusarg shortens this to probe the tracker release.
+  int unsigned agent_turn;
+
+  initial begin
+    if (!$value$plusargs("turn=%d", agent_turn)) agent_turn = 3;
+  end
+
+  // ==========================================================================
+  // Clock, reset and cycle count
+  // ==========================================================================
+
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                           req_valid;
+  logic                           req_ready;
+  msg_t                           req_msg;
+  logic          [NumSources-1:0] src_full;
+  logic                           rsp_in_valid;
+  msg_t                           rsp_in_msg;
+  logic                           dma_valid;
+  logic                           dma_ready;
+  dma_line_t                      dma_msg;
+  logic                           fwd_valid;
+  logic                           fwd_ready;
+  fwd_t                           fwd_msg;
+  logic                           rsp_valid;
+  logic                           rsp_ready;
+  rsp_t                           rsp_msg;
+  logic                           dma_rsp_valid;
+  logic                           dma_rsp_ready;
+  dma_line_rsp_t                  dma_rsp_msg;
+
+  logic                           arvalid;
+  logic                           arready;
+  logic          [    AxiIdW-1:0] arid;
+  logic          [     AddrW-1:0] araddr;
+  logic          [           7:0] arlen;
+  logic          [           2:0] arsize;
+  logic          [           1:0] arburst;
+  logic                           rvalid;
+  logic                           rready;
+  logic          [    AxiIdW-1:0] rid;
+  logic          [  AxiDataW-1:0] rdata;
+  logic          [           1:0] rresp;
+  logic                           rlast;
+  logic                           ruser;
+  logic                           awvalid;
+  logic                           awready;
+  logic          [    AxiIdW-1:0] awid;
+  logic          [     AddrW-1:0] awaddr;
+  logic          [           7:0] awlen;
+  logic          [           2:0] awsize;
+  logic          [           1:0] awburst;
+  logic                           wvalid;
+  logic                           wready;
+  logic          [  AxiDataW-1:0] wdata;
+  logic          [  AxiStrbW-1:0] wstrb;
+  logic                           wlast;
+  logic                           wuser;
+  logic                           bvalid;
+  logic                           bready;
+  logic          [    AxiIdW-1:0] bid;
+  logic          [           1:0] bresp;
+
+  cfg_t                           cfg;
+  logic                           mnt_valid;
+  logic                           mnt_ready;
+  logic                           mnt_done;
+  logic                           dir_valid;
+  logic          [      WayW-1:0] dir_way;
+  dir_entry_t                     dir_entry;
+  logic          [     RripW-1:0] dir_rrip;
+  logic          [ NumAgents-1:0] fence_req;
+  logic                           sweep_busy;
+  logic          [        TrkW:0] trk_live;
+  logic          [       WbIdW:0] wb_live;
+  logic          [        TrkW:0] reads_live;
+  logic          [          31:0] scrub_count;
+  logic                           err_valid;
+  logic                           err_ready;
+  err_event_t                     err_ev;
+
+  eyd_slice #(
+    .Sets   (Sets),
+    .SliceId('0)
+  ) u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_valid    (req_valid),
+    .req_ready    (req_ready),
+    .req_msg      (req_msg),
+    .src_full     (src_full),
+    .rsp_in_valid (rsp_in_valid),
+    .rsp_in_msg   (rsp_in_msg),
+    .dma_valid    (dma_valid),
+    .dma_ready    (dma_ready),
+    .dma_msg      (dma_msg),
+    .fwd_valid    (fwd_valid),
+    .fwd_ready    (fwd_ready),
+    .fwd_msg      (fwd_msg),
+    .rsp_valid    (rsp_valid),
+    .rsp_ready    (rsp_ready),
+    .rsp_msg      (rsp_msg),
+    .dma_rsp_valid(dma_rsp_valid),
+    .dma_rsp_ready(dma_rsp_ready),
+    .dma_rsp_msg  (dma_rsp_msg),
+    .m_axi_arvalid(arvalid),
+    .m_axi_arready(arready),
+    .m_axi_arid   (arid),
+    .m_axi_araddr (araddr),
+    .m_axi_arlen  (arlen),
+    .m_axi_arsize (arsize),
+    .m_axi_arburst(arburst),
+    .m_axi_rvalid (rvalid),
+    .m_axi_rready (rready),
+    .m_axi_rid    (rid),
+    .m_axi_rdata  (rdata),
+    .m_axi_rresp  (rresp),
+    .m_axi_rlast  (rlast),
+    .m_axi_ruser  (ruser),
+    .m_axi_awvalid(awvalid),
+    .m_axi_awready(awready),
+    .m_axi_awid   (awid),
+    .m_axi_awaddr (awaddr),
+    .m_axi_awlen  (awlen),
+    .m_axi_awsize (awsize),
+    .m_axi_awburst(awburst),
+    .m_axi_wvalid (wvalid),
+    .m_axi_wready (wready),
+    .m_axi_wdata  (wdata),
+    .m_axi_wstrb  (wstrb),
+    .m_axi_wlast  (wlast),
+    .m_axi_wuser  (wuser),
+    .m_axi_bvalid (bvalid),
+    .m_axi_bready (bready),
+    .m_axi_bid    (bid),
+    .m_axi_bresp  (bresp),
+    .cfg          (cfg),
+    .mnt_valid    (mnt_valid),
+    .mnt_ready    (mnt_ready),
+    .mnt_op       (MNT_FLUSH),
+    .mnt_all      (1'b0),
+    .mnt_start    ('0),
+    .mnt_end      ('0),
+    .mnt_agents   ('0),
+    .mnt_set      ('0),
+    .mnt_done     (mnt_done),
+    .dir_valid    (dir_valid),
+    .dir_way      (dir_way),
+    .dir_entry    (dir_entry),
+    .dir_rrip     (dir_rrip),
+    .fence_req    (fence_req),
+    .sweep_busy   (sweep_busy),
+    .trk_live     (trk_live),
+    .wb_live      (wb_live),
+    .reads_live   (reads_live),
+    .scrub_count  (scrub_count),
+    .err_valid    (err_valid),
+    .err_ready    (err_ready),
+    .err_ev       (err_ev)
+  );
+
+  slice_axi_mem u_mem (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .arvalid(arvalid),
+    .arready(arready),
+    .arid   (arid),
+    .araddr (araddr),
+    .arlen  (arlen),
+    .arsize (arsize),
+    .arburst(arburst),
+    .rvalid (rvalid),
+    .rready (rready),
+    .rid    (rid),
+    .rdata  (rdata),
+    .rresp  (rresp),
+    .rlast  (rlast),
+    .ruser  (ruser),
+    .awvalid(awvalid),
+    .awready(awready),
+    .awid   (awid),
+    .awaddr (awaddr),
+    .awlen  (awlen),
+    .awsize (awsize),
+    .awburst(awburst),
+    .wvalid (wvalid),
+    .wready (wready),
+    .wdata  (wdata),
+    .wstrb  (wstrb),
+    .wlast  (wlast),
+    .wuser  (wuser),
+    .bvalid (bvalid),
+    .bready (bready),
+    .bid    (bid),
+    .bresp  (bresp)
+  );
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  always_comb begin
+    cfg                = '0;
+    cfg.way_mask       = {NumPartitions{16'hffff}};
+    cfg.way_mask[1]    = 16'h0001;
+    cfg.allowed_parts  = {NumSources{8'hff}};
+    cfg.quota          = {NumSources{7'(QuotaReset)}};
+    cfg.fwd_timeout    = 16'(FwdTimeoutReset);
+    cfg.egress_timeout = 16'(EgressTimeoutReset);
+  end
+
+  // ==========================================================================
+  // Failure bookkeeping
+  // ==========================================================================
+
+  int unsigned errors;
+  string       first_error;
+  string       test_name;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "slice_smoke";
+  end
+
+  function automatic void fail(string why);
+    if (errors == 0) first_error = why;
+    errors++;
+    $display("[%0d] ERROR %s", cycle, why);
+  endfunction
+
+  // ==========================================================================
+  // Agent models: private copies and answers to forwards
+  // ==========================================================================
+
+  logic            [LineW-1:0] copy         [NumAgents] [logic [LineAddrW-1:0]];
+  logic                        copy_dirty   [NumAgents] [logic [LineAddrW-1:0]];
+  msg_t                        answer_q     [        $];
+  rsp_t                        rsp_q        [        $];
+  longint unsigned             rsp_cycle_q  [        $];
+  fwd_t                        ack_q        [        $];
+  int unsigned                 answers_sent;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rsp_valid && rsp_ready) begin
+        rsp_q.push_back(rsp_msg);
+        rsp_cycle_q.push_back(cycle);
+      end
+
+      if (dma_rsp_valid && dma_rsp_ready) fail("unexpected DMA response");
+
+      if (err_valid && err_ready) begin
+        if (axi_err_on && (err_ev.cls == ERR_AXI_READ) &&
+            (err_ev.addr[AddrW-1:LineOffW] == u_mem.err_line)) begin
+          axi_err_events++;
+        end else begin
+          fail($sformatf("error event class %0d addr %h", err_ev.cls, err_ev.addr));
+        end
+      end
+
+      if (!u_dut.pipe_adv && !sweep_busy) stall_cycles++;
+      if (u_dut.pipe_adv && u_dut.u_tag_pipe.t2_valid && u_dut.u_tag_pipe.t2_tag_ovr) begin
+        set_bypasses++;
+      end
+
+      if (fwd_valid && fwd_ready) begin
+        logic [LineAddrW-1:0] line;
+        line = fwd_msg.addr[AddrW-1:LineOffW];
+        for (int a = 0; a < NumAgents; a++) begin
+          if (fwd_msg.dest[a]) begin
+            case (fwd_msg.opcode)
+              OP_PUT_ACK: ack_q.push_back(fwd_msg);
+              OP_INV: begin
+                answer_q.push_back(make_msg(
+                                   OP_INV_ACK, a, fwd_msg.tid, '0, fwd_msg.addr, 1'b0, 1'b0, '0));
+                copy[a].delete(line);
+                copy_dirty[a].delete(line);
+              end
+              OP_FWD_GETS, OP_FWD_GETM: begin
+                if (!copy[a].exists(line)) begin
+                  fail($sformatf("forward %h to agent %0d without a copy", fwd_msg.addr, a));
+                end else begin
+                  answer_q.push_back(make_msg(
+                                     OP_DATA,
+                                     a,
+                                     fwd_msg.tid,
+                                     '0,
+                                     fwd_msg.addr,
+                                     1'b1,
+                                     copy_dirty[a][line],
+                                     copy[a][line]
+                                     ));
+                  if (fwd_msg.opcode == OP_FWD_GETM) begin
+                    copy[a].delete(line);
+                    copy_dirty[a].delete(line);
+                  end else begin
+                    copy_dirty[a][line] = 1'b0;
+                  end
+                end
+              end
+              default:    fail($sformatf("unexpected forward opcode %h", fwd_msg.opcode));
+            endcase
+          end
+        end
+      end
+    end
+  end
+
+  // one answer per cycle, a few cycles after its forward
+  always @(negedge clk) begin
+    rsp_in_valid = 1'b0;
+    rsp_in_msg   = '0;
+    if (rst_n && answer_q.size() != 0 && (cycle % 3 == 0)) begin
+      rsp_in_valid = 1'b1;
+      rsp_in_msg   = answer_q.pop_front();
+      answers_sent++;
+    end
+  end
+
+  // pipeline trace at P, with +trace
+  bit trace_on;
+
+  initial trace_on = $test$plusargs("trace");
+
+  // +axi_err runs the memory read error sequence instead
+  bit          axi_err_on;
+  int unsigned axi_err_events;
+  int unsigned stall_cycles;
+  int unsigned set_bypasses;
+
+  initial axi_err_on = $test$plusargs("axi_err");
+
+  // with +stall the forward and response planes refuse at random
+  bit          stall_on;
+  int unsigned stall_seed;
+  int unsigned ready_pct;
+
+  initial begin
+    stall_on = $test$plusargs("stall");
+    if (!$value$plusargs("seed=%d", stall_seed)) stall_seed = 1;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 30;
+    void'($urandom(stall_seed));
+  end
+
+  always @(negedge clk) begin
+    if (stall_on) begin
+      rsp_ready = ($urandom_range(0, 99) < ready_pct);
+      fwd_ready = ($urandom_range(0, 99) < ready_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trace_on && rst_n && u_dut.p_valid && u_dut.pipe_adv) begin
+      $display(
+          "[%0d] P kind %0d trk %0d/%0d op %h src %0d line %h hit %0d way %0d act %0d dir_wr %0d vic %0d mem %0d fwd %0d rsp %0d",
+          cycle, u_dut.p_op.kind, u_dut.p_op.trk_valid, u_dut.p_op.trk, u_dut.p_op.opcode,
+          u_dut.p_op.source, u_dut.p_op.line, u_dut.u_pipe_p.hit, u_dut.u_pipe_p.hit_way,
+          u_dut.u_pipe_p.pout.trk_action, u_dut.u_pipe_p.pout.dir_write,
+          u_dut.u_pipe_p.pout.vic_trk_alloc, u_dut.u_pipe_p.pout.mem_read,
+          u_dut.u_pipe_p.pout.fwd_valid, u_dut.u_pipe_p.pout.rsp_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Request and response tasks
+  // ==========================================================================
+
+  task automatic send(input msg_t msg, output longint unsigned accepted);
+    @(negedge clk);
+    req_valid = 1'b1;
+    req_msg   = msg;
+    #1;
+    while (!req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    accepted = cycle;
+    @(posedge clk);
+    #1;
+    req_valid = 1'b0;
+    req_msg   = '0;
+  endtask
+
+  task automatic wait_rsp(input int unsigned agent, input logic [TagIdW-1:0] tid, output rsp_t rsp,
+                          output longint unsigned seen);
+    int unsigned waited;
+    bit          found;
+    waited = 0;
+    found  = 0;
+    while (!found) begin
+      for (int i = 0; i < rsp_q.size(); i++) begin
+        if (!found && rsp_q[i].dest == AgentW'(agent) && rsp_q[i].tid == tid) begin
+          rsp   = rsp_q[i];
+          seen  = rsp_cycle_q[i];
+          found = 1;
+          rsp_q.delete(i);
+          rsp_cycle_q.delete(i);
+        end
+      end
+      if (!found) begin
+        @(posedge clk);
+        #1;
+        waited++;
+        if (waited > RspWait) begin
+          fail($sformatf("no response for agent %0d tid %h", agent, tid));
+          rsp = '0;
+          return;
+        end
+      end
+    end
+  endtask
+
+  task automatic wait_put_ack(input int unsigned agent, input logic [AddrW-1:0] addr);
+    int unsigned waited;
+    bit          found;
+    waited = 0;
+    found  = 0;
+    while (!found) begin
+      for (int i = 0; i < ack_q.size(); i++) begin
+        if (!found && ack_q[i].dest[agent] && ack_q[i].addr == addr) begin
+          found = 1;
+          ack_q.delete(i);
+        end
+      end
+      if (!found) begin
+        @(posedge clk);
+        #1;
+        waited++;
+        if (waited > RspWait) begin
+          fail($sformatf("no Put-Ack for agent %0d addr %h", agent, addr));
+          return;
+        end
+      end
+    end
+  endtask
+
+  // a data response with the granted state and the expected line
+  task automatic check_data(input string what, input rsp_t rsp, input grant_e grant,
+                            input logic [LineW-1:0] data);
+    if (rsp.opcode != OP_DATA_RSP) fail($sformatf("%s: opcode %h", what, rsp.opcode));
+    else if (rsp.grant != grant)
+      fail($sformatf("%s: grant %0d, expected %0d", what, rsp.grant, grant));
+    else if (rsp.poison) fail($sformatf("%s: poisoned", what));
+    else if (!rsp.has_data || rsp.data != data) fail($sformatf("%s: data mismatch", what));
+    else if (rsp.parity != line_parity(rsp.data)) fail($sformatf("%s: parity", what));
+  endtask
+
+  task automatic check_poisoned(input string what, input rsp_t rsp, input grant_e grant);
+    if (rsp.opcode != OP_DATA_RSP) fail($sformatf("%s: opcode %h", what, rsp.opcode));
+    else if (rsp.grant != grant)
+      fail($sformatf("%s: grant %0d, expected %0d", what, rsp.grant, grant));
+    else if (!rsp.poison) fail($sformatf("%s: not poisoned", what));
+  endtask
+
+  // ==========================================================================
+  // Agent operations
+  // ==========================================================================
+
+  logic [ LineW-1:0] expect_line[logic [LineAddrW-1:0]];
+  logic [TagIdW-1:0] next_tid;
+
+  function automatic logic [LineW-1:0] expected(logic [AddrW-1:0] addr);
+    logic [LineAddrW-1:0] line;
+    line = addr[AddrW-1:LineOffW];
+    return expect_line.exists(line) ? expect_line[line] : init_line(line);
+  endfunction
+
+  task automatic get(input string what, input int unsigned agent, input logic [OpcodeW-1:0] opcode,
+                     input logic [PartW-1:0] part, input logic [AddrW-1:0] addr,
+                     input grant_e grant, output int unsigned latency, input bit poisoned = 0);
+    rsp_t                         rsp;
+    longint unsigned              accepted;
+    longint unsigned              seen;
+    logic            [TagIdW-1:0] tid;
+    tid      = next_tid;
+    next_tid = next_tid + 1;
+    send(make_msg(opcode, agent, tid, part, addr, 1'b0, 1'b0, '0), accepted);
+    wait_rsp(agent, tid, rsp, seen);
+    latency = int'(seen - accepted) + 1;
+    while (cycle < seen + longint'(agent_turn)) idle(1);
+    if (poisoned) check_poisoned(what, rsp, grant);
+    else check_data(what, rsp, grant, expected(addr));
+    copy[agent][addr[AddrW-1:LineOffW]]       = rsp.data;
+    copy_dirty[agent][addr[AddrW-1:LineOffW]] = 1'b0;
+    $display("[%0d] %s: agent %0d %s %h grant %0d in %0d cycles", cycle, what, agent,
+             (opcode == OP_GETS) ? "GetS" : "GetM", addr, rsp.grant, latency);
+  endtask
+
+  task automatic put_m(input string what, input int unsigned agent, input logic [PartW-1:0] part,
+                       input logic [AddrW-1:0] addr, input int unsigned stamp);
+    longint unsigned                 accepted;
+    logic            [LineAddrW-1:0] line;
+    logic            [    LineW-1:0] data;
+    line = addr[AddrW-1:LineOffW];
+    data = agent_line(line, stamp);
+    send(make_msg(OP_PUTM, agent, next_tid, part, addr, 1'b1, 1'b1, data), accepted);
+    next_tid          = next_tid + 1;
+    expect_line[line] = data;
+    copy[agent].delete(line);
+    copy_dirty[agent].delete(line);
+    wait_put_ack(agent, addr);
+    $display("[%0d] %s: agent %0d PutM %h acknowledged", cycle, what, agent, addr);
+  endtask
+
+  task automatic put_s(input string what, input int unsigned agent, input logic [AddrW-1:0] addr);
+    longint unsigned accepted;
+    send(make_msg(OP_PUTS, agent, next_tid, '0, addr, 1'b0, 1'b0, '0), accepted);
+    next_tid = next_tid + 1;
+    copy[agent].delete(addr[AddrW-1:LineOffW]);
+    copy_dirty[agent].delete(addr[AddrW-1:LineOffW]);
+    wait_put_ack(agent, addr);
+    $display("[%0d] %s: agent %0d PutS %h acknowledged", cycle, what, agent, addr);
+  endtask
+
+  // Requests from several agents back to back, answers collected after.
+  // Line i of a burst: consecutive ops rotate over the given number of sets,
+  // so an op meets the write of its set from one, two or three slots ahead.
+  function automatic logic [AddrW-1:0] burst_addr(logic [AddrW-1:0] base, int unsigned i,
+                                                  int unsigned sets);
+    return base + AddrW'((i / sets) << 14) + AddrW'((i % sets) << 6);
+  endfunction
+
+  task automatic burst_get(input string what, input int unsigned first_agent,
+                           input int unsigned count, input logic [OpcodeW-1:0] opcode,
+                           input logic [AddrW-1:0] base, input grant_e grant,
+                           input int unsigned sets = 1);
+    logic            [TagIdW-1:0] tids     [NumAgents];
+    longint unsigned              accepted;
+    longint unsigned              seen;
+    rsp_t                         rsp;
+    for (int i = 0; i < count; i++) begin
+      tids[i]  = next_tid;
+      next_tid = next_tid + 1;
+      send(make_msg(opcode, first_agent + i, tids[i], '0, burst_addr(base, i, sets), 1'b0, 1'b0, '0
+           ), accepted);
+    end
+    for (int i = 0; i < count; i++) begin
+      logic [AddrW-1:0] addr;
+      addr = burst_addr(base, i, sets);
+      wait_rsp(first_agent + i, tids[i], rsp, seen);
+      check_data($sformatf("%s[%0d]", what, i), rsp, grant, expected(addr));
+      copy[first_agent+i][addr[AddrW-1:LineOffW]]       = rsp.data;
+      copy_dirty[first_agent+i][addr[AddrW-1:LineOffW]] = 1'b0;
+    end
+    idle(agent_turn);
+    $display("[%0d] %s: %0d agents done", cycle, what, count);
+  endtask
+
+  task automatic burst_put_s(input string what, input int unsigned first_agent,
+                             input int unsigned count, input logic [AddrW-1:0] base,
+                             input int unsigned sets = 1);
+    longint unsigned accepted;
+    for (int i = 0; i < count; i++) begin
+      logic [AddrW-1:0] addr;
+      addr = burst_addr(base, i, sets);
+      send(make_msg(OP_PUTS, first_agent + i, next_tid, '0, addr, 1'b0, 1'b0, '0), accepted);
+      next_tid = next_tid + 1;
+      copy[first_agent+i].delete(addr[AddrW-1:LineOffW]);
+      copy_dirty[first_agent+i].delete(addr[AddrW-1:LineOffW]);
+    end
+    for (int i = 0; i < count; i++) wait_put_ack(first_agent + i, burst_addr(base, i, sets));
+    idle(agent_turn);
+    $display("[%0d] %s: %0d Put-Acks", cycle, what, count);
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    errors++;
+    $display("TEST FAILED %s: watchdog after %0d cycles", test_name, Watchdog);
+    $finish;
+  end
+
+  // ==========================================================================
+  // Directed sequence
+  // ==========================================================================
+
+  // lines in distinct sets, and two lines that share set 17
+  localparam logic [AddrW-1:0] LineX = AddrW'({26'd1, 8'd5, 6'd0});
+  localparam logic [AddrW-1:0] LineY = AddrW'({26'd2, 8'd9, 6'd0});
+  localparam logic [AddrW-1:0] LineZ1 = AddrW'({26'd3, 8'd17, 6'd0});
+  localparam logic [AddrW-1:0] LineZ2 = AddrW'({26'd4, 8'd17, 6'd0});
+  localparam logic [AddrW-1:0] LineBurst = AddrW'({26'd8, 8'd33, 6'd0});
+  localparam logic [AddrW-1:0] LineRotate2 = AddrW'({26'd8, 8'd41, 6'd0});
+  localparam logic [AddrW-1:0] LineRotate3 = AddrW'({26'd8, 8'd61, 6'd0});
+
+  task automatic run_directed();
+    int unsigned latency;
+    int unsigned hit_latency;
+    int unsigned waited;
+
+    // GetS miss, then PutS of the clean E copy leaves X in V
+    get("gets_miss", 0, OP_GETS, '0, LineX, GRANT_E, latency);
+    put_s("puts_owner", 0, LineX);
+
+    // unloaded GetS hit on the LLC copy
+    idle(20);
+    get("gets_hit", 1, OP_GETS, '0, LineX, GRANT_E, hit_latency);
+    $display("GetS hit latency A to O: %0d cycles (budget %0d)", hit_latency, HitBudget);
+    if (!stall_on && hit_latency > HitBudget)
+      fail($sformatf("GetS hit took %0d cycles", hit_latency));
+
+    // GetS on an E line recalls the owner's data and shares it
+    get("gets_fwd", 2, OP_GETS, '0, LineX, GRANT_S, latency);
+
+    // GetM on S invalidates both sharers
+    get("getm_inv", 3, OP_GETM, '0, LineX, GRANT_M, latency);
+
+    // PutM leaves dirty V, and the next GetS hit returns the written line
+    put_m("putm", 3, '0, LineX, 1);
+    get("gets_dirty_hit", 4, OP_GETS, '0, LineX, GRANT_E, latency);
+    if (!stall_on && latency > HitBudget)
+      fail($sformatf("second GetS hit took %0d cycles", latency));
+    put_s("puts_after_hit", 4, LineX);
+    put_s("puts_stale", 9, LineX);
+
+    // GetM miss and PutM
+    get("getm_miss", 5, OP_GETM, '0, LineY, GRANT_M, latency);
+    put_m("putm_y", 5, '0, LineY, 2);
+
+    // one-way partition: a dirty victim is written back and read again
+    get("getm_z1", 6, OP_GETM, 3'd1, LineZ1, GRANT_M, latency);
+    put_m("putm_z1", 6, 3'd1, LineZ1, 3);
+    get("gets_z2_evicts", 6, OP_GETS, 3'd1, LineZ2, GRANT_E, latency);
+    waited = 0;
+    while (u_mem.write_count(
+        LineZ1[AddrW-1:LineOffW]
+    ) == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (u_mem.peek(LineZ1[AddrW-1:LineOffW]) != expected(LineZ1)) begin
+      fail("dirty victim Z1 not written back with its PutM data");
+    end
+    get("gets_z1_recalls", 7, OP_GETS, 3'd1, LineZ1, GRANT_E, latency);
+
+    // eight misses into one set back to back must take eight different ways
+    burst_get("burst_miss", 0, 8, OP_GETS, LineBurst, GRANT_E);
+    burst_put_s("burst_puts", 0, 8, LineBurst);
+    burst_get("burst_hit", 4, 8, OP_GETS, LineBurst, GRANT_E);
+
+    // the same with one and two other sets between writes of a set
+    burst_get("rotate2_miss", 0, 8, OP_GETS, LineRotate2, GRANT_E, 2);
+    burst_put_s("rotate2_puts", 0, 8, LineRotate2, 2);
+    burst_get("rotate2_hit", 4, 8, OP_GETS, LineRotate2, GRANT_E, 2);
+    burst_get("rotate3_miss", 0, 9, OP_GETS, LineRotate3, GRANT_E, 3);
+    burst_put_s("rotate3_puts", 0, 9, LineRotate3, 3);
+    burst_get("rotate3_hit", 3, 9, OP_GETS, LineRotate3, GRANT_E, 3);
+
+  endtask
+
+  initial begin
+    int unsigned latency;
+    int unsigned hit_latency;
+    int unsigned waited;
+
+    errors         = 0;
+    stall_cycles   = 0;
+    set_bypasses   = 0;
+    axi_err_events = 0;
+    next_tid       = 8'h10;
+    answers_sent   = 0;
+    rst_n          = 1'b0;
+    req_valid      = 1'b0;
+    req_msg        = '0;
+    dma_valid      = 1'b0;
+    dma_msg        = '0;
+    fwd_ready      = 1'b1;
+    rsp_ready      = 1'b1;
+    dma_rsp_ready  = 1'b1;
+    mnt_valid      = 1'b0;
+    err_ready      = 1'b1;
+    rsp_in_valid   = 1'b0;
+    rsp_in_msg     = '0;
+
+    idle(5);
+    rst_n  = 1'b1;
+    waited = 0;
+    while (sweep_busy) begin
+      idle(1);
+      waited++;
+    end
+    $display("[%0d] tag sweep done after %0d cycles", cycle, waited);
+
+    if (axi_err_on) begin
+      // a read error poisons the fill, and the line stays poisoned in the LLC
+      get("gets_slverr", 0, OP_GETS, '0, {u_mem.err_line, 6'd0}, GRANT_E, latency, 1);
+      put_s("puts_poisoned", 0, {u_mem.err_line, 6'd0});
+      get("gets_poisoned_hit", 1, OP_GETS, '0, {u_mem.err_line, 6'd0}, GRANT_E, latency, 1);
+      idle(50);
+      if (axi_err_events != 1)
+        fail($sformatf("%0d AXI read error events, expected 1", axi_err_events));
+    end else begin
+      run_directed();
+    end
+
+    // drain
+    idle(200);
+    if (rsp_q.size() != 0) fail($sformatf("%0d unexpected responses", rsp_q.size()));
+    if (ack_q.size() != 0) fail($sformatf("%0d unexpected Put-Acks", ack_q.size()));
+    if (answer_q.size() != 0) fail("answers left unsent");
+    if (u_mem.bad_bursts != 0 || u_mem.wr_bad_bursts != 0) fail("malformed AXI burst");
+    if (!axi_err_on && u_mem.write_count(LineX[AddrW-1:LineOffW]) != 0) begin
+      fail("unexpected writeback of X");
+    end
+    $display("pipeline stalled on output backpressure for %0d cycles", stall_cycles);
+    if (stall_on && stall_cycles == 0) fail("backpressure never stalled the pipeline");
+    $display("same-set writes merged into a younger op at T2: %0d", set_bypasses);
+    if (!axi_err_on && set_bypasses == 0) fail("the same-set burst never used the set bypass");
+    if (trk_live != '0) fail($sformatf("%0d trackers still live", trk_live));
+    if (wb_live != '0) fail($sformatf("%0d writeback entries still live", wb_live));
+
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s: %s", test_name, first_error);
+    $finish;
+  end
+
+  // a failed run must exit non-zero
+  final begin
+    if (errors != 0) $fatal(1, "%s failed", test_name);
+  end
+
+endmodule

@@ -1,0 +1,59 @@
+# ============================================================================
+# pipe.mk : slice pipeline tests
+# ============================================================================
+
+TESTS += slice_smoke slice_stall slice_axi_err slice_put_race
+
+SLICE_TB_DIR := $(BUILD)/pipe/slice_tb
+SLICE_TB_BIN := $(SLICE_TB_DIR)/Vslice_tb
+
+# the package files first, then interfaces, primitives, units and checkers
+SLICE_TB_SRC := rtl/pkg/eyd_pkg.sv \
+  $(wildcard rtl/slice/*_pkg.sv) \
+  $(wildcard rtl/if/*.sv) \
+  $(wildcard rtl/common/*.sv) \
+  $(filter-out %_pkg.sv,$(wildcard rtl/slice/*.sv)) \
+  $(wildcard rtl/check/*.sv) \
+  dv/unit/slice/slice_tb_pkg.sv \
+  dv/unit/slice/slice_axi_mem.sv \
+  dv/unit/slice/slice_tb.sv
+
+# the testbench keeps unused DUT outputs and assigns its models blocking
+SLICE_TB_WAIVE := -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ
+
+$(SLICE_TB_BIN): $(SLICE_TB_SRC)
+	@mkdir -p $(SLICE_TB_DIR)
+	@$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(SLICE_TB_WAIVE) -j $(JOBS) \
+	  --x-initial unique --x-assign unique \
+	  --Mdir $(SLICE_TB_DIR) -o Vslice_tb --top-module slice_tb \
+	  $(SLICE_TB_SRC) > $(SLICE_TB_DIR)/build.txt 2>&1 \
+	  || { cat $(SLICE_TB_DIR)/build.txt; rm -f $@; exit 1; }
+
+# run-slice_<name>: one directed run of the slice testbench, extra plusargs in $(2)
+define slice_tb_run
+run-$(1):
+	@$$(MAKE) -s --no-print-directory $(SLICE_TB_BIN) || { echo "TEST FAILED $(1): build error"; exit 1; }
+	@$(SLICE_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$(SEED) +seed=$$(SEED) \
+	  +test=$(1) $(2) > $(SLICE_TB_DIR)/$(1).txt 2>&1; \
+	  status=$$$$?; \
+	  grep -v '^TEST ' $(SLICE_TB_DIR)/$(1).txt; \
+	  result=$$$$(grep '^TEST ' $(SLICE_TB_DIR)/$(1).txt | tail -n 1); \
+	  if [ $$$$status -eq 0 ] && [ "$$$$result" = "TEST PASSED $(1)" ]; then \
+	    echo "$$$$result"; exit 0; \
+	  fi; \
+	  case "$$$$result" in \
+	    "TEST FAILED $(1)"*) echo "$$$$result" ;; \
+	    *) reason=$$$$(grep -m1 -E '%Error|Assertion failed' $(SLICE_TB_DIR)/$(1).txt); \
+	       echo "TEST FAILED $(1): no result line (exit $$$$status) $$$${reason}" ;; \
+	  esac; \
+	  exit 1
+endef
+
+$(eval $(call slice_tb_run,slice_smoke,))
+$(eval $(call slice_tb_run,slice_stall,+stall))
+
+# reads of line 0xc28 are answered with SLVERR
+$(eval $(call slice_tb_run,slice_axi_err,+axi_err +rd_err_line=c28))
+
+# the agent answers in the cycle after its data leaves the slice
+$(eval $(call slice_tb_run,slice_put_race,+turn=0))

@@ -1,0 +1,140 @@
+// ============================================================================
+// eyd_slice_chk.sv : slice port and pipeline assertions
+// ============================================================================
+
+module eyd_slice_chk
+  import eyd_pkg::*;
+  import eyd_pipe_pkg::*;
+(
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     sweep_busy,
+  input logic                     pipe_adv,
+  // ports
+  input logic                     req_valid,
+  input logic                     req_ready,
+  input msg_t                     req_msg,
+  input logic                     dma_valid,
+  input logic                     dma_ready,
+  input dma_line_t                dma_msg,
+  input logic                     fwd_valid,
+  input logic                     fwd_ready,
+  input fwd_t                     fwd_msg,
+  input logic                     rsp_valid,
+  input logic                     rsp_ready,
+  input rsp_t                     rsp_msg,
+  input logic                     dma_rsp_valid,
+  input logic                     dma_rsp_ready,
+  input dma_line_rsp_t            dma_rsp_msg,
+  input logic                     err_valid,
+  input logic                     err_ready,
+  input err_event_t               err_ev,
+  input logic                     dir_valid,
+  input logic          [WayW-1:0] dir_way,
+  // pipeline
+  input logic                     w_valid,
+  input pipe_ctl_t                w_ctl,
+  input logic                     fwd_push,
+  input logic                     fwd_push_ready,
+  input logic                     rsp_push,
+  input logic                     rsp_push_ready,
+  input logic                     dma_push,
+  input logic                     dma_push_ready,
+  input logic                     err_overflow
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Port handshakes
+  // ==========================================================================
+
+  a_req_hold :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req_msg));
+  a_dma_hold :
+  assert property (dma_valid && !dma_ready |=> dma_valid && $stable(dma_msg));
+  a_fwd_hold :
+  assert property (fwd_valid && !fwd_ready |=> fwd_valid && $stable(fwd_msg));
+  a_rsp_hold :
+  assert property (rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp_msg));
+  a_dma_rsp_hold :
+  assert property (dma_rsp_valid && !dma_rsp_ready |=> dma_rsp_valid && $stable(dma_rsp_msg));
+  a_err_hold :
+  assert property (err_valid && !err_ready |=> err_valid && $stable(err_ev));
+
+  a_sweep_ports :
+  assert property (sweep_busy |-> !req_ready && !dma_ready);
+  a_fwd_dest :
+  assert property (fwd_valid |-> fwd_msg.dest != '0);
+  a_rsp_dest :
+  assert property (rsp_valid |-> rsp_msg.dest < AgentW'(NumAgents));
+  a_rsp_parity :
+  assert property (rsp_valid && rsp_msg.has_data |-> rsp_msg.parity == line_parity(rsp_msg.data));
+
+  // ==========================================================================
+  // Pipeline
+  // ==========================================================================
+
+  // the data array has one port per bank, so a slot reads or writes
+  a_one_access :
+  assert property (w_valid |-> !(w_ctl.array_read && w_ctl.array_write));
+  a_fwd_room :
+  assert property (fwd_push |-> fwd_push_ready && pipe_adv);
+  a_rsp_room :
+  assert property (rsp_push |-> rsp_push_ready && pipe_adv);
+  a_dma_room :
+  assert property (dma_push |-> dma_push_ready && pipe_adv);
+
+  // a directory read streams all ways in order
+  a_dir_start :
+  assert property ($rose(dir_valid) |-> dir_way == '0);
+  a_dir_run :
+  assert property (dir_valid && (dir_way != WayW'(NumWays - 1)) |=> dir_valid && (dir_way == $past(
+      dir_way
+  ) + 1'b1));
+
+  c_err_overflow :
+  cover property ($rose(err_overflow));
+  c_out_stall :
+  cover property (!pipe_adv && !sweep_busy);
+
+endmodule
+
+bind eyd_slice eyd_slice_chk u_slice_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .sweep_busy    (sweep_busy),
+  .pipe_adv      (pipe_adv),
+  .req_valid     (req_valid),
+  .req_ready     (req_ready),
+  .req_msg       (req_msg),
+  .dma_valid     (dma_valid),
+  .dma_ready     (dma_ready),
+  .dma_msg       (dma_msg),
+  .fwd_valid     (fwd_valid),
+  .fwd_ready     (fwd_ready),
+  .fwd_msg       (fwd_msg),
+  .rsp_valid     (rsp_valid),
+  .rsp_ready     (rsp_ready),
+  .rsp_msg       (rsp_msg),
+  .dma_rsp_valid (dma_rsp_valid),
+  .dma_rsp_ready (dma_rsp_ready),
+  .dma_rsp_msg   (dma_rsp_msg),
+  .err_valid     (err_valid),
+  .err_ready     (err_ready),
+  .err_ev        (err_ev),
+  .dir_valid     (dir_valid),
+  .dir_way       (dir_way),
+  .w_valid       (w_valid),
+  .w_ctl         (w_ctl),
+  .fwd_push      (fwd_push),
+  .fwd_push_ready(u_out.fwd_in_ready),
+  .rsp_push      (rsp_push),
+  .rsp_push_ready(u_out.rsp_in_ready),
+  .dma_push      (dma_push),
+  .dma_push_ready(u_out.dma_in_ready),
+  .err_overflow  (err_overflow)
+);

@@ -1,0 +1,46 @@
+// ============================================================================
+// eyd_pipe_pkg.sv : slice pipeline control carried from P to D2
+// ============================================================================
+
+package eyd_pipe_pkg;
+
+  import eyd_pkg::*;
+
+  typedef struct packed {
+    op_t                  op;
+    logic [SetW-1:0]      set;
+    logic [WayW-1:0]      way;
+    logic [LineAddrW-1:0] vic_line;
+    logic [TrkW-1:0]      vic_trk;
+    // data array in W
+    logic                 array_read;
+    logic                 array_write;
+    data_src_e            array_dsrc;
+    logic                 merge_capture;
+    logic                 lb_read;
+    logic                 fb_read;
+    // forward plane
+    logic                 fwd_valid;
+    logic [OpcodeW-1:0]   fwd_opcode;
+    logic [NumAgents-1:0] fwd_dest;
+    logic                 fwd_victim;
+    // response plane
+    logic                 rsp_valid;
+    logic [OpcodeW-1:0]   rsp_opcode;
+    logic [AgentW-1:0]    rsp_dest;
+    logic [1:0]           rsp_grant;
+    logic                 rsp_poison;
+    data_src_e            rsp_dsrc;
+    // DMA response
+    logic                 dma_rsp_valid;
+    logic                 dma_rsp_poison;
+    logic                 dma_rsp_error;
+    data_src_e            dma_rsp_dsrc;
+    // writeback data
+    logic                 wb_data;
+    logic [WbIdW-1:0]     wb_id;
+    data_src_e            wb_dsrc;
+    logic                 wb_poison;
+  } pipe_ctl_t;
+
+endpackage

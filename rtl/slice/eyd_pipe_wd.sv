@@ -1,0 +1,349 @@
+// ============================================================================
+// eyd_pipe_wd.sv : slice pipeline stages W and D2
+// ============================================================================
+
+module eyd_pipe_wd
+  import eyd_pkg::*;
+  import eyd_pipe_pkg::*;
+#(
+  parameter logic [SliceW-1:0] SliceId = '0
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic pipe_adv,
+
+  // stage W register
+  input logic      w_valid,
+  input pipe_ctl_t w_ctl,
+
+  // line and fill buffer data, one cycle after the read in P
+  eyd_trk_if.pipe  trk,
+  eyd_mem_if.pipe  mem,
+  eyd_data_if.pipe data,
+  eyd_wb_if.pipe   wb,
+
+  // toward the output queues
+  output logic          fwd_push,
+  output fwd_t          fwd_msg,
+  output logic          rsp_push,
+  output rsp_t          rsp_msg,
+  output logic          dma_push,
+  output dma_line_rsp_t dma_msg,
+
+  // errors
+  output logic       data_err_valid,
+  output err_event_t data_err_ev,
+  output logic       buf_err_valid,
+  output err_event_t buf_err_ev
+);
+
+  function automatic logic [LineW-1:0] byte_merge(logic [LineW-1:0] base, logic [LineW-1:0] over,
+                                                  logic [LineBytes-1:0] mask);
+    logic [LineW-1:0] line;
+    for (int b = 0; b < LineBytes; b++) line[8*b+:8] = mask[b] ? over[8*b+:8] : base[8*b+:8];
+    return line;
+  endfunction
+
+  // Only groups written whole are checked, because a partly written group
+  // keeps stale bytes and their stale parity.
+  function automatic logic parity_bad(logic [LineW-1:0] line, logic [LineParW-1:0] parity,
+                                      logic [LineBytes-1:0] mask);
+    logic bad;
+    bad = 1'b0;
+    for (int g = 0; g < LineParW; g++) begin
+      if ((mask[4*g+:4] == 4'hf) && ((^line[32*g+:32]) != parity[g])) bad = 1'b1;
+    end
+    return bad;
+  endfunction
+
+  // ==========================================================================
+  // W: data array access
+  // ==========================================================================
+
+  logic [LineW-1:0] merge_data;
+  logic             merge_poison;
+  logic             merge_needed;
+  logic             w_fresh;
+  logic [LineW-1:0] fb_hold;
+  logic             fb_hold_poison;
+  logic [LineW-1:0] w_fb_data;
+  logic             w_fb_poison;
+  logic [LineW-1:0] w_fmrg_data;
+  logic             w_lb_bad;
+  logic [LineW-1:0] w_wdata;
+  logic             w_wpoison;
+  logic             w_write;
+
+  // The fill path reads its buffer on the same port whenever the pipeline
+  // does not, so fill data is kept from the first cycle of a stalled W.
+  always_ff @(posedge clk) begin
+    if (!rst_n) w_fresh <= 1'b0;
+    else w_fresh <= pipe_adv;
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_fresh) begin
+      fb_hold        <= mem.fb_rd_data;
+      fb_hold_poison <= mem.fb_rd_poison;
+    end
+  end
+
+  assign w_fb_data   = w_fresh ? mem.fb_rd_data : fb_hold;
+  assign w_fb_poison = w_fresh ? mem.fb_rd_poison : fb_hold_poison;
+  assign w_fmrg_data = byte_merge(w_fb_data, trk.lb_rd_data, trk.lb_rd_mask);
+  assign w_lb_bad    = parity_bad(trk.lb_rd_data, trk.lb_rd_parity, trk.lb_rd_mask);
+
+  always_comb begin
+    case (w_ctl.array_dsrc)
+      DSRC_LBUF: begin
+        w_wdata   = trk.lb_rd_data;
+        w_wpoison = w_lb_bad;
+      end
+      DSRC_FILL: begin
+        w_wdata   = w_fb_data;
+        w_wpoison = w_fb_poison;
+      end
+      DSRC_FMRG: begin
+        w_wdata   = w_fmrg_data;
+        w_wpoison = w_fb_poison || w_lb_bad;
+      end
+      DSRC_MERGE: begin
+        w_wdata   = merge_data;
+        w_wpoison = merge_poison;
+      end
+      default: begin
+        w_wdata   = trk.lb_rd_data;
+        w_wpoison = 1'b0;
+      end
+    endcase
+  end
+
+  // A merge write whose read found nothing to merge leaves the array alone.
+  assign w_write = w_ctl.array_write && ((w_ctl.array_dsrc != DSRC_MERGE) || merge_needed);
+
+  assign data.pipe_valid = w_valid && pipe_adv && (w_write || w_ctl.array_read);
+  assign data.pipe_write = w_write;
+  assign data.pipe_set = w_ctl.set;
+  assign data.pipe_way = w_ctl.way;
+  assign data.pipe_wdata = w_wdata;
+  assign data.pipe_wpoison = w_wpoison;
+
+  // fill buffer entry free once its data is in the D2 register
+  assign mem.op_done_valid = w_valid && pipe_adv && w_ctl.fb_read &&
+                             (w_ctl.op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG});
+  assign mem.op_done_trk = w_ctl.op.trk;
+
+  // ==========================================================================
+  // D2 register
+  // ==========================================================================
+
+  logic                      d2_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // array and buffer controls were used in W
+  pipe_ctl_t                 d2_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [    LineW-1:0] d2_lb_data;
+  logic      [ LineParW-1:0] d2_lb_parity;
+  logic      [LineBytes-1:0] d2_lb_mask;
+  logic      [    LineW-1:0] d2_fb_data;
+  logic                      d2_fb_poison;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d2_valid <= 1'b0;
+    end else if (pipe_adv) begin
+      d2_valid <= w_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_adv) begin
+      d2_ctl       <= w_ctl;
+      d2_lb_data   <= trk.lb_rd_data;
+      d2_lb_parity <= trk.lb_rd_parity;
+      d2_lb_mask   <= trk.lb_rd_mask;
+      d2_fb_data   <= w_fb_data;
+      d2_fb_poison <= w_fb_poison;
+    end
+  end
+
+  // ==========================================================================
+  // D2: data sources
+  // ==========================================================================
+
+  logic             fire;
+  logic             array_valid;
+  logic             array_corrected;
+  logic             array_double;
+  logic [     15:0] array_syndrome;
+  logic             held_valid;
+  logic             held_corrected;
+  logic             held_double;
+  logic [     15:0] held_syndrome;
+  logic             lb_bad;
+  logic [LineW-1:0] array_merge;
+  logic [LineW-1:0] fill_merge;
+
+  assign fire = d2_valid && pipe_adv;
+
+  // The array flags last one cycle while its data holds until the next
+  // read, so the flags are kept for a stalled D2.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid     <= 1'b0;
+      held_corrected <= 1'b0;
+      held_double    <= 1'b0;
+    end else if (w_fresh) begin
+      held_valid     <= data.rd_valid;
+      held_corrected <= data.rd_corrected;
+      held_double    <= data.rd_double;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_fresh) held_syndrome <= data.rd_syndrome;
+  end
+
+  assign array_valid     = d2_ctl.array_read && (w_fresh ? data.rd_valid : held_valid);
+  assign array_corrected = array_valid && (w_fresh ? data.rd_corrected : held_corrected);
+  assign array_double    = array_valid && (w_fresh ? data.rd_double : held_double);
+  assign array_syndrome  = w_fresh ? data.rd_syndrome : held_syndrome;
+  assign lb_bad          = d2_ctl.lb_read && parity_bad(d2_lb_data, d2_lb_parity, d2_lb_mask);
+  assign array_merge     = byte_merge(data.rd_data, d2_lb_data, d2_lb_mask);
+  assign fill_merge      = byte_merge(d2_fb_data, d2_lb_data, d2_lb_mask);
+
+  function automatic logic [LineW-1:0] line_of(
+      data_src_e src, logic [LineW-1:0] array_line, logic [LineW-1:0] lb_line,
+      logic [LineW-1:0] array_mrg, logic [LineW-1:0] fb_line, logic [LineW-1:0] fill_mrg);
+    case (src)
+      DSRC_ARRAY: return array_line;
+      DSRC_LBUF:  return lb_line;
+      DSRC_MERGE: return array_mrg;
+      DSRC_FILL:  return fb_line;
+      DSRC_FMRG:  return fill_mrg;
+      default:    return '0;
+    endcase
+  endfunction
+
+  function automatic logic poison_of(data_src_e src, logic array_bad, logic lb_parity_bad,
+                                     logic fb_bad);
+    case (src)
+      DSRC_ARRAY: return array_bad;
+      DSRC_LBUF:  return lb_parity_bad;
+      DSRC_MERGE: return array_bad || lb_parity_bad;
+      DSRC_FILL:  return fb_bad;
+      DSRC_FMRG:  return fb_bad || lb_parity_bad;
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  logic [LineW-1:0] rsp_line;
+  logic [LineW-1:0] dma_line;
+  logic [LineW-1:0] wb_line;
+
+  assign rsp_line = line_of(
+      d2_ctl.rsp_dsrc, data.rd_data, d2_lb_data, array_merge, d2_fb_data, fill_merge
+  );
+  assign dma_line = line_of(
+      d2_ctl.dma_rsp_dsrc, data.rd_data, d2_lb_data, array_merge, d2_fb_data, fill_merge
+  );
+  assign wb_line = line_of(
+      d2_ctl.wb_dsrc, data.rd_data, d2_lb_data, array_merge, d2_fb_data, fill_merge
+  );
+
+  // ==========================================================================
+  // D2: response assembly
+  // ==========================================================================
+
+  always_comb begin
+    fwd_push          = fire && d2_ctl.fwd_valid;
+    fwd_msg           = '0;
+    fwd_msg.opcode    = d2_ctl.fwd_opcode;
+    fwd_msg.dest      = d2_ctl.fwd_dest;
+    fwd_msg.tid       = {SliceId, d2_ctl.fwd_victim ? d2_ctl.vic_trk : d2_ctl.op.trk};
+    fwd_msg.addr      = {d2_ctl.fwd_victim ? d2_ctl.vic_line : d2_ctl.op.line, LineOffW'(0)};
+    fwd_msg.inv_slice = SliceId;
+    fwd_msg.inv_set   = d2_ctl.set;
+  end
+
+  always_comb begin
+    rsp_push = fire && d2_ctl.rsp_valid;
+    rsp_msg = '0;
+    rsp_msg.opcode = d2_ctl.rsp_opcode;
+    rsp_msg.dest = d2_ctl.rsp_dest;
+    rsp_msg.tid = d2_ctl.op.tid;
+    rsp_msg.grant = d2_ctl.rsp_grant;
+    rsp_msg.poison = d2_ctl.rsp_poison ||
+        poison_of(d2_ctl.rsp_dsrc, array_double, lb_bad, d2_fb_poison);
+    rsp_msg.addr = {d2_ctl.op.line, LineOffW'(0)};
+    rsp_msg.has_data = (d2_ctl.rsp_dsrc != DSRC_NONE);
+    rsp_msg.data = rsp_msg.has_data ? rsp_line : '0;
+    rsp_msg.parity = line_parity(rsp_msg.data);
+  end
+
+  always_comb begin
+    dma_push = fire && d2_ctl.dma_rsp_valid;
+    dma_msg = '0;
+    dma_msg.write = d2_ctl.op.dma_write;
+    dma_msg.port = d2_ctl.op.dma_port;
+    dma_msg.slot = d2_ctl.op.dma_slot;
+    dma_msg.poison = d2_ctl.dma_rsp_poison ||
+        poison_of(d2_ctl.dma_rsp_dsrc, array_double, lb_bad, d2_fb_poison);
+    dma_msg.error = d2_ctl.dma_rsp_error;
+    dma_msg.data = (d2_ctl.dma_rsp_dsrc != DSRC_NONE) ? dma_line : '0;
+    dma_msg.parity = line_parity(dma_msg.data);
+  end
+
+  assign wb.data_valid = fire && d2_ctl.wb_data;
+  assign wb.data_id = d2_ctl.wb_id;
+  assign wb.data = wb_line;
+  assign wb.data_poison = d2_ctl.wb_poison || poison_of(
+      d2_ctl.wb_dsrc, array_double, lb_bad, d2_fb_poison
+  );
+
+  // ==========================================================================
+  // Merge register
+  // ==========================================================================
+
+  // Kept for the merge write two slots behind. A scrub rewrites only a
+  // corrected line; a line with a double-bit error is left for its readers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_needed <= 1'b0;
+    end else if (fire && d2_ctl.merge_capture) begin
+      merge_needed <= (d2_ctl.op.kind == OPK_SCRUB) ? (array_corrected && !array_double) : 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire && d2_ctl.merge_capture) begin
+      merge_data   <= (d2_ctl.op.kind == OPK_SCRUB) ? data.rd_data : array_merge;
+      merge_poison <= (d2_ctl.op.kind != OPK_SCRUB) && (array_double || lb_bad);
+    end
+  end
+
+  // ==========================================================================
+  // Errors
+  // ==========================================================================
+
+  always_comb begin
+    data_err_valid          = fire && (array_corrected || array_double);
+    data_err_ev             = '0;
+    data_err_ev.cls         = array_double ? ERR_DATA_DOUBLE : ERR_DATA_CORRECTED;
+    data_err_ev.source      = d2_ctl.op.source;
+    data_err_ev.slice       = SliceId;
+    data_err_ev.slice_valid = 1'b1;
+    data_err_ev.addr        = {d2_ctl.op.line, LineOffW'(0)};
+    data_err_ev.syndrome    = array_syndrome;
+
+    buf_err_valid           = fire && lb_bad;
+    buf_err_ev              = '0;
+    buf_err_ev.cls          = ERR_BUF_PARITY;
+    buf_err_ev.source       = d2_ctl.op.source;
+    buf_err_ev.source_valid = d2_ctl.op.source != SourceNone;
+    buf_err_ev.slice        = SliceId;
+    buf_err_ev.slice_valid  = 1'b1;
+    buf_err_ev.addr         = {d2_ctl.op.line, LineOffW'(0)};
+  end
+
+endmodule

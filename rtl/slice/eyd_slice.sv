@@ -1,0 +1,588 @@
+// ============================================================================
+// eyd_slice.sv : one LLC slice with directory and memory port
+// ============================================================================
+
+module eyd_slice
+  import eyd_pkg::*;
+  import eyd_pipe_pkg::*;
+  import eyd_proto_pkg::OpHome;
+#(
+  parameter int unsigned              Sets    = SetsFull,
+  parameter logic        [SliceW-1:0] SliceId = '0
+) (
+  input  logic                           clk,
+  input  logic                           rst_n,
+  // agent requests
+  input  logic                           req_valid,
+  output logic                           req_ready,
+  input  msg_t                           req_msg,
+  output logic          [NumSources-1:0] src_full,
+  // inbound responses
+  input  logic                           rsp_in_valid,
+  input  msg_t                           rsp_in_msg,
+  // DMA line requests
+  input  logic                           dma_valid,
+  output logic                           dma_ready,
+  input  dma_line_t                      dma_msg,
+  // forward plane
+  output logic                           fwd_valid,
+  input  logic                           fwd_ready,
+  output fwd_t                           fwd_msg,
+  // response plane
+  output logic                           rsp_valid,
+  input  logic                           rsp_ready,
+  output rsp_t                           rsp_msg,
+  // DMA line responses
+  output logic                           dma_rsp_valid,
+  input  logic                           dma_rsp_ready,
+  output dma_line_rsp_t                  dma_rsp_msg,
+  // AXI4 master
+  output logic                           m_axi_arvalid,
+  input  logic                           m_axi_arready,
+  output logic          [    AxiIdW-1:0] m_axi_arid,
+  output logic          [     AddrW-1:0] m_axi_araddr,
+  output logic          [           7:0] m_axi_arlen,
+  output logic          [           2:0] m_axi_arsize,
+  output logic          [           1:0] m_axi_arburst,
+  input  logic                           m_axi_rvalid,
+  output logic                           m_axi_rready,
+  input  logic          [    AxiIdW-1:0] m_axi_rid,
+  input  logic          [  AxiDataW-1:0] m_axi_rdata,
+  input  logic          [           1:0] m_axi_rresp,
+  input  logic                           m_axi_rlast,
+  input  logic                           m_axi_ruser,
+  output logic                           m_axi_awvalid,
+  input  logic                           m_axi_awready,
+  output logic          [    AxiIdW-1:0] m_axi_awid,
+  output logic          [     AddrW-1:0] m_axi_awaddr,
+  output logic          [           7:0] m_axi_awlen,
+  output logic          [           2:0] m_axi_awsize,
+  output logic          [           1:0] m_axi_awburst,
+  output logic                           m_axi_wvalid,
+  input  logic                           m_axi_wready,
+  output logic          [  AxiDataW-1:0] m_axi_wdata,
+  output logic          [  AxiStrbW-1:0] m_axi_wstrb,
+  output logic                           m_axi_wlast,
+  output logic                           m_axi_wuser,
+  input  logic                           m_axi_bvalid,
+  output logic                           m_axi_bready,
+  input  logic          [    AxiIdW-1:0] m_axi_bid,
+  input  logic          [           1:0] m_axi_bresp,
+  // configuration, maintenance, directory read, status
+  input  cfg_t                           cfg,
+  input  logic                           mnt_valid,
+  output logic                           mnt_ready,
+  input  maint_op_e                      mnt_op,
+  input  logic                           mnt_all,
+  input  logic          [ LineAddrW-1:0] mnt_start,
+  input  logic          [ LineAddrW-1:0] mnt_end,
+  input  logic          [ NumAgents-1:0] mnt_agents,
+  input  logic          [      SetW-1:0] mnt_set,
+  output logic                           mnt_done,
+  output logic                           dir_valid,
+  output logic          [      WayW-1:0] dir_way,
+  output dir_entry_t                     dir_entry,
+  output logic          [     RripW-1:0] dir_rrip,
+  output logic          [ NumAgents-1:0] fence_req,
+  output logic                           sweep_busy,
+  output logic          [        TrkW:0] trk_live,
+  output logic          [       WbIdW:0] wb_live,
+  output logic          [        TrkW:0] reads_live,
+  output logic          [          31:0] scrub_count,
+  // error events
+  output logic                           err_valid,
+  input  logic                           err_ready,
+  output err_event_t                     err_ev
+);
+
+  // ==========================================================================
+  // Unit interfaces
+  // ==========================================================================
+
+  eyd_trk_if u_trk_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  eyd_mem_if u_mem_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  eyd_wb_if u_wb_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  eyd_data_if u_data_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  eyd_chan_if #(
+    .T(op_t)
+  ) u_mnt_chan (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  eyd_chan_if #(
+    .T(rsp_t)
+  ) u_fill_rsp_chan (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  eyd_chan_if #(
+    .T(dma_line_rsp_t)
+  ) u_fill_dma_chan (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  eyd_err_if u_trk_err (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  eyd_err_if u_axi_err (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  eyd_err_if u_wb_err (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  // ==========================================================================
+  // Pipeline wiring
+  // ==========================================================================
+
+  logic                                     pipe_adv;
+  logic                                     a_valid;
+  op_t                                      a_op;
+
+  logic                                     p_valid;
+  op_t                                      p_op;
+  logic          [     SetW-1:0]            p_set;
+  dir_entry_t    [  NumWays-1:0]            p_entries;
+  logic          [  NumWays-1:0][RripW-1:0] p_rrip;
+  logic                                     p_loss;
+  logic          [  NumWays-1:0]            p_busy;
+  logic                                     p_head_lost;
+  logic                                     p_tag_single;
+  logic                                     p_tag_double;
+  logic          [         15:0]            p_tag_syndrome;
+
+  logic                                     prod_valid;
+  logic          [     SetW-1:0]            prod_set;
+  logic                                     prod_tag_write;
+  dir_entry_t    [  NumWays-1:0]            prod_entries;
+  logic                                     prod_rrip_write;
+  logic          [  NumWays-1:0][RripW-1:0] prod_rrip;
+  logic                                     prod_loss;
+  logic          [  NumWays-1:0]            prod_busy;
+  logic                                     prod_vic_valid;
+  logic          [LineAddrW-1:0]            prod_vic_line;
+
+  logic                                     w_valid;
+  pipe_ctl_t                                w_ctl;
+  logic                                     w_tag_write;
+  logic                                     w_rrip_write;
+  logic          [     SetW-1:0]            w_set;
+  dir_entry_t    [  NumWays-1:0]            w_entries;
+  logic          [  NumWays-1:0][RripW-1:0] w_rrip;
+  logic                                     w_loss;
+  logic                                     recall_ready;
+  logic                                     recall_valid;
+  logic          [     SetW-1:0]            recall_set;
+  logic                                     maint_done;
+  logic                                     maint_retry;
+  logic                                     scan_valid;
+
+  logic                                     fwd_push;
+  fwd_t                                     fwd_push_msg;
+  logic                                     rsp_push;
+  rsp_t                                     rsp_push_msg;
+  logic                                     dma_push;
+  dma_line_rsp_t                            dma_push_msg;
+
+  logic          [NumAgents-1:0]            pipe_fence_req;
+
+  localparam int unsigned NumErrSrc = 7;
+
+  logic       [NumErrSrc-1:0] err_src_valid;
+  err_event_t [NumErrSrc-1:0] err_src_ev;
+  /* verilator lint_off UNUSEDSIGNAL */  // no slice port carries it, the bound checker reads it
+  logic                       err_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Stage A
+  // ==========================================================================
+
+  eyd_arb u_arb (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pipe_adv    (pipe_adv),
+    .sweep_busy  (sweep_busy),
+    .fill_starved(u_data_if.fill_starved),
+    .req_valid   (req_valid),
+    .req_ready   (req_ready),
+    .req_msg     (req_msg),
+    .dma_valid   (dma_valid),
+    .dma_ready   (dma_ready),
+    .dma_msg     (dma_msg),
+    .trk         (u_trk_if.arb),
+    .mem         (u_mem_if.arb),
+    .mnt         (u_mnt_chan.rx),
+    .a_valid     (a_valid),
+    .a_op        (a_op)
+  );
+
+  // ==========================================================================
+  // Stages T1 and T2
+  // ==========================================================================
+
+  eyd_tag_pipe #(
+    .Sets(Sets)
+  ) u_tag_pipe (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pipe_adv       (pipe_adv),
+    .sweep_busy     (sweep_busy),
+    .a_valid        (a_valid),
+    .a_op           (a_op),
+    .busy_set       (u_trk_if.busy_set),
+    .busy_ways      (u_trk_if.busy_ways),
+    .prod_valid     (prod_valid),
+    .prod_set       (prod_set),
+    .prod_tag_write (prod_tag_write),
+    .prod_entries   (prod_entries),
+    .prod_rrip_write(prod_rrip_write),
+    .prod_rrip      (prod_rrip),
+    .prod_loss      (prod_loss),
+    .prod_busy      (prod_busy),
+    .prod_vic_valid (prod_vic_valid),
+    .prod_vic_line  (prod_vic_line),
+    .w_tag_we       (w_valid && w_tag_write && pipe_adv),
+    .w_rrip_we      (w_valid && w_rrip_write && pipe_adv),
+    .w_set          (w_set),
+    .w_entries      (w_entries),
+    .w_rrip         (w_rrip),
+    .w_loss         (w_loss),
+    .p_valid        (p_valid),
+    .p_op           (p_op),
+    .p_set          (p_set),
+    .p_entries      (p_entries),
+    .p_rrip         (p_rrip),
+    .p_loss         (p_loss),
+    .p_busy         (p_busy),
+    .p_head_lost    (p_head_lost),
+    .p_tag_single   (p_tag_single),
+    .p_tag_double   (p_tag_double),
+    .p_tag_syndrome (p_tag_syndrome)
+  );
+
+  // ==========================================================================
+  // Stage P
+  // ==========================================================================
+
+  eyd_pipe_p #(
+    .Sets   (Sets),
+    .SliceId(SliceId)
+  ) u_pipe_p (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pipe_adv       (pipe_adv),
+    .way_mask       (cfg.way_mask),
+    .fence          (cfg.fence),
+    .p_valid        (p_valid),
+    .p_op           (p_op),
+    .p_set          (p_set),
+    .p_entries      (p_entries),
+    .p_rrip         (p_rrip),
+    .p_loss         (p_loss),
+    .p_busy         (p_busy),
+    .p_head_lost    (p_head_lost),
+    .p_tag_single   (p_tag_single),
+    .p_tag_double   (p_tag_double),
+    .p_tag_syndrome (p_tag_syndrome),
+    .prod_valid     (prod_valid),
+    .prod_set       (prod_set),
+    .prod_tag_write (prod_tag_write),
+    .prod_entries   (prod_entries),
+    .prod_rrip_write(prod_rrip_write),
+    .prod_rrip      (prod_rrip),
+    .prod_loss      (prod_loss),
+    .prod_busy      (prod_busy),
+    .prod_vic_valid (prod_vic_valid),
+    .prod_vic_line  (prod_vic_line),
+    .trk            (u_trk_if.pipe),
+    .mem            (u_mem_if.pipe),
+    .wb             (u_wb_if.pipe),
+    .w_valid        (w_valid),
+    .w_ctl          (w_ctl),
+    .w_tag_write    (w_tag_write),
+    .w_rrip_write   (w_rrip_write),
+    .w_set          (w_set),
+    .w_entries      (w_entries),
+    .w_rrip         (w_rrip),
+    .w_loss         (w_loss),
+    .recall_ready   (recall_ready),
+    .recall_valid   (recall_valid),
+    .recall_set     (recall_set),
+    .maint_done     (maint_done),
+    .maint_retry    (maint_retry),
+    .dir_valid      (scan_valid),
+    .dir_way        (dir_way),
+    .dir_entry      (dir_entry),
+    .dir_rrip       (dir_rrip),
+    .tag_err_valid  (err_src_valid[0]),
+    .tag_err_ev     (err_src_ev[0]),
+    .proto_err_valid(err_src_valid[1]),
+    .proto_err_ev   (err_src_ev[1]),
+    .fence_req      (pipe_fence_req)
+  );
+
+  // ==========================================================================
+  // Stages W and D2
+  // ==========================================================================
+
+  eyd_pipe_wd #(
+    .SliceId(SliceId)
+  ) u_pipe_wd (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pipe_adv      (pipe_adv),
+    .w_valid       (w_valid),
+    .w_ctl         (w_ctl),
+    .trk           (u_trk_if.pipe),
+    .mem           (u_mem_if.pipe),
+    .data          (u_data_if.pipe),
+    .wb            (u_wb_if.pipe),
+    .fwd_push      (fwd_push),
+    .fwd_msg       (fwd_push_msg),
+    .rsp_push      (rsp_push),
+    .rsp_msg       (rsp_push_msg),
+    .dma_push      (dma_push),
+    .dma_msg       (dma_push_msg),
+    .data_err_valid(err_src_valid[2]),
+    .data_err_ev   (err_src_ev[2]),
+    .buf_err_valid (err_src_valid[3]),
+    .buf_err_ev    (err_src_ev[3])
+  );
+
+  // ==========================================================================
+  // Stage O
+  // ==========================================================================
+
+  eyd_slice_out u_out (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pipe_adv     (pipe_adv),
+    .fwd_push     (fwd_push),
+    .fwd_push_msg (fwd_push_msg),
+    .rsp_push     (rsp_push),
+    .rsp_push_msg (rsp_push_msg),
+    .dma_push     (dma_push),
+    .dma_push_msg (dma_push_msg),
+    .fill_rsp     (u_fill_rsp_chan.rx),
+    .fill_dma     (u_fill_dma_chan.rx),
+    .fwd_valid    (fwd_valid),
+    .fwd_ready    (fwd_ready),
+    .fwd_msg      (fwd_msg),
+    .rsp_valid    (rsp_valid),
+    .rsp_ready    (rsp_ready),
+    .rsp_msg      (rsp_msg),
+    .dma_rsp_valid(dma_rsp_valid),
+    .dma_rsp_ready(dma_rsp_ready),
+    .dma_rsp_msg  (dma_rsp_msg)
+  );
+
+  // ==========================================================================
+  // Tracker file
+  // ==========================================================================
+
+  assign u_trk_if.rsp_valid = rsp_in_valid;
+  assign u_trk_if.rsp_msg   = rsp_in_msg;
+  assign u_trk_if.fence     = cfg.fence;
+  assign src_full           = u_trk_if.src_full;
+  assign trk_live           = u_trk_if.live_count;
+
+  eyd_trk_file #(
+    .Sets   (Sets),
+    .SliceId(SliceId)
+  ) u_trk_file (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .cfg  (cfg),
+    .trk  (u_trk_if.trk),
+    .err  (u_trk_err.src)
+  );
+
+  // ==========================================================================
+  // Data array, writeback buffer and AXI master
+  // ==========================================================================
+
+  eyd_data_array #(
+    .Sets(Sets)
+  ) u_data_array (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .data (u_data_if.array)
+  );
+
+  logic       lost_clear;
+  /* verilator lint_off UNUSEDSIGNAL */  // no slice port carries the lost-line count
+  logic [4:0] lost_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lost_clear = p_valid && pipe_adv && (p_op.kind == OPK_MAINT) &&
+                      (p_op.maint_op == MNT_LOST_CLEAR);
+
+  eyd_wb_buf #(
+    .SliceId(SliceId)
+  ) u_wb_buf (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .wb        (u_wb_if.wb),
+    .err       (u_wb_err.src),
+    .lost_clear(lost_clear),
+    .live_count(wb_live),
+    .lost_count(lost_count)
+  );
+
+  eyd_axi_master #(
+    .SliceId(SliceId)
+  ) u_axi_master (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .mem          (u_mem_if.axi),
+    .wbq          (u_wb_if.axi),
+    .data         (u_data_if.fill),
+    .trk          (u_trk_if.fill),
+    .rsp_out      (u_fill_rsp_chan.tx),
+    .dma_out      (u_fill_dma_chan.tx),
+    .err          (u_axi_err.src),
+    .fence        (cfg.fence),
+    .reads_live   (reads_live),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_ruser  (m_axi_ruser),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wuser  (m_axi_wuser),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp)
+  );
+
+  // ==========================================================================
+  // Maintenance
+  // ==========================================================================
+
+  // Reserved trackers held by maintenance ops, so that a flush can tell when
+  // its recalls are over.
+  logic [2:0] home_live;
+  logic       home_alloc;
+  logic       home_retire;
+  logic       drained;
+
+  assign home_alloc = u_trk_if.alloc_valid && u_trk_if.alloc_ready && u_trk_if.alloc_reserved;
+  assign home_retire = u_trk_if.upd_valid && (u_trk_if.upd_action == TRK_RETIRE) &&
+                       (p_op.opcode == OpHome);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) home_live <= '0;
+    else home_live <= home_live + 3'(home_alloc) - 3'(home_retire);
+  end
+
+  assign drained = (home_live == '0) && !u_wb_if.any_pending;
+
+  eyd_maint #(
+    .Sets   (Sets),
+    .SliceId(SliceId)
+  ) u_maint (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg         (cfg),
+    .mnt_valid   (mnt_valid),
+    .mnt_ready   (mnt_ready),
+    .mnt_op      (mnt_op),
+    .mnt_all     (mnt_all),
+    .mnt_start   (mnt_start),
+    .mnt_end     (mnt_end),
+    .mnt_agents  (mnt_agents),
+    .mnt_set     (mnt_set),
+    .mnt_done    (mnt_done),
+    .op_o        (u_mnt_chan.tx),
+    .op_done     (maint_done),
+    .op_retry    (maint_retry),
+    .dir_valid   (scan_valid),
+    .dir_way     (dir_way),
+    .dir_entry   (dir_entry),
+    .sw_dir_valid(dir_valid),
+    .recall_valid(recall_valid),
+    .recall_set  (recall_set),
+    .recall_ready(recall_ready),
+    .names_agent (u_trk_if.names_agent),
+    .drained     (drained),
+    .scrub_count (scrub_count)
+  );
+
+  // ==========================================================================
+  // Fences and errors
+  // ==========================================================================
+
+  assign fence_req        = u_trk_if.fence_req | pipe_fence_req;
+
+  assign u_trk_err.ready  = 1'b1;
+  assign u_axi_err.ready  = 1'b1;
+  assign u_wb_err.ready   = 1'b1;
+
+  assign err_src_valid[4] = u_trk_err.valid;
+  assign err_src_ev[4]    = u_trk_err.ev;
+  assign err_src_valid[5] = u_axi_err.valid;
+  assign err_src_ev[5]    = u_axi_err.ev;
+  assign err_src_valid[6] = u_wb_err.valid;
+  assign err_src_ev[6]    = u_wb_err.ev;
+
+  eyd_slice_out_err #(
+    .NumSrc (NumErrSrc),
+    .SliceId(SliceId)
+  ) u_err (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (err_src_valid),
+    .in_ev    (err_src_ev),
+    .err_valid(err_valid),
+    .err_ready(err_ready),
+    .err_ev   (err_ev),
+    .overflow (err_overflow)
+  );
+
+endmodule
