@@ -2,7 +2,7 @@
 # mem.mk : data array, writeback buffer and AXI master unit tests
 # ============================================================================
 
-MEM_BUILD   := build/mem
+MEM_BUILD   := build/mem2
 MEM_SEED    ?= $(if $(SEED),$(SEED),1)
 MEM_VFLAGS  := --binary --timing --assert -j 4 --x-initial unique --x-assign unique \
                -Wno-fatal -Wno-lint -Wno-style
@@ -91,7 +91,7 @@ define mem_run
 endef
 
 MEM_TESTS := mem_data_array mem_data_array_full mem_axi mem_stream mem_wb mem_dr08 mem_retry mem_lost \
-             mem_reset mem_axi_macro
+             mem_reset mem_axi_macro mem_fence mem_loss mem_wb_order
 
 TESTS += $(MEM_TESTS)
 
@@ -103,7 +103,8 @@ run-mem_data_array: $(MEM_BUILD)/data_array/sim
 run-mem_data_array_full: $(MEM_BUILD)/data_array_full/sim
 	$(call mem_run,mem_data_array_full,$<,)
 
-run-mem_axi run-mem_stream run-mem_wb run-mem_dr08 run-mem_retry run-mem_lost run-mem_reset: run-%: $(MEM_BUILD)/axi/sim
+run-mem_axi run-mem_stream run-mem_wb run-mem_dr08 run-mem_retry run-mem_lost run-mem_reset \
+run-mem_fence run-mem_loss run-mem_wb_order: run-%: $(MEM_BUILD)/axi/sim
 	$(call mem_run,$*,$<,+test=$*)
 
 run-mem_axi_macro: $(MEM_BUILD)/axi_macro/sim
@@ -120,4 +121,4 @@ MEM_LINT_SRC := $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) dv/unit/mem/eyd_mem_dut.sv
 lint-mem:
 	verilator --lint-only -Wall dv/unit/mem/lint.vlt $(MEM_LINT_SRC) --top-module eyd_mem_dut
 	verilator --lint-only -Wall dv/unit/mem/lint.vlt $(MEM_LINT_SRC) --top-module eyd_mem_dut -GSets=2048
-	slang --quiet $(MEM_LINT_SRC) $(MEM_CHK) --top eyd_mem_dut
+	slang --quiet -Wextra -Werror $(MEM_LINT_SRC) $(MEM_CHK) --top eyd_mem_dut

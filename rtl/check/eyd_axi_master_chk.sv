@@ -94,7 +94,8 @@ module eyd_axi_master_chk
   a_err_hold :
   assert property (err_valid && !err_ready |=> err_valid && $stable(err_ev));
   // R is open from the first cycle after reset
-  a_r_always_ready : assert property ($past(rst_n) |-> rready);
+  a_r_always_ready :
+  assert property ($past(rst_n) |-> rready);
 
   // ==========================================================================
   // Fixed AXI attributes
@@ -119,8 +120,10 @@ module eyd_axi_master_chk
   assert property (rd_valid |-> rd_avail);
   a_credit_bound :
   assert property (reads_live <= (TrkW + 1)'(NumReads));
-  a_avail_below_limit : assert property (rd_avail |-> reads_live < (TrkW + 1)'(NumReads));
-  a_full_at_limit : assert property (reads_live >= (TrkW + 1)'(NumReads) |-> !rd_avail);
+  a_avail_below_limit :
+  assert property (rd_avail |-> reads_live < (TrkW + 1)'(NumReads));
+  a_full_at_limit :
+  assert property (reads_live >= (TrkW + 1)'(NumReads) |-> !rd_avail);
 
   // ==========================================================================
   // Per-tracker reads
@@ -169,6 +172,11 @@ module eyd_axi_master_chk
   assert property (fb_rd_valid |-> op_out[fb_rd_trk]);
   a_op_kind :
   assert property (op_valid |-> (op.kind == OPK_FILL_ERR) || (op.kind == OPK_FILL_MRG));
+  // dirty comes only with poison, and only agents are fenced
+  a_op_dirty :
+  assert property (op_valid && op.rsp.data_dirty |-> op.kind == OPK_FILL_ERR);
+  a_op_fenced_agent :
+  assert property (op_valid && op.rsp.requester_fenced |-> op.source < SourceW'(NumAgents));
   a_free_pulse :
   assert property (read_free |-> $past(reads_live) != '0 || $past(rd_valid && rd_avail));
 

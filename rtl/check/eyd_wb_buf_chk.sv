@@ -5,36 +5,41 @@
 module eyd_wb_buf_chk
   import eyd_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          alloc_valid,
-    input logic                          alloc_avail,
-    input logic       [       WbIdW-1:0] alloc_id,
-    input logic                          data_valid,
-    input logic       [       WbIdW-1:0] data_id,
-    input logic       [NumWbEntries-1:0] valid,
-    input logic                          free_valid,
-    input logic                          free_ok,
-    input logic                          free_lost,
-    input logic       [       WbIdW-1:0] free_ok_id,
-    input logic       [       WbIdW-1:0] free_lost_id,
-    input logic       [         WbIdW:0] live_count,
-    input logic                          aw_valid,
-    input logic                          aw_ready,
-    input logic       [       AddrW-1:0] aw_addr,
-    input logic                          w_valid,
-    input logic                          w_ready,
-    input logic       [    AxiDataW-1:0] w_data,
-    input logic                          w_last,
-    input logic                          w_user,
-    input logic                          b_valid,
-    input logic                          b_ready,
-    input logic       [             1:0] b_resp,
-    input logic                          b_take,
-    input logic       [   LineAddrW-1:0] resp_line,
-    input logic                          err_valid,
-    input logic                          err_ready,
-    input err_event_t                    err_ev
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         alloc_valid,
+    input logic                                         alloc_avail,
+    input logic       [       WbIdW-1:0]                alloc_id,
+    input logic                                         data_valid,
+    input logic       [       WbIdW-1:0]                data_id,
+    input logic       [NumWbEntries-1:0]                valid,
+    input logic       [NumWbEntries-1:0][LineAddrW-1:0] line,
+    input logic                                         issue,
+    input logic       [       WbIdW-1:0]                issue_id,
+    input logic                                         free_valid,
+    input logic                                         free_ok,
+    input logic                                         free_lost,
+    input logic                                         free_skip,
+    input logic       [       WbIdW-1:0]                free_ok_id,
+    input logic       [       WbIdW-1:0]                free_lost_id,
+    input logic       [       WbIdW-1:0]                free_skip_id,
+    input logic       [         WbIdW:0]                live_count,
+    input logic                                         aw_valid,
+    input logic                                         aw_ready,
+    input logic       [       AddrW-1:0]                aw_addr,
+    input logic                                         w_valid,
+    input logic                                         w_ready,
+    input logic       [    AxiDataW-1:0]                w_data,
+    input logic                                         w_last,
+    input logic                                         w_user,
+    input logic                                         b_valid,
+    input logic                                         b_ready,
+    input logic       [             1:0]                b_resp,
+    input logic                                         b_take,
+    input logic       [   LineAddrW-1:0]                resp_line,
+    input logic                                         err_valid,
+    input logic                                         err_ready,
+    input err_event_t                                   err_ev
 );
 
   default clocking cb @(posedge clk);
@@ -128,6 +133,7 @@ module eyd_wb_buf_chk
       if (data_valid) has_data[data_id] <= 1'b1;
       if (free_ok) has_data[free_ok_id] <= 1'b0;
       if (free_lost) has_data[free_lost_id] <= 1'b0;
+      if (free_skip) has_data[free_skip_id] <= 1'b0;
     end
   end
 
@@ -138,15 +144,53 @@ module eyd_wb_buf_chk
   a_data_allocated :
   assert property (data_valid |-> valid[data_id] && !has_data[data_id]);
   a_free_once :
-  assert property (!(free_ok && free_lost));
+  assert property ($onehot0({free_ok, free_lost, free_skip}));
   a_free_pulse :
-  assert property (free_valid == (free_ok || free_lost));
+  assert property (free_valid == (free_ok || free_lost || free_skip));
+  a_free_skip_live :
+  assert property (free_skip |-> valid[free_skip_id] && has_data[free_skip_id]);
   a_free_ok_live :
   assert property (free_ok |-> valid[free_ok_id] && has_data[free_ok_id]);
   a_free_lost_live :
   assert property (free_lost |-> valid[free_lost_id]);
   a_live_bound :
   assert property (live_count <= (WbIdW + 1)'(NumWbEntries));
+
+  // ==========================================================================
+  // Write order per line
+  // ==========================================================================
+
+  // No write, first or retry, may leave for an entry while a younger entry
+  // of the same line has already issued its own.
+  logic [NumWbEntries-1:0][31:0] age;
+  logic [NumWbEntries-1:0]       issued;
+  logic [            31:0]       alloc_count;
+  logic                          overtaken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued      <= '0;
+      alloc_count <= '0;
+    end else begin
+      if (issue) issued[issue_id] <= 1'b1;
+      if (alloc_valid && alloc_avail) begin
+        age[alloc_id]    <= alloc_count;
+        issued[alloc_id] <= 1'b0;
+        alloc_count      <= alloc_count + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    overtaken = 1'b0;
+    for (int e = 0; e < NumWbEntries; e++) begin
+      if (valid[e] && issued[e] && (line[e] == line[issue_id]) && (age[e] > age[issue_id]))
+        overtaken = 1'b1;
+    end
+  end
+
+  a_line_order :
+  assert property (issue |-> !overtaken);
 
 endmodule
 
@@ -159,11 +203,16 @@ bind eyd_wb_buf eyd_wb_buf_chk u_chk (
     .data_valid  (wb.data_valid),
     .data_id     (wb.data_id),
     .valid       (valid),
+    .line        (line),
+    .issue       (ram_re),
+    .issue_id    (pick_id),
     .free_valid  (wb.free_valid),
     .free_ok     (free_ok),
     .free_lost   (free_lost),
+    .free_skip   (free_skip),
     .free_ok_id  (free_ok_id),
     .free_lost_id(free_lost_id),
+    .free_skip_id(free_skip_id),
     .live_count  (live_count),
     .aw_valid    (wb.aw_valid),
     .aw_ready    (wb.aw_ready),

@@ -9,16 +9,17 @@ module eyd_axi_master
 #(
     parameter logic [SliceW-1:0] SliceId = '0
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-           eyd_mem_if.axi            mem,
-           eyd_wb_if.axi             wbq,
-           eyd_data_if.fill          data,
-           eyd_trk_if.fill           trk,
-           eyd_chan_if.tx            rsp_out,
-           eyd_chan_if.tx            dma_out,
-           eyd_err_if.src            err,
-    output logic            [TrkW:0] reads_live,
+    input  logic                            clk,
+    input  logic                            rst_n,
+           eyd_mem_if.axi                   mem,
+           eyd_wb_if.axi                    wbq,
+           eyd_data_if.fill                 data,
+           eyd_trk_if.fill                  trk,
+           eyd_chan_if.tx                   rsp_out,
+           eyd_chan_if.tx                   dma_out,
+           eyd_err_if.src                   err,
+    input  logic            [NumAgents-1:0] fence,
+    output logic            [       TrkW:0] reads_live,
 
     output logic                m_axi_arvalid,
     input  logic                m_axi_arready,
@@ -114,7 +115,10 @@ module eyd_axi_master
   logic                               rd_take;
   logic [Trackers-1:0][LineAddrW-1:0] trk_line;
   logic [Trackers-1:0]                needs_op;
+  logic [Trackers-1:0][   AgentW-1:0] trk_dest;
+  logic [Trackers-1:0]                trk_agent;
   logic [Trackers-1:0]                fb_poison;
+  logic [Trackers-1:0]                fb_lost;
   logic [Trackers-1:0]                fb_beat;
   logic [      TrkW:0]                inflight;
   logic                               credit_back;
@@ -133,10 +137,21 @@ module eyd_axi_master
 
   always_ff @(posedge clk) begin
     if (rd_take) begin
-      trk_line[mem.rd_trk] <= mem.rd_line;
-      needs_op[mem.rd_trk] <= mem.rd_needs_op;
+      trk_line[mem.rd_trk]  <= mem.rd_line;
+      needs_op[mem.rd_trk]  <= mem.rd_needs_op;
+      trk_dest[mem.rd_trk]  <= mem.rd_rsp.dest;
+      trk_agent[mem.rd_trk] <= !mem.rd_to_dma;
     end
   end
+
+  // The pipeline poisons the response template of a miss only for a set
+  // whose loss flag is set. A DMA write that needs no merge already has its
+  // data in the array, so the flag poisons only its ack.
+  logic dma_fills;
+  logic rd_loss;
+
+  assign dma_fills = mem.rd_needs_op || !mem.rd_dma_rsp.write;
+  assign rd_loss   = mem.rd_to_dma ? (mem.rd_dma_rsp.poison && dma_fills) : mem.rd_rsp.poison;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -410,17 +425,19 @@ module eyd_axi_master
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fb_poison <= '0;
+      fb_lost   <= '0;
       fb_beat   <= '0;
     end else begin
       if (rd_take) begin
         fb_poison[mem.rd_trk] <= 1'b0;
+        fb_lost[mem.rd_trk]   <= rd_loss;
         fb_beat[mem.rd_trk]   <= 1'b0;
       end
       if (r_valid_q) begin
         fb_beat[r_id] <= !r_beat;
         if (r_bad) fb_poison[r_id] <= 1'b1;
       end
-      if (lost_done) fb_poison[c1_id] <= 1'b1;
+      if (lost_done) fb_lost[c1_id] <= 1'b1;
     end
   end
 
@@ -489,18 +506,32 @@ module eyd_axi_master
   // The pipeline owns the fill buffer read port in the cycles it asserts
   // fb_rd_valid. Dispatch reads the buffer and the context in F0 and sends
   // the fill on in F1, to the op queue or to a response slot reserved at F0.
-  logic                f0_is_op;
-  logic                f0_go;
-  logic                f1_valid;
-  logic                f1_is_op;
-  logic [    TrkW-1:0] f1_trk;
-  logic                f1_poison;
-  logic [SlotCntW-1:0] free_slots;
-  logic [         1:0] opq_count;
-  logic                op_room;
-  logic                slot_room;
+  // The fence is sampled in F0. A requester fenced later keeps its Data
+  // response and is handled as a lost owner by the next use of the line.
+  logic [NumAgents-1:0] fence_q;
+  logic                 f0_poison;
+  logic                 f0_fenced;
+  logic                 f0_is_op;
+  logic                 f0_go;
+  logic                 f1_valid;
+  logic                 f1_is_op;
+  logic [     TrkW-1:0] f1_trk;
+  logic                 f1_poison;
+  logic                 f1_dirty;
+  logic                 f1_fenced;
+  logic [ SlotCntW-1:0] free_slots;
+  logic [          1:0] opq_count;
+  logic                 op_room;
+  logic                 slot_room;
 
-  assign f0_is_op   = fb_poison[done_head] || needs_op[done_head];
+  always_ff @(posedge clk) begin
+    if (!rst_n) fence_q <= '0;
+    else fence_q <= fence;
+  end
+
+  assign f0_poison  = fb_poison[done_head] || fb_lost[done_head];
+  assign f0_fenced  = trk_agent[done_head] && fence_q[trk_dest[done_head]];
+  assign f0_is_op   = f0_poison || f0_fenced || needs_op[done_head];
   assign op_room    = (32'(opq_count) + 32'(f1_valid && f1_is_op)) < OpDepth;
   assign slot_room  = (32'(free_slots) > 32'(f1_valid && !f1_is_op));
   assign f0_go      = done_valid && !mem.fb_rd_valid && (f0_is_op ? op_room : slot_room);
@@ -517,12 +548,16 @@ module eyd_axi_master
       f1_is_op  <= 1'b0;
       f1_trk    <= '0;
       f1_poison <= 1'b0;
+      f1_dirty  <= 1'b0;
+      f1_fenced <= 1'b0;
     end else begin
       f1_valid <= f0_go;
       if (f0_go) begin
         f1_is_op  <= f0_is_op;
         f1_trk    <= done_head;
-        f1_poison <= fb_poison[done_head];
+        f1_poison <= f0_poison;
+        f1_dirty  <= fb_lost[done_head];
+        f1_fenced <= f0_fenced;
       end
     end
   end
@@ -534,7 +569,7 @@ module eyd_axi_master
     if (!rst_n) begin
       fb_rd_poison_q <= 1'b0;
     end else if (mem.fb_rd_valid) begin
-      fb_rd_poison_q <= fb_poison[mem.fb_rd_trk];
+      fb_rd_poison_q <= fb_poison[mem.fb_rd_trk] || fb_lost[mem.fb_rd_trk];
     end
   end
 
@@ -545,6 +580,10 @@ module eyd_axi_master
   // Fill ops
   // ==========================================================================
 
+  // A clean fill for a fenced requester goes as OPK_FILL_MRG, which the
+  // protocol engine ends in V with an error response. Poison taken from the
+  // lost-line table or the set loss flag is marked dirty so that an
+  // eviction writes it back, while an AXI error leaves memory as it was.
   op_t op_in;
 
   always_comb begin
@@ -563,6 +602,8 @@ module eyd_axi_master
     op_in.way = meta_out.way;
     op_in.rsp.data_valid = 1'b1;
     op_in.rsp.data_poison = f1_poison;
+    op_in.rsp.data_dirty = f1_dirty;
+    op_in.rsp.requester_fenced = f1_fenced;
   end
 
   eyd_fifo #(

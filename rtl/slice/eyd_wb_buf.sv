@@ -28,14 +28,17 @@ module eyd_wb_buf
   logic [Entries-1:0]                valid;
   logic [Entries-1:0]                retried;
   logic [Entries-1:0]                poison;
+  logic [Entries-1:0]                stale;
   logic [Entries-1:0][LineAddrW-1:0] line;
 
   logic                              alloc_take;
   logic                              data_take;
   logic                              free_ok;
   logic                              free_lost;
+  logic                              free_skip;
   logic [  WbIdW-1:0]                free_ok_id;
   logic [  WbIdW-1:0]                free_lost_id;
+  logic [  WbIdW-1:0]                free_skip_id;
   logic                              retry_set;
   logic [  WbIdW-1:0]                retry_id;
 
@@ -53,6 +56,7 @@ module eyd_wb_buf
     if (alloc_take) valid_next[wb.alloc_id] = 1'b1;
     if (free_ok) valid_next[free_ok_id] = 1'b0;
     if (free_lost) valid_next[free_lost_id] = 1'b0;
+    if (free_skip) valid_next[free_skip_id] = 1'b0;
   end
 
   always_comb begin
@@ -96,13 +100,44 @@ module eyd_wb_buf
     if (alloc_take) line[wb.alloc_id] <= wb.alloc_line;
   end
 
+  // A second entry for a line makes the older one stale, and a stale entry
+  // is freed without a write when it is picked. Neither its first write nor
+  // its poisoned retry can then land after the newer data. The compare runs
+  // a cycle after the allocation, against the stored line. An older entry
+  // picked in that cycle is still written first, because the newer one
+  // reaches the issue queue only after its data.
+  logic             alloc_q;
+  logic [WbIdW-1:0] alloc_id_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_q    <= 1'b0;
+      alloc_id_q <= '0;
+    end else begin
+      alloc_q    <= alloc_take;
+      alloc_id_q <= wb.alloc_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_q && valid[e] && (WbIdW'(e) != alloc_id_q) && (line[e] == line[alloc_id_q]))
+          stale[e] <= 1'b1;
+      end
+      if (alloc_take) stale[wb.alloc_id] <= 1'b0;
+    end
+  end
+
   always_comb begin
     live_count = '0;
     for (int e = 0; e < Entries; e++) live_count += (WbIdW + 1)'(valid[e]);
   end
 
   assign wb.any_pending = (valid != '0);
-  assign wb.free_valid  = free_ok || free_lost;
+  assign wb.free_valid  = free_ok || free_lost || free_skip;
 
   // same-line check for memory reads
   always_comb begin
@@ -197,14 +232,19 @@ module eyd_wb_buf
   logic [      1:0] wq_count;
   logic             aw_in_ready;
   logic             slot_free;
+  logic             pick_stale;
+  logic             skip_ready;
 
-  assign pick_valid = retry_valid || issue_valid;
-  assign pick_id    = retry_valid ? retry_head : issue_id;
-  assign slot_free  = (32'(wq_count) + 32'(rd_pending)) < WDepth;
-  assign ram_re     = pick_valid && slot_free && aw_in_ready;
-  assign ram_raddr  = pick_id;
-  assign retry_pop  = ram_re && retry_valid;
-  assign issue_pop  = ram_re && !retry_valid;
+  assign pick_valid   = retry_valid || issue_valid;
+  assign pick_id      = retry_valid ? retry_head : issue_id;
+  assign pick_stale   = stale[pick_id];
+  assign slot_free    = (32'(wq_count) + 32'(rd_pending)) < WDepth;
+  assign ram_re       = pick_valid && !pick_stale && slot_free && aw_in_ready;
+  assign ram_raddr    = pick_id;
+  assign free_skip    = pick_valid && pick_stale && skip_ready;
+  assign free_skip_id = pick_id;
+  assign retry_pop    = (ram_re || free_skip) && retry_valid;
+  assign issue_pop    = (ram_re || free_skip) && !retry_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -403,10 +443,11 @@ module eyd_wb_buf
       .count     (lost_count)
   );
 
-  // one free per cycle, so the OKAY path goes first
+  // one free per cycle, in the order response, lost record, stale skip
   assign lost_done_ready = !free_ok;
   assign free_lost       = lost_done_valid && lost_done_ready;
   assign free_lost_id    = lost_done_id;
+  assign skip_ready      = !free_ok && !lost_done_valid;
 
   // ==========================================================================
   // Error events

@@ -61,12 +61,13 @@ module eyd_mem_dut
     input  logic                          op_done_valid,
     input  logic          [     TrkW-1:0] op_done_trk,
 
-    // tracker file
-    output logic            fill_done_valid,
-    output logic [TrkW-1:0] fill_done_id,
-    output logic            read_free,
-    output logic            wb_free,
-    output logic [  TrkW:0] reads_live,
+    // tracker file and fences
+    input  logic [NumAgents-1:0] fence,
+    output logic                 fill_done_valid,
+    output logic [     TrkW-1:0] fill_done_id,
+    output logic                 read_free,
+    output logic                 wb_free,
+    output logic [       TrkW:0] reads_live,
 
     // fill responses
     output logic          rsp_valid,
@@ -269,6 +270,7 @@ module eyd_mem_dut
       .rsp_out      (rsp_if),
       .dma_out      (dma_if),
       .err          (rd_err_if),
+      .fence        (fence),
       .reads_live   (reads_live),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),

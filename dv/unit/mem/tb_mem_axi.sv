@@ -66,6 +66,7 @@ module tb_mem_axi;
   logic                          op_done_valid;
   logic          [     TrkW-1:0] op_done_trk;
 
+  logic          [NumAgents-1:0] fence;
   logic                          fill_done_valid;
   logic          [     TrkW-1:0] fill_done_id;
   logic                          read_free;
@@ -288,6 +289,7 @@ module tb_mem_axi;
     bit                   rsp_seen;
     bit                   op_seen;
     bit                   must_be_lost;
+    bit                   loss;
     longint               issued;
   } trk_t;
 
@@ -309,6 +311,9 @@ module tb_mem_axi;
   int   peak_live = 0;
   bit   avail_low_seen = 0;
   int   n_expect_rd_events = 0;
+  int   n_fenced_ops = 0;
+  int   n_dirty_ops = 0;
+  int   n_loss_acks = 0;
 
   function automatic bit any_free_trk();
     foreach (trk[t]) if (!trk[t].busy) return 1;
@@ -319,7 +324,9 @@ module tb_mem_axi;
   // Read issue, stage P
   // ==========================================================================
 
-  task automatic issue_read(logic [LineAddrW-1:0] line, kind_e kind, bit must_be_lost = 0);
+  // A set loss flag reaches the fill path as a poisoned response template.
+  task automatic issue_read(logic [LineAddrW-1:0] line, kind_e kind, bit must_be_lost = 0,
+                            bit loss = 0);
     int t;
     // wait for a free tracker and a read credit
     forever begin
@@ -329,38 +336,41 @@ module tb_mem_axi;
     end
     do t = $urandom_range(NumTrackers - 1); while (trk[t].busy);
 
-    trk[t].busy          = 1;
-    trk[t].kind          = kind;
-    trk[t].line          = line;
-    trk[t].set           = SetW'({2'b10, 6'(t)});
-    trk[t].way           = WayW'($urandom());
-    trk[t].dest          = AgentW'($urandom_range(NumAgents - 1));
-    trk[t].grant         = 2'($urandom_range(3));
-    trk[t].ar_seen       = 0;
-    trk[t].rsp_seen      = 0;
-    trk[t].op_seen       = 0;
-    trk[t].must_be_lost  = must_be_lost;
-    trk[t].issued        = cycles;
+    trk[t].busy           = 1;
+    trk[t].kind           = kind;
+    trk[t].line           = line;
+    trk[t].set            = SetW'({2'b10, 6'(t)});
+    trk[t].way            = WayW'($urandom());
+    trk[t].dest           = AgentW'($urandom_range(NumAgents - 1));
+    trk[t].grant          = 2'($urandom_range(3));
+    trk[t].ar_seen        = 0;
+    trk[t].rsp_seen       = 0;
+    trk[t].op_seen        = 0;
+    trk[t].must_be_lost   = must_be_lost;
+    trk[t].loss           = loss;
+    trk[t].issued         = cycles;
 
-    mem_rd_valid         = 1'b1;
-    mem_rd_trk           = TrkW'(t);
-    mem_rd_line          = line;
-    mem_rd_set           = trk[t].set;
-    mem_rd_way           = trk[t].way;
-    mem_rd_to_dma        = (kind != K_AGENT);
-    mem_rd_needs_op      = (kind == K_DMA_WRITE_PART);
-    mem_rd_rsp           = '0;
-    mem_rd_rsp.opcode    = OP_DATA_RSP;
-    mem_rd_rsp.dest      = trk[t].dest;
-    mem_rd_rsp.tid       = TagIdW'(t);
-    mem_rd_rsp.grant     = trk[t].grant;
-    mem_rd_rsp.addr      = {line, 6'b0};
-    mem_rd_rsp.has_data  = 1'b1;
-    mem_rd_rsp.data      = rand_line();
-    mem_rd_dma_rsp       = '0;
-    mem_rd_dma_rsp.write = (kind == K_DMA_WRITE_FULL) || (kind == K_DMA_WRITE_PART);
-    mem_rd_dma_rsp.port  = 2'(t >> 4);
-    mem_rd_dma_rsp.slot  = DmaSlotW'(t);
+    mem_rd_valid          = 1'b1;
+    mem_rd_trk            = TrkW'(t);
+    mem_rd_line           = line;
+    mem_rd_set            = trk[t].set;
+    mem_rd_way            = trk[t].way;
+    mem_rd_to_dma         = (kind != K_AGENT);
+    mem_rd_needs_op       = (kind == K_DMA_WRITE_PART);
+    mem_rd_rsp            = '0;
+    mem_rd_rsp.opcode     = OP_DATA_RSP;
+    mem_rd_rsp.dest       = trk[t].dest;
+    mem_rd_rsp.tid        = TagIdW'(t);
+    mem_rd_rsp.grant      = trk[t].grant;
+    mem_rd_rsp.addr       = {line, 6'b0};
+    mem_rd_rsp.has_data   = 1'b1;
+    mem_rd_rsp.poison     = loss && (kind == K_AGENT);
+    mem_rd_rsp.data       = rand_line();
+    mem_rd_dma_rsp        = '0;
+    mem_rd_dma_rsp.write  = (kind == K_DMA_WRITE_FULL) || (kind == K_DMA_WRITE_PART);
+    mem_rd_dma_rsp.port   = 2'(t >> 4);
+    mem_rd_dma_rsp.slot   = DmaSlotW'(t);
+    mem_rd_dma_rsp.poison = loss && (kind != K_AGENT);
     @(negedge clk);
     mem_rd_valid = 1'b0;
     n_issued++;
@@ -377,6 +387,8 @@ module tb_mem_axi;
     logic [LineAddrW-1:0] line;
     line = trk[t].line;
     if (trk[t].must_be_lost) return P_POISON;
+    // a DMA write without a merge keeps its own data, only the ack is poisoned
+    if (trk[t].loss && trk[t].kind != K_DMA_WRITE_FULL) return P_POISON;
     if (u_mem.rd_injected.exists(
             AxiIdW'(t)
         ) && u_mem.rd_injected[AxiIdW'(t)] != 0 && trk[t].ar_seen)
@@ -387,6 +399,22 @@ module tb_mem_axi;
     end
     if (lost_last_change > trk[t].issued - 40) return P_EITHER;
     return P_CLEAN;
+  endfunction
+
+  // the testbench changes the fence only while no fill of the agent can leave
+  function automatic bit exp_fenced(int t);
+    return (trk[t].kind == K_AGENT) && fence[trk[t].dest];
+  endfunction
+
+  // Poison from the lost-line table or the loss flag makes the LLC copy
+  // dirty, poison from memory alone does not. The loss flag leaves a DMA
+  // write without a merge alone, because it replaces the whole line.
+  function automatic bit lost_poison(int t);
+    return trk[t].must_be_lost || (trk[t].loss && trk[t].kind != K_DMA_WRITE_FULL);
+  endfunction
+
+  function automatic bit memory_poison_only(int t);
+    return !lost_poison(t) && !ref_covers(trk[t].line) && (lost_last_change <= trk[t].issued - 40);
   endfunction
 
   // ==========================================================================
@@ -477,6 +505,7 @@ module tb_mem_axi;
       end else begin
         trk[t].rsp_seen = 1;
         if (poison_expect(t) == P_POISON) fail($sformatf("trk %0d answered without poison", t));
+        if (exp_fenced(t)) fail($sformatf("trk %0d answered its fenced requester", t));
         if (rsp_msg.data !== exp_data(trk[t].line)) fail($sformatf("trk %0d response data", t));
         if (rsp_msg.parity !== line_parity(rsp_msg.data))
           fail($sformatf("trk %0d response parity", t));
@@ -502,6 +531,10 @@ module tb_mem_axi;
           if (dma_rsp_msg.parity !== line_parity(dma_rsp_msg.data)) fail("DMA parity");
         end else if (!dma_rsp_msg.write) begin
           fail("DMA write answered as read");
+        end
+        if (trk[t].loss) begin
+          n_loss_acks++;
+          if (!dma_rsp_msg.poison) fail($sformatf("trk %0d DMA ack of a lost set not poisoned", t));
         end
       end
     end
@@ -579,12 +612,34 @@ module tb_mem_axi;
         if (o.kind == OPK_FILL_MRG) n_mrg_ops++;
         if (o.line != trk[t].line || !o.trk_valid)
           fail($sformatf("op for trk %0d names the wrong line", t));
+        if (o.rsp.requester_fenced) n_fenced_ops++;
+        if (o.rsp.data_dirty) n_dirty_ops++;
+        if (o.rsp.requester_fenced != exp_fenced(t))
+          fail($sformatf(
+               "trk %0d op requester_fenced %0d, expected %0d",
+               t,
+               o.rsp.requester_fenced,
+               exp_fenced(
+                   t
+               )
+               ));
         if (o.kind == OPK_FILL_ERR) begin
           if (!fb_rd_poison) fail($sformatf("trk %0d error op without fill buffer poison", t));
+          if (!o.rsp.data_poison) fail($sformatf("trk %0d error op without data_poison", t));
           if (pe == P_CLEAN)
             fail($sformatf("trk %0d poisoned, none expected (line %h)", t, trk[t].line));
+          if (lost_poison(t) && !o.rsp.data_dirty)
+            fail($sformatf(
+                 "trk %0d (kind %s) lost or loss-flag poison without data_dirty",
+                 t,
+                 trk[t].kind.name()
+                 ));
+          if (memory_poison_only(t) && o.rsp.data_dirty)
+            fail($sformatf("trk %0d memory poison marked dirty", t));
         end else if (o.kind == OPK_FILL_MRG) begin
-          if (trk[t].kind != K_DMA_WRITE_PART)
+          if (o.rsp.data_dirty || o.rsp.data_poison)
+            fail($sformatf("trk %0d merge op flagged dirty or poisoned", t));
+          if (trk[t].kind != K_DMA_WRITE_PART && !exp_fenced(t))
             fail($sformatf("trk %0d merge op for a plain read", t));
           if (fb_rd_poison) fail($sformatf("trk %0d merge op with poison", t));
           if (pe == P_POISON) fail($sformatf("trk %0d merge op, poison expected", t));
@@ -1015,6 +1070,111 @@ module tb_mem_axi;
     end
   endtask
 
+  // Fenced requesters: fenced before the miss, then while the reads are in
+  // flight. Every fill of a fenced agent must come back as an op naming the
+  // fence, and none as a Data response.
+  task automatic t_fence();
+    int unsigned seen_fenced;
+    u_mem.rd_err_pct = 2;
+    u_mem.ruser_pct  = 1;
+    fence            = 12'b0100_0010_0101;
+    for (int i = 0; i < 400; i++) issue_read(fresh_line(), rand_kind());
+    wait_reads_idle();
+    if (n_fenced_ops == 0) fail("no fenced fill before the miss");
+    seen_fenced     = n_fenced_ops;
+
+    // memory slower than the issue loop, so every read is still out
+    fence           = '0;
+    u_mem.fixed_lat = 300;
+    for (int i = 0; i < 40; i++) issue_read(fresh_line(), (i % 4 == 3) ? K_DMA_READ : K_AGENT);
+    fence = 12'b1010_1100_1010;
+    wait_reads_idle();
+    if (n_fenced_ops == seen_fenced) fail("no fenced fill for a fence set during the miss");
+
+    // released agents are answered as usual
+    fence           = '0;
+    u_mem.fixed_lat = 0;
+    seen_fenced     = n_fenced_ops;
+    for (int i = 0; i < 200; i++) issue_read(fresh_line(), K_AGENT);
+    wait_reads_idle();
+    if (n_fenced_ops != seen_fenced) fail("fenced fill after the release");
+    $display("fence: %0d fenced fills, %0d ops, %0d responses", n_fenced_ops, n_ops, n_rsp);
+  endtask
+
+  // Fills of a set with the loss flag, mixed with AXI errors: poisoned and
+  // dirty ops, except a DMA write without a merge, whose ack is poisoned.
+  task automatic t_loss();
+    u_mem.rd_err_pct = 3;
+    u_mem.ruser_pct  = 2;
+    for (int i = 0; i < 600; i++) issue_read(fresh_line(), rand_kind(), 0, $urandom_range(2) == 0);
+    wait_reads_idle();
+    $display("loss: %0d dirty ops, %0d error ops, %0d poisoned write acks", n_dirty_ops, n_err_ops,
+             n_loss_acks);
+    if (n_dirty_ops == 0 || n_loss_acks == 0) fail("loss-flag fills not exercised");
+    if (n_dirty_ops >= n_err_ops) fail("no clean error op from an AXI error");
+  endtask
+
+  // A second writeback of a line that still has an entry. The newer data
+  // must be what memory keeps, whatever happens to the older write.
+  task automatic wb_twice(logic [LineAddrW-1:0] line, int unsigned errors, bit wait_aw,
+                          int first_delay, bit exp_poisoned);
+    int unsigned aw_before;
+    int unsigned lost_before;
+    logic [LineW-1:0] newer;
+    aw_before   = u_mem.aw_log.size();
+    lost_before = lost_count;
+    if (errors != 0) u_mem.force_wr_err[line] = errors;
+    alloc_wb(line, first_delay);
+    if (wait_aw) begin
+      while (u_mem.aw_log.size() == aw_before) @(negedge clk);
+    end
+    alloc_wb(line, 0);
+    newer = exp_mem[line];
+    wait_wb_idle();
+    if (u_mem.line_data[line] !== newer) fail($sformatf("line %h: older data won", line));
+    if ((u_mem.line_poison[line] != 2'b00) != exp_poisoned)
+      fail($sformatf("line %h: memory poison %b", line, u_mem.line_poison[line]));
+    if (lost_count != lost_before) fail($sformatf("line %h recorded lost", line));
+
+    // a read of the line now sees the newer data
+    exp_poison[line] = exp_poisoned;
+    issue_read(line, K_AGENT);
+    wait_reads_idle();
+  endtask
+
+  task automatic t_wb_order();
+    u_mem.b_lat_min = 150;
+    u_mem.b_lat_max = 200;
+    // older write fails after the newer one is on its way
+    wb_twice(LineAddrW'(32'h0050_0000), 1, 1, 0, 0);
+    // older data lands last and must not be written
+    begin
+      int unsigned aw_before;
+      aw_before = u_mem.aw_log.size();
+      wb_twice(LineAddrW'(32'h0050_0040), 0, 0, 40, 0);
+      if (u_mem.aw_log.size() != aw_before + 1) fail("older entry written after the newer one");
+    end
+    // both first writes fail: the older retry is dropped, the newer retry
+    // poisons memory, and no line is recorded lost
+    wb_twice(LineAddrW'(32'h0050_0080), 2, 1, 0, 1);
+    // mixed traffic on a few lines, each written back again while pending
+    u_mem.b_lat_min  = 5;
+    u_mem.b_lat_max  = 80;
+    u_mem.wr_err_pct = 10;
+    for (int i = 0; i < 300; i++) begin
+      logic [LineAddrW-1:0] l;
+      l = LineAddrW'(32'h0060_0000 + $urandom_range(7));
+      alloc_wb(l, $urandom_range(3));
+    end
+    wait_wb_idle();
+    for (int i = 0; i < 8; i++) begin
+      logic [LineAddrW-1:0] l;
+      l = LineAddrW'(32'h0060_0000 + i);
+      if (exp_mem.exists(l) && !ref_covers(l) && u_mem.line_data[l] !== exp_mem[l])
+        fail($sformatf("line %h: memory does not hold the last writeback", l));
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1034,6 +1194,7 @@ module tb_mem_axi;
     wb_data         = '0;
     wb_data_poison  = 1'b0;
     lost_clear      = 1'b0;
+    fence           = '0;
     mem_rd_valid    = 1'b0;
     mem_rd_trk      = '0;
     mem_rd_line     = '0;
@@ -1049,14 +1210,17 @@ module tb_mem_axi;
     @(negedge clk);
 
     case (test_kind)
-      "mem_axi":    t_axi();
-      "mem_stream": t_stream();
-      "mem_wb":     t_wb();
-      "mem_dr08":   t_dr08();
-      "mem_retry":  t_retry();
-      "mem_lost":   t_lost();
-      "mem_reset":  t_reset();
-      default:      fail($sformatf("unknown test %s", test_name));
+      "mem_axi":      t_axi();
+      "mem_stream":   t_stream();
+      "mem_wb":       t_wb();
+      "mem_dr08":     t_dr08();
+      "mem_retry":    t_retry();
+      "mem_lost":     t_lost();
+      "mem_reset":    t_reset();
+      "mem_fence":    t_fence();
+      "mem_loss":     t_loss();
+      "mem_wb_order": t_wb_order();
+      default:        fail($sformatf("unknown test %s", test_name));
     endcase
 
     repeat (20) @(negedge clk);
