@@ -1,0 +1,56 @@
+# ============================================================================
+# trk.mk : tracker file unit test and lint
+# ============================================================================
+
+TRK_BUILD := build/trk
+TRK_SEED  ?= $(if $(SEED),$(SEED),7)
+TRK_CYCLES ?= 60000
+
+TRK_RTL := \
+  rtl/pkg/eyd_pkg.sv \
+  rtl/if/eyd_trk_if.sv \
+  rtl/if/eyd_err_if.sv \
+  rtl/common/eyd_fifo.sv \
+  rtl/common/eyd_ram_1r1w.sv \
+  rtl/slice/eyd_line_buf.sv \
+  rtl/slice/eyd_trk_pick.sv \
+  rtl/slice/eyd_trk_alloc.sv \
+  rtl/slice/eyd_trk_rsp.sv \
+  rtl/slice/eyd_trk_wake.sv \
+  rtl/slice/eyd_trk_err.sv \
+  rtl/slice/eyd_trk_file.sv
+
+TRK_CHK := rtl/check/eyd_trk_chk.sv
+TRK_TB  := dv/unit/trk/eyd_trk_tb.sv
+
+TESTS += trk_unit
+
+.PHONY: run-trk_unit lint-trk
+
+$(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk
+	@mkdir -p $(TRK_BUILD)
+	verilator --binary --timing --assert -j 4 \
+	  --x-initial unique --x-assign unique \
+	  --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/obj -o ../Veyd_trk_tb \
+	  $(TRK_RTL) $(TRK_CHK) $(TRK_TB) > $(TRK_BUILD)/build.log 2>&1 \
+	  || { tail -n 30 $(TRK_BUILD)/build.log; echo "TEST FAILED trk_unit: build error"; exit 1; }
+
+# The simulator prints its own lines after $finish, so the verdict is taken
+# from the testbench line wherever it appears.
+run-trk_unit: $(TRK_BUILD)/Veyd_trk_tb
+	@status=0; \
+	$(TRK_BUILD)/Veyd_trk_tb +verilator+rand+reset+2 +seed=$(TRK_SEED) +cycles=$(TRK_CYCLES) \
+	  > $(TRK_BUILD)/trk_unit.log 2>&1 || status=$$?; \
+	grep -E '^coverage:' $(TRK_BUILD)/trk_unit.log || true; \
+	if [ $$status -eq 0 ] && grep -q '^TEST PASSED trk_unit$$' $(TRK_BUILD)/trk_unit.log; then \
+	  echo "TEST PASSED trk_unit"; \
+	else \
+	  grep -m 10 -E 'ERROR|%Error|Assertion' $(TRK_BUILD)/trk_unit.log; \
+	  reason=$$(grep -m 1 '^TEST FAILED trk_unit' $(TRK_BUILD)/trk_unit.log | sed 's/^TEST FAILED trk_unit: //'); \
+	  echo "TEST FAILED trk_unit: $${reason:-simulator exit status $$status}"; \
+	  exit 1; \
+	fi
+
+lint-trk:
+	verilator --lint-only -Wall --top-module eyd_trk_file dv/unit/trk/lint.vlt $(TRK_RTL) $(TRK_CHK)
+	slang -q -Wextra -Werror --allow-toplevel-iface-ports --top eyd_trk_file $(TRK_RTL) $(TRK_CHK)

@@ -1,0 +1,254 @@
+// ============================================================================
+// eyd_trk_chk.sv : tracker file invariants, bound into eyd_trk_file
+// ============================================================================
+
+module eyd_trk_chk
+  import eyd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NumTrackers-1:0]                valid_q,
+    input logic [NumTrackers-1:0][          2:0] state_q,
+    input logic [NumTrackers-1:0]                tail_q,
+    input logic [NumTrackers-1:0]                pred_valid_q,
+    input logic [NumTrackers-1:0][     TrkW-1:0] pred_q,
+    input logic [NumTrackers-1:0]                succ_valid_q,
+    input logic [NumTrackers-1:0][     TrkW-1:0] succ_q,
+    input logic [NumTrackers-1:0][LineAddrW-1:0] line,
+    input logic [NumTrackers-1:0][NumAgents-1:0] pending_q,
+    input logic [NumTrackers-1:0]                requester,
+    input logic [NumTrackers-1:0][  SourceW-1:0] source,
+    input logic [ NumSources-1:0][       TrkW:0] src_count_q,
+    input logic [         TrkW:0]                live_q,
+
+    input logic                          upd_q_valid,
+    input logic        [       TrkW-1:0] upd_q_id,
+    input trk_action_e                   upd_q_action,
+    input logic                          fill_q_valid,
+    input logic        [       TrkW-1:0] fill_q_id,
+    input logic                          vic_q_valid,
+    input logic        [       TrkW-1:0] vic_q_id,
+    input logic                          head_found,
+    input logic        [       TrkW-1:0] head_id,
+    input logic                          vic_head_freeing,
+    input logic                          alloc_fire,
+    input logic        [       TrkW-1:0] alloc_id,
+    input logic        [NumTrackers-1:0] occupied,
+
+    input logic wake_valid,
+    input logic wake_ready,
+    input op_t wake_op,
+    input logic err_valid,
+    input logic err_ready,
+    input err_event_t err_ev
+);
+
+  localparam logic [2:0] TsRun = 3'd0;
+  localparam logic [2:0] TsChain = 3'd1;
+  localparam logic [2:0] TsWaitRsp = 3'd4;
+  localparam logic [2:0] TsWaitFil = 3'd5;
+  localparam logic [2:0] TsCmplQ = 3'd7;
+
+  // ==========================================================================
+  // Chain shape
+  // ==========================================================================
+
+  logic two_heads;
+  logic bad_link;
+  logic no_head;
+  logic bad_count;
+
+  always_comb begin
+    two_heads = 1'b0;
+    bad_link  = 1'b0;
+    no_head   = 1'b0;
+    for (int i = 0; i < NumTrackers; i++) begin
+      for (int j = i + 1; j < NumTrackers; j++) begin
+        if (valid_q[i] && valid_q[j] && !pred_valid_q[i] && !pred_valid_q[j]
+            && (line[i] == line[j])) begin
+          two_heads = 1'b1;
+        end
+      end
+      if (valid_q[i]) begin
+        if (succ_valid_q[i] && !(valid_q[succ_q[i]] && pred_valid_q[succ_q[i]]
+                                 && (pred_q[succ_q[i]] == TrkW'(i))
+                                 && (line[succ_q[i]] == line[i]))) begin
+          bad_link = 1'b1;
+        end
+        if (pred_valid_q[i] && !(valid_q[pred_q[i]] && succ_valid_q[pred_q[i]]
+                                 && (succ_q[pred_q[i]] == TrkW'(i)))) begin
+          bad_link = 1'b1;
+        end
+        if (tail_q[i] == succ_valid_q[i]) bad_link = 1'b1;
+      end
+    end
+
+    // walking back from any tracker must reach a head, so no chain is a ring
+    for (int i = 0; i < NumTrackers; i++) begin
+      logic [TrkW-1:0] at;
+      logic            found;
+      at    = TrkW'(i);
+      found = 1'b0;
+      if (valid_q[i]) begin
+        for (int step = 0; step < NumTrackers; step++) begin
+          if (!found) begin
+            if (!pred_valid_q[at]) found = 1'b1;
+            else at = pred_q[at];
+          end
+        end
+        if (!found) no_head = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Counts
+  // ==========================================================================
+
+  always_comb begin
+    logic [        TrkW:0]         live;
+    logic [NumSources-1:0][TrkW:0] per_source;
+    live       = '0;
+    per_source = '0;
+    for (int i = 0; i < NumTrackers; i++) begin
+      if (valid_q[i]) begin
+        live = live + 1'b1;
+        if (requester[i]) per_source[source[i]] = per_source[source[i]] + 1'b1;
+      end
+    end
+    bad_count = (live != live_q) || (per_source != src_count_q);
+  end
+
+  // ==========================================================================
+  // Pending masks
+  // ==========================================================================
+
+  logic [NumTrackers-1:0]                was_waiting;
+  logic [NumTrackers-1:0][NumAgents-1:0] was_pending;
+  logic                                  mask_grew;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumTrackers; i++) begin
+      was_waiting[i] <= rst_n && valid_q[i] && (state_q[i] == TsWaitRsp);
+      was_pending[i] <= pending_q[i];
+    end
+  end
+
+  always_comb begin
+    mask_grew = 1'b0;
+    for (int i = 0; i < NumTrackers; i++) begin
+      if (was_waiting[i] && valid_q[i] && (state_q[i] == TsWaitRsp)
+          && ((pending_q[i] & ~was_pending[i]) != '0)) begin
+        mask_grew = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  a_one_head_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_heads);
+  a_chain_links :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_link);
+  a_chain_acyclic :
+  assert property (@(posedge clk) disable iff (!rst_n) !no_head);
+  a_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_count);
+  a_pending_shrinks :
+  assert property (@(posedge clk) disable iff (!rst_n) !mask_grew);
+
+  // nothing lost or freed twice
+  a_retire_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_q_valid && (upd_q_action == TRK_RETIRE) |-> valid_q[upd_q_id]
+                                                    && (state_q[upd_q_id] == TsRun));
+  a_retire_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_q_valid && (upd_q_action == TRK_RETIRE) |-> !pred_valid_q[upd_q_id]);
+  a_fill_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_q_valid |-> valid_q[fill_q_id] && (state_q[fill_q_id] == TsWaitFil)
+                     && !pred_valid_q[fill_q_id]);
+  a_one_free_each :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_q_valid && (upd_q_action == TRK_RETIRE) && fill_q_valid |-> upd_q_id != fill_q_id);
+  a_update_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_q_valid && (upd_q_action != TRK_NONE) |-> valid_q[upd_q_id]
+                                                 && (state_q[upd_q_id] == TsRun));
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !occupied[alloc_id]);
+  a_victim_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vic_q_valid |-> !valid_q[vic_q_id] && (vic_q_id >= TrkW'(NumReqTrk)));
+  a_alloc_victim_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_fire && vic_q_valid |-> alloc_id != vic_q_id);
+
+  // A victim may only pass a head whose op has not yet waited at P, because
+  // that head will still replay and see that it lost its place.
+  a_victim_passes_idle_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vic_q_valid && head_found && !vic_head_freeing |->
+      !(state_q[head_id] inside {TsWaitRsp, TsWaitFil, TsCmplQ}));
+
+  // a chained tracker always has a live tracker ahead of it
+  for (genvar i = 0; i < NumTrackers; i++) begin : g_trk
+    a_chain_has_pred :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[i] && (state_q[i] == TsChain) |-> pred_valid_q[i]);
+  end
+
+  // handshakes hold until taken
+  a_wake_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wake_valid && !wake_ready |=> wake_valid && $stable(
+      wake_op
+  ));
+  a_err_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_valid && !err_ready |=> err_valid && $stable(
+      err_ev
+  ));
+
+endmodule
+
+bind eyd_trk_file eyd_trk_chk u_trk_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .valid_q         (valid_q),
+    .state_q         (state_q),
+    .tail_q          (tail_q),
+    .pred_valid_q    (pred_valid_q),
+    .pred_q          (pred_q),
+    .succ_valid_q    (succ_valid_q),
+    .succ_q          (succ_q),
+    .line            (line),
+    .pending_q       (pending_q),
+    .requester       (requester),
+    .source          (source),
+    .src_count_q     (src_count_q),
+    .live_q          (live_q),
+    .upd_q_valid     (upd_q_valid),
+    .upd_q_id        (upd_q_id),
+    .upd_q_action    (upd_q_action),
+    .fill_q_valid    (fill_q_valid),
+    .fill_q_id       (fill_q_id),
+    .vic_q_valid     (vic_q_valid),
+    .vic_q_id        (vic_q_id),
+    .head_found      (head_found),
+    .head_id         (head_id),
+    .vic_head_freeing(vic_head_freeing),
+    .alloc_fire      (alloc_fire),
+    .alloc_id        (alloc_id),
+    .occupied        (occupied),
+    .wake_valid      (trk.wake_valid),
+    .wake_ready      (trk.wake_ready),
+    .wake_op         (trk.wake_op),
+    .err_valid       (err.valid),
+    .err_ready       (err.ready),
+    .err_ev          (err.ev)
+);

@@ -1,0 +1,93 @@
+// ============================================================================
+// eyd_line_buf.sv : tracker line buffer with byte lanes
+// ============================================================================
+
+module eyd_line_buf
+  import eyd_pkg::*;
+(
+    input logic clk,
+
+    // line write, byte enables per lane
+    input logic                 wr_valid,
+    input logic [     TrkW-1:0] wr_id,
+    input logic [    LineW-1:0] wr_data,
+    input logic [ LineParW-1:0] wr_parity,
+    input logic [LineBytes-1:0] wr_bytes,
+
+    // byte mask write
+    input logic                 mask_wr_valid,
+    input logic [     TrkW-1:0] mask_wr_id,
+    input logic [LineBytes-1:0] mask_wr_data,
+    input logic                 mask_clr_valid,
+    input logic [     TrkW-1:0] mask_clr_id,
+
+    // mask lookup for response merging
+    input  logic [     TrkW-1:0] mask_id,
+    output logic [LineBytes-1:0] mask,
+
+    // read port, data one cycle after the request
+    input  logic                 rd_valid,
+    input  logic [     TrkW-1:0] rd_id,
+    output logic [    LineW-1:0] rd_data,
+    output logic [ LineParW-1:0] rd_parity,
+    output logic [LineBytes-1:0] rd_mask
+);
+
+  localparam int unsigned LaneW = 9;
+
+  logic [LineBytes-1:0][LaneW-1:0] lane_wdata;
+  logic [LineBytes-1:0][LaneW-1:0] lane_rdata;
+  logic [NumTrackers-1:0][LineBytes-1:0] mask_mem;
+
+  // ==========================================================================
+  // Byte lanes
+  // ==========================================================================
+
+  // Each byte is stored with its own parity bit. The top byte of a 32-bit
+  // group also absorbs any error in the incoming group parity, so a bad
+  // group still reads back bad after a partial write of the other bytes.
+  always_comb begin
+    for (int b = 0; b < LineBytes; b++) begin
+      lane_wdata[b][7:0] = wr_data[8*b+:8];
+      if (b % 4 == 3) lane_wdata[b][8] = wr_parity[b/4] ^ (^wr_data[32*(b/4)+:24]);
+      else lane_wdata[b][8] = ^wr_data[8*b+:8];
+    end
+  end
+
+  for (genvar b = 0; b < LineBytes; b++) begin : g_lane
+    eyd_ram_1r1w #(
+        .Width(LaneW),
+        .Depth(NumTrackers)
+    ) u_ram (
+        .clk  (clk),
+        .re   (rd_valid),
+        .raddr(rd_id),
+        .rdata(lane_rdata[b]),
+        .we   (wr_valid && wr_bytes[b]),
+        .waddr(wr_id),
+        .wdata(lane_wdata[b])
+    );
+  end
+
+  always_comb begin
+    rd_parity = '0;
+    for (int b = 0; b < LineBytes; b++) begin
+      rd_data[8*b+:8] = lane_rdata[b][7:0];
+      rd_parity[b/4] ^= lane_rdata[b][8];
+    end
+  end
+
+  // ==========================================================================
+  // Byte masks
+  // ==========================================================================
+
+  // held in flops, because response merging reads them in the write cycle
+  always_ff @(posedge clk) begin
+    if (mask_wr_valid) mask_mem[mask_wr_id] <= mask_wr_data;
+    if (mask_clr_valid) mask_mem[mask_clr_id] <= '0;
+    if (rd_valid) rd_mask <= mask_mem[rd_id];
+  end
+
+  assign mask = mask_mem[mask_id];
+
+endmodule

@@ -1,0 +1,114 @@
+// ============================================================================
+// eyd_trk_rsp.sv : inbound response matching for the tracker file
+// ============================================================================
+
+module eyd_trk_rsp
+  import eyd_pkg::*;
+#(
+    parameter logic [SliceW-1:0] SliceId = '0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 rsp_valid,
+    input msg_t                 rsp_msg,
+    input logic [NumAgents-1:0] fence,
+
+    // tracker state
+    input logic [NumTrackers-1:0]                trk_waiting,
+    input logic [NumTrackers-1:0]                trk_recall,
+    input logic [NumTrackers-1:0][NumAgents-1:0] trk_pending,
+    input logic [NumTrackers-1:0]                trk_owner_valid,
+    input logic [NumTrackers-1:0][   AgentW-1:0] trk_owner,
+    input logic [NumTrackers-1:0][LineAddrW-1:0] trk_line,
+
+    // intake stage holds Data, which claims the line buffer write port
+    output logic lb_claim,
+
+    output logic                 accept,
+    output logic [     TrkW-1:0] accept_id,
+    output logic [NumAgents-1:0] accept_agent,
+    output logic                 accept_data,
+    output logic                 data_dirty,
+    output logic                 data_poison,
+    output logic [    LineW-1:0] data,
+    output logic [ LineParW-1:0] parity,
+
+    output logic       unexpected,
+    output err_event_t unexpected_ev
+);
+
+  logic            held_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // partition, grant and has_data play no part in matching
+  msg_t            held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TrkW-1:0] id;
+  logic            slice_ok;
+  logic            from_agent;
+  logic            sender_pending;
+  logic            line_ok;
+  logic            owner_ok;
+  logic            inv_ack_ok;
+  logic            data_ok;
+  logic            set_ack_ok;
+
+  // ==========================================================================
+  // Intake register
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_valid <= 1'b0;
+    else held_valid <= rsp_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid) held <= rsp_msg;
+  end
+
+  // ==========================================================================
+  // Match against the named tracker
+  // ==========================================================================
+
+  assign id = held.tid[TrkW-1:0];
+  assign slice_ok = (held.tid[TagIdW-1:TrkW] == SliceId);
+  assign from_agent = (held.source < SourceW'(NumAgents));
+  assign sender_pending = from_agent && trk_pending[id][held.source[AgentW-1:0]]
+                          && !fence[held.source[AgentW-1:0]];
+  assign line_ok = (held.addr[AddrW-1:LineOffW] == trk_line[id]);
+  assign owner_ok = trk_owner_valid[id] && (trk_owner[id] == held.source[AgentW-1:0]);
+
+  assign inv_ack_ok = (held.opcode == OP_INV_ACK) && line_ok && !trk_recall[id];
+  assign data_ok = (held.opcode == OP_DATA) && line_ok && owner_ok && !trk_recall[id];
+  assign set_ack_ok = (held.opcode == OP_INV_SET_ACK) && trk_recall[id];
+
+  assign accept = held_valid && slice_ok && trk_waiting[id] && sender_pending
+                  && (inv_ack_ok || data_ok || set_ack_ok);
+  assign unexpected = held_valid && !accept;
+
+  assign accept_id = id;
+  assign accept_agent = NumAgents'(1) << held.source[AgentW-1:0];
+  assign accept_data = accept && data_ok;
+  assign data_dirty = held.dirty;
+  assign data_poison = held.poison;
+  assign data = held.data;
+  assign parity = held.parity;
+
+  // any Data claims the port, so allocation does not wait on the match
+  assign lb_claim = held_valid && (held.opcode == OP_DATA);
+
+  // ==========================================================================
+  // Error event
+  // ==========================================================================
+
+  always_comb begin
+    unexpected_ev              = '0;
+    unexpected_ev.cls          = ERR_UNEXPECTED;
+    unexpected_ev.source       = held.source;
+    unexpected_ev.source_valid = 1'b1;
+    unexpected_ev.slice        = SliceId;
+    unexpected_ev.slice_valid  = 1'b1;
+    unexpected_ev.addr         = held.addr;
+    unexpected_ev.syndrome     = {held.opcode, held.tid};
+  end
+
+endmodule

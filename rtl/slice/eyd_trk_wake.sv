@@ -1,0 +1,111 @@
+// ============================================================================
+// eyd_trk_wake.sv : completion and replay queue toward the arbiter
+// ============================================================================
+
+module eyd_trk_wake
+  import eyd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NumTrackers-1:0] cmpl_req,
+    input logic [NumTrackers-1:0] replay_req,
+    input op_t  [NumTrackers-1:0] trk_op,
+
+    // tracker moved into the output register this cycle
+    output logic            take,
+    output logic [TrkW-1:0] take_id,
+
+    output logic wake_valid,
+    input  logic wake_ready,
+    output op_t  wake_op
+);
+
+  logic [       TrkW-1:0] cmpl_last;
+  logic [       TrkW-1:0] replay_last;
+  logic                   cmpl_found;
+  logic [       TrkW-1:0] cmpl_id;
+  logic                   replay_found;
+  logic [       TrkW-1:0] replay_id;
+  logic                   load;
+
+  logic [NumTrackers-1:0] cmpl_above;
+  logic [NumTrackers-1:0] replay_above;
+  logic                   cmpl_above_found;
+  logic [       TrkW-1:0] cmpl_above_id;
+  logic                   cmpl_any_found;
+  logic [       TrkW-1:0] cmpl_any_id;
+  logic                   replay_above_found;
+  logic [       TrkW-1:0] replay_above_id;
+  logic                   replay_any_found;
+  logic [       TrkW-1:0] replay_any_id;
+
+  // ==========================================================================
+  // Pick, completions first
+  // ==========================================================================
+
+  // round robin, starting after the last tracker served in each class
+  assign cmpl_above   = cmpl_req & ~((NumTrackers'(2) << cmpl_last) - 1'b1);
+  assign replay_above = replay_req & ~((NumTrackers'(2) << replay_last) - 1'b1);
+
+  eyd_trk_pick #(
+      .Width(NumTrackers)
+  ) u_cmpl_above (
+      .req  (cmpl_above),
+      .found(cmpl_above_found),
+      .id   (cmpl_above_id)
+  );
+
+  eyd_trk_pick #(
+      .Width(NumTrackers)
+  ) u_cmpl_any (
+      .req  (cmpl_req),
+      .found(cmpl_any_found),
+      .id   (cmpl_any_id)
+  );
+
+  eyd_trk_pick #(
+      .Width(NumTrackers)
+  ) u_replay_above (
+      .req  (replay_above),
+      .found(replay_above_found),
+      .id   (replay_above_id)
+  );
+
+  eyd_trk_pick #(
+      .Width(NumTrackers)
+  ) u_replay_any (
+      .req  (replay_req),
+      .found(replay_any_found),
+      .id   (replay_any_id)
+  );
+
+  assign cmpl_found   = cmpl_any_found;
+  assign cmpl_id      = cmpl_above_found ? cmpl_above_id : cmpl_any_id;
+  assign replay_found = replay_any_found;
+  assign replay_id    = replay_above_found ? replay_above_id : replay_any_id;
+
+  assign load         = (!wake_valid || wake_ready) && (cmpl_found || replay_found);
+  assign take         = load;
+  assign take_id      = cmpl_found ? cmpl_id : replay_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_valid  <= 1'b0;
+      cmpl_last   <= '0;
+      replay_last <= '0;
+    end else begin
+      if (wake_valid && wake_ready) wake_valid <= 1'b0;
+      if (load) begin
+        wake_valid <= 1'b1;
+        if (cmpl_found) cmpl_last <= cmpl_id;
+        else replay_last <= replay_id;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) wake_op <= trk_op[take_id];
+  end
+
+endmodule
