@@ -1,0 +1,1331 @@
+/* ==========================================================================
+ * eyd_ref.c : transaction-level model of the Eurydome-LLC home
+ * ========================================================================== */
+
+/* Every line keeps a small set of hypotheses, one per serialization order
+ * that is still consistent with what was seen at the ports. Outputs of
+ * different planes and destinations can overtake each other at the ports,
+ * so an output is explained either by an expected message of the line or by
+ * starting the next serialized transaction, possibly after some requests
+ * that needed no answer from anyone. Hypotheses that fail to explain an
+ * observation are dropped; an empty set is a mismatch. */
+
+#include "eyd_ref.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* ==========================================================================
+ * Sizes and kinds
+ * ========================================================================== */
+
+#define MAX_PEND     24
+#define MAX_POOL     32
+#define MAX_HYP      64
+#define MAX_DEPTH    2
+#define MAX_LEVELS   8
+#define MAX_STATES   512
+#define MAX_BURSTS   256
+#define MAX_BLINES   66
+#define HASH_SIZE    65536
+#define NUM_SOURCES  32
+
+enum txn_kind {
+  K_NONE = 0,
+  K_GETS,
+  K_GETM,
+  K_PUTS,
+  K_PUTM,
+  K_DMA_RD,
+  K_DMA_WR,
+  K_EVICT,
+  K_SILENT
+};
+
+enum exp_kind {
+  X_DATA_RSP = 1,
+  X_ERR_RSP,
+  X_FWD_GETS,
+  X_FWD_GETM,
+  X_INV,
+  X_PUT_ACK,
+  X_DMA_RDATA,
+  X_WACK_LINE,
+  X_AR,
+  X_AW
+};
+
+/* ==========================================================================
+ * Records
+ * ========================================================================== */
+
+typedef struct {
+  uint8_t  kind;
+  uint8_t  src;       /* agent 0..11, DMA port 12..15 */
+  uint8_t  order;     /* ordering key: agent, or 16 + port * 4 + stream */
+  uint8_t  tid;
+  uint8_t  coherent;
+  uint8_t  poison;
+  uint8_t  full;
+  uint8_t  pad;
+  uint32_t id;
+  uint64_t mask;
+  uint8_t  data[EYD_LINE_BYTES];
+} txn_t;
+
+typedef struct {
+  uint8_t  kind;
+  uint8_t  dest;
+  uint8_t  tid;
+  uint8_t  grant;
+  uint8_t  poison;
+  uint8_t  check;
+  uint8_t  pad[2];
+  uint32_t id;
+  uint8_t  data[EYD_LINE_BYTES];
+} exp_t;
+
+typedef struct {
+  uint8_t  on;
+  uint8_t  need_fill;
+  uint8_t  data_from;   /* agent + 1, 0 when no owner data is awaited */
+  uint8_t  ack_ok;      /* a clean E owner may answer with Inv-Ack */
+  uint8_t  got_data;
+  uint8_t  got_dirty;
+  uint8_t  got_poison;
+  uint8_t  pad;
+  uint16_t need_ack;
+  uint16_t pad2;
+  txn_t    t;
+  uint8_t  buf[EYD_LINE_BYTES];
+} act_t;
+
+typedef struct {
+  uint8_t  state;
+  uint8_t  owner;
+  uint8_t  dirty;
+  uint8_t  poison;
+  uint16_t sharers;
+  uint8_t  npend;
+  uint8_t  npool;
+  uint8_t  data[EYD_LINE_BYTES];
+  act_t    act;
+  txn_t    pend[MAX_PEND];
+  exp_t    pool[MAX_POOL];
+} hyp_t;
+
+typedef struct line_s {
+  uint64_t       line;
+  struct line_s *next;
+  int            nhyp;
+  hyp_t         *hyp;
+  uint8_t        mem[EYD_LINE_BYTES];
+  uint8_t        mem_poison;
+  uint8_t        write_fails;
+  uint8_t        lost;
+} line_t;
+
+typedef struct {
+  uint8_t  used;
+  uint8_t  port;
+  uint8_t  tid;
+  uint8_t  write;
+  uint8_t  stream;
+  uint8_t  coherent;
+  uint32_t nlines;
+  uint32_t beats_needed;
+  uint32_t beats_got;
+  uint64_t addr;
+  uint32_t length;
+  uint64_t lines[MAX_BLINES];
+  uint32_t ids[MAX_BLINES];
+  uint8_t  *bytes;
+} burst_t;
+
+/* observation handed to the hypotheses of one line */
+typedef struct {
+  int      input;       /* 1 for a message entering the home */
+  int      kind;        /* exp_kind for outputs, opcode for inputs */
+  int      agent;
+  int      tid;
+  int      grant;
+  int      poison;
+  int      dirty;
+  uint8_t  data[EYD_LINE_BYTES];
+} obs_t;
+
+/* ==========================================================================
+ * State
+ * ========================================================================== */
+
+static int       g_sets = 2048;
+static line_t   *g_hash[HASH_SIZE];
+static burst_t   g_burst[MAX_BURSTS];
+static int       g_dma_open[EYD_NUM_DMA] = {-1, -1, -1, -1};
+static uint32_t  g_next_id = 1;
+static uint8_t   g_parts[NUM_SOURCES];
+static uint16_t  g_fence;
+static char      g_err[4096];
+static long      g_requests;
+static long      g_checks;
+static long      g_max_hyp;
+static int       g_overflow;
+
+/* home tracker IDs seen on forwards, by slice tracker and agent */
+static uint64_t  g_fwd_line[256][EYD_NUM_AGENTS];
+static uint8_t   g_fwd_valid[256][EYD_NUM_AGENTS];
+
+/* requester tags, by agent and tag */
+static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
+static uint8_t   g_req_valid[EYD_NUM_AGENTS][256];
+
+static const char *state_name[] = {"I", "V", "S", "E", "M"};
+
+static int fail(const char *fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  vsnprintf(g_err, sizeof g_err, fmt, ap);
+  va_end(ap);
+  return 1;
+}
+
+/* ==========================================================================
+ * Bit helpers
+ * ========================================================================== */
+
+static uint64_t bits(const uint32_t *w, int lo, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int b = lo + i;
+    v |= (uint64_t)((w[b >> 5] >> (b & 31)) & 1u) << i;
+  }
+  return v;
+}
+
+static void line_bytes(const uint32_t *w, uint8_t *out) {
+  for (int k = 0; k < EYD_LINE_BYTES; k++) out[k] = (uint8_t)(w[k >> 2] >> (8 * (k & 3)));
+}
+
+static void line_words(const uint8_t *in, uint32_t *w) {
+  for (int i = 0; i < 16; i++) w[i] = 0;
+  for (int k = 0; k < EYD_LINE_BYTES; k++) w[k >> 2] |= (uint32_t)in[k] << (8 * (k & 3));
+}
+
+static int slice_of(uint64_t addr) {
+  int s = 0;
+  for (int k = 6; k + 1 < 40; k += 2) s ^= (int)((addr >> k) & 3);
+  return s;
+}
+
+static void dump_bytes(char *out, size_t n, const uint8_t *d) {
+  size_t pos = 0;
+  for (int k = EYD_LINE_BYTES - 1; k >= 0 && pos + 3 < n; k--) {
+    pos += (size_t)snprintf(out + pos, n - pos, "%02x", d[k]);
+    if (k % 8 == 0 && k && pos + 2 < n) out[pos++] = '_';
+  }
+  out[pos < n ? pos : n - 1] = 0;
+}
+
+/* ==========================================================================
+ * Lines
+ * ========================================================================== */
+
+static line_t *find_line(uint64_t line, int create) {
+  uint32_t h = (uint32_t)((line ^ (line >> 16) ^ (line >> 32)) & (HASH_SIZE - 1));
+  for (line_t *l = g_hash[h]; l; l = l->next)
+    if (l->line == line) return l;
+  if (!create) return NULL;
+  line_t *l = (line_t *)calloc(1, sizeof *l);
+  l->line = line;
+  l->next = g_hash[h];
+  g_hash[h] = l;
+  l->nhyp = 1;
+  l->hyp = (hyp_t *)calloc(1, sizeof(hyp_t));
+  return l;
+}
+
+static void free_all(void) {
+  for (int h = 0; h < HASH_SIZE; h++) {
+    line_t *l = g_hash[h];
+    while (l) {
+      line_t *n = l->next;
+      free(l->hyp);
+      free(l);
+      l = n;
+    }
+    g_hash[h] = NULL;
+  }
+}
+
+/* ==========================================================================
+ * Hypothesis helpers
+ * ========================================================================== */
+
+static int pool_add(hyp_t *h, int kind, int dest, int tid, int grant, int poison, int check,
+                    const uint8_t *data, uint32_t id) {
+  if (h->npool >= MAX_POOL) return 0;
+  exp_t *x = &h->pool[h->npool++];
+  memset(x, 0, sizeof *x);
+  x->kind = (uint8_t)kind;
+  x->dest = (uint8_t)dest;
+  x->tid = (uint8_t)tid;
+  x->grant = (uint8_t)grant;
+  x->poison = (uint8_t)poison;
+  x->check = (uint8_t)(check && !poison);
+  x->id = id;
+  if (data && x->check) memcpy(x->data, data, EYD_LINE_BYTES);
+  return 1;
+}
+
+static void pool_del(hyp_t *h, int i) {
+  memmove(&h->pool[i], &h->pool[i + 1], (size_t)(h->npool - i - 1) * sizeof(exp_t));
+  h->npool--;
+  memset(&h->pool[h->npool], 0, sizeof(exp_t));
+}
+
+static int pool_find(const hyp_t *h, int kind, int dest, int tid) {
+  for (int i = 0; i < h->npool; i++) {
+    const exp_t *x = &h->pool[i];
+    if (x->kind != kind) continue;
+    if ((kind == X_DATA_RSP || kind == X_ERR_RSP || kind == X_DMA_RDATA || kind == X_PUT_ACK) &&
+        (x->dest != dest || x->tid != tid))
+      continue;
+    if ((kind == X_FWD_GETS || kind == X_FWD_GETM || kind == X_INV || kind == X_WACK_LINE) &&
+        x->dest != dest)
+      continue;
+    return i;
+  }
+  return -1;
+}
+
+static int pool_sent(const hyp_t *h, int kind, int agent) {
+  return pool_find(h, kind, agent, 0) < 0;
+}
+
+static void pend_del(hyp_t *h, int i) {
+  memmove(&h->pend[i], &h->pend[i + 1], (size_t)(h->npend - i - 1) * sizeof(txn_t));
+  h->npend--;
+  memset(&h->pend[h->npend], 0, sizeof(txn_t));
+}
+
+static int exp_cmp(const void *a, const void *b) {
+  return memcmp(a, b, sizeof(exp_t));
+}
+
+static void canon(hyp_t *h) {
+  qsort(h->pool, h->npool, sizeof(exp_t), exp_cmp);
+  if (h->state != EYD_DIR_E && h->state != EYD_DIR_M) h->owner = 0;
+}
+
+static void merge_bytes(uint8_t *dst, const txn_t *t) {
+  for (int k = 0; k < EYD_LINE_BYTES; k++)
+    if ((t->mask >> k) & 1) dst[k] = t->data[k];
+}
+
+/* ==========================================================================
+ * Transactions
+ * ========================================================================== */
+
+/* final step of a transaction once everything it waited for is in */
+static int finish(hyp_t *h, line_t *l) {
+  act_t *a = &h->act;
+  txn_t *t = &a->t;
+  int r = t->src;
+
+  /* a fill replaces the line; owner data is written only when dirty */
+  if (a->got_data && a->need_fill) {
+    memcpy(h->data, a->buf, EYD_LINE_BYTES);
+    h->poison = a->got_poison;
+    h->dirty = 0;
+    if (l->lost) {
+      h->poison = 1;
+      h->dirty = 1;
+    }
+  } else if (a->got_data && a->got_dirty) {
+    memcpy(h->data, a->buf, EYD_LINE_BYTES);
+    h->dirty = 1;
+    h->poison = a->got_poison;
+  }
+
+  switch (t->kind) {
+  case K_GETS:
+    if (h->state == EYD_DIR_E || h->state == EYD_DIR_M) {
+      /* an owner that answered with Inv-Ack gave its copy up */
+      h->sharers = (uint16_t)((a->got_data ? 1u << h->owner : 0u) | (1u << r));
+      h->state = EYD_DIR_S;
+      if (!pool_add(h, X_DATA_RSP, r, t->tid, 1, h->poison, 1, h->data, t->id)) return 0;
+    } else {
+      h->state = EYD_DIR_E;
+      h->owner = (uint8_t)r;
+      h->sharers = 0;
+      if (!pool_add(h, X_DATA_RSP, r, t->tid, 2, h->poison, 1, h->data, t->id)) return 0;
+    }
+    break;
+  case K_GETM:
+    h->state = EYD_DIR_M;
+    h->owner = (uint8_t)r;
+    h->sharers = 0;
+    if (!pool_add(h, X_DATA_RSP, r, t->tid, 3, h->poison, 1, h->data, t->id)) return 0;
+    break;
+  case K_DMA_RD:
+    if (t->coherent || h->state == EYD_DIR_I) {
+      h->state = EYD_DIR_V;
+      h->sharers = 0;
+    }
+    if (!pool_add(h, X_DMA_RDATA, r - EYD_NUM_AGENTS, t->tid, 0, h->poison, 1, h->data, t->id))
+      return 0;
+    break;
+  case K_DMA_WR:
+    merge_bytes(h->data, t);
+    if (t->full) h->poison = t->poison;
+    else h->poison |= t->poison;
+    h->dirty = 1;
+    if (t->coherent || h->state == EYD_DIR_I) {
+      h->state = EYD_DIR_V;
+      h->sharers = 0;
+    }
+    if (!pool_add(h, X_WACK_LINE, r - EYD_NUM_AGENTS, t->tid, 0, h->poison, 0, NULL, t->id))
+      return 0;
+    break;
+  case K_EVICT:
+    if (h->dirty)
+      if (!pool_add(h, X_AW, 0, 0, 0, h->poison, 1, h->data, 0)) return 0;
+    h->state = EYD_DIR_I;
+    h->sharers = 0;
+    h->dirty = 0;
+    h->poison = 0;
+    break;
+  default:
+    return 0;
+  }
+  memset(a, 0, sizeof *a);
+  return 1;
+}
+
+/* begin a transaction; outputs go to the pool and act holds what it waits for */
+static int start(hyp_t *h, line_t *l, const txn_t *t) {
+  act_t *a = &h->act;
+  int r = t->src;
+  int s = h->state;
+  int owner_state = (s == EYD_DIR_E || s == EYD_DIR_M);
+
+  memset(a, 0, sizeof *a);
+  a->t = *t;
+
+  switch (t->kind) {
+  case K_GETS:
+  case K_GETM:
+    if (s == EYD_DIR_I) {
+      a->on = 1;
+      a->need_fill = 1;
+      return pool_add(h, X_AR, 0, 0, 0, 0, 0, NULL, t->id);
+    }
+    if (owner_state) {
+      if (h->owner == r) {
+        memset(a, 0, sizeof *a);
+        return pool_add(h, X_ERR_RSP, r, t->tid, 0, 0, 0, NULL, t->id);
+      }
+      a->on = 1;
+      a->data_from = (uint8_t)(h->owner + 1);
+      a->ack_ok = 1;
+      return pool_add(h, t->kind == K_GETS ? X_FWD_GETS : X_FWD_GETM, h->owner, 0, 0, 0, 0, NULL,
+                      t->id);
+    }
+    if (t->kind == K_GETS && s == EYD_DIR_S) {
+      h->sharers |= (uint16_t)(1u << r);
+      memset(a, 0, sizeof *a);
+      return pool_add(h, X_DATA_RSP, r, t->tid, 1, h->poison, 1, h->data, t->id);
+    }
+    if (t->kind == K_GETM && s == EYD_DIR_S) {
+      uint16_t others = (uint16_t)(h->sharers & ~(1u << r));
+      if (others) {
+        a->on = 1;
+        a->need_ack = others;
+        for (int k = 0; k < EYD_NUM_AGENTS; k++)
+          if ((others >> k) & 1)
+            if (!pool_add(h, X_INV, k, 0, 0, 0, 0, NULL, t->id)) return 0;
+        return 1;
+      }
+    }
+    return finish(h, l);
+
+  case K_PUTS:
+    if (s == EYD_DIR_S) {
+      h->sharers &= (uint16_t)~(1u << r);
+      if (!h->sharers) h->state = EYD_DIR_V;
+    } else if (s == EYD_DIR_E && h->owner == r) {
+      h->state = EYD_DIR_V;
+    } else if (s == EYD_DIR_M && h->owner == r) {
+      memset(a, 0, sizeof *a);
+      return pool_add(h, X_ERR_RSP, r, t->tid, 0, 0, 0, NULL, t->id);
+    }
+    memset(a, 0, sizeof *a);
+    return pool_add(h, X_PUT_ACK, r, t->tid, 0, 0, 0, NULL, t->id);
+
+  case K_PUTM:
+    if (owner_state && h->owner == r) {
+      memcpy(h->data, t->data, EYD_LINE_BYTES);
+      h->dirty = 1;
+      h->poison = t->poison;
+      h->state = EYD_DIR_V;
+    } else if (s == EYD_DIR_S) {
+      h->sharers &= (uint16_t)~(1u << r);
+      if (!h->sharers) h->state = EYD_DIR_V;
+    }
+    memset(a, 0, sizeof *a);
+    return pool_add(h, X_PUT_ACK, r, t->tid, 0, 0, 0, NULL, t->id);
+
+  case K_DMA_RD:
+  case K_DMA_WR:
+    if (s == EYD_DIR_I) {
+      if (t->kind == K_DMA_WR && t->full) return finish(h, l);
+      a->on = 1;
+      a->need_fill = 1;
+      return pool_add(h, X_AR, 0, 0, 0, 0, 0, NULL, t->id);
+    }
+    if (t->coherent && s == EYD_DIR_S && h->sharers) {
+      a->on = 1;
+      a->need_ack = h->sharers;
+      for (int k = 0; k < EYD_NUM_AGENTS; k++)
+        if ((h->sharers >> k) & 1)
+          if (!pool_add(h, X_INV, k, 0, 0, 0, 0, NULL, t->id)) return 0;
+      return 1;
+    }
+    if (t->coherent && owner_state) {
+      a->on = 1;
+      a->data_from = (uint8_t)(h->owner + 1);
+      a->ack_ok = 1;
+      return pool_add(h, X_FWD_GETM, h->owner, 0, 0, 0, 0, NULL, t->id);
+    }
+    return finish(h, l);
+
+  case K_EVICT:
+    if (s == EYD_DIR_V) {
+      if (!h->dirty) return 0;
+      if (!pool_add(h, X_AW, 0, 0, 0, h->poison, 1, h->data, 0)) return 0;
+      h->state = EYD_DIR_I;
+      h->dirty = 0;
+      h->poison = 0;
+      memset(a, 0, sizeof *a);
+      return 1;
+    }
+    if (s == EYD_DIR_S) {
+      a->on = 1;
+      a->need_ack = h->sharers;
+      for (int k = 0; k < EYD_NUM_AGENTS; k++)
+        if ((h->sharers >> k) & 1)
+          if (!pool_add(h, X_INV, k, 0, 0, 0, 0, NULL, 0)) return 0;
+      return 1;
+    }
+    if (owner_state) {
+      a->on = 1;
+      a->data_from = (uint8_t)(h->owner + 1);
+      a->ack_ok = 1;
+      return pool_add(h, X_FWD_GETM, h->owner, 0, 0, 0, 0, NULL, 0);
+    }
+    return 0;
+
+  case K_SILENT:
+    if (s != EYD_DIR_V || h->dirty) return 0;
+    h->state = EYD_DIR_I;
+    h->poison = 0;
+    memset(a, 0, sizeof *a);
+    return 1;
+
+  default:
+    return 0;
+  }
+}
+
+/* a transaction that completes without waiting for anyone */
+static int input_free(const hyp_t *h, const txn_t *t) {
+  int s = h->state;
+  switch (t->kind) {
+  case K_PUTS:
+  case K_PUTM:
+    return 1;
+  case K_GETS:
+    return s == EYD_DIR_V || s == EYD_DIR_S;
+  case K_GETM:
+    return s == EYD_DIR_V || (s == EYD_DIR_S && !(h->sharers & ~(1u << t->src)));
+  case K_DMA_RD:
+  case K_DMA_WR:
+    if (s == EYD_DIR_I) return t->kind == K_DMA_WR && t->full;
+    if (!t->coherent) return 1;
+    return s == EYD_DIR_V || (s == EYD_DIR_S && !h->sharers);
+  case K_EVICT:
+    return s == EYD_DIR_V && h->dirty;
+  case K_SILENT:
+    return s == EYD_DIR_V && !h->dirty;
+  }
+  return 0;
+}
+
+/* ==========================================================================
+ * Explaining one observation
+ * ========================================================================== */
+
+typedef struct {
+  hyp_t    *v;
+  uint64_t *key;
+  int       n;
+  int       cap;
+} hset_t;
+
+static uint64_t hyp_key(const hyp_t *h) {
+  const uint8_t *p = (const uint8_t *)h;
+  uint64_t k = 1469598103934665603ull;
+  for (size_t i = 0; i < sizeof *h; i++) k = (k ^ p[i]) * 1099511628211ull;
+  return k;
+}
+
+/* returns 1 when h was new and taken */
+static int hset_put(hset_t *s, hyp_t *h, int limit) {
+  canon(h);
+  uint64_t k = hyp_key(h);
+  for (int i = 0; i < s->n; i++)
+    if (s->key[i] == k && !memcmp(&s->v[i], h, sizeof *h)) return 0;
+  if (s->n >= limit) return -1;
+  if (s->n == s->cap) {
+    s->cap = s->cap ? 2 * s->cap : 8;
+    s->v = (hyp_t *)realloc(s->v, (size_t)s->cap * sizeof(hyp_t));
+    s->key = (uint64_t *)realloc(s->key, (size_t)s->cap * sizeof(uint64_t));
+  }
+  s->key[s->n] = k;
+  s->v[s->n++] = *h;
+  return 1;
+}
+
+static void hset_add(hset_t *s, hyp_t *h) {
+  if (hset_put(s, h, MAX_HYP) < 0) g_overflow++;
+}
+
+static void hset_free(hset_t *s) {
+  free(s->v);
+  free(s->key);
+}
+
+/* match an output against the expected pool; returns 1 when consumed */
+static int take_output(hyp_t *h, const obs_t *o) {
+  int i = pool_find(h, o->kind, o->agent, o->tid);
+  if (i < 0) return 0;
+  exp_t *x = &h->pool[i];
+  if (x->kind == X_DATA_RSP && x->grant != o->grant) return 0;
+  if ((x->kind == X_DATA_RSP || x->kind == X_DMA_RDATA || x->kind == X_AW) &&
+      x->poison != o->poison)
+    return 0;
+  if (x->check && memcmp(x->data, o->data, EYD_LINE_BYTES)) return 0;
+  pool_del(h, i);
+  return 1;
+}
+
+/* owner data, Inv-Ack or fill toward the active transaction */
+static int take_input(hyp_t *h, line_t *l, const obs_t *o) {
+  act_t *a = &h->act;
+  if (!a->on) return 0;
+
+  if (o->kind == EYD_MEM_R + 0x100) {
+    if (!a->need_fill || pool_find(h, X_AR, 0, 0) >= 0) return 0;
+    a->need_fill = 1;
+    a->got_data = 1;
+    a->got_dirty = 0;
+    a->got_poison = (uint8_t)o->poison;
+    memcpy(a->buf, o->data, EYD_LINE_BYTES);
+    return finish(h, l);
+  }
+
+  int ag = o->agent;
+  if (o->kind == EYD_OP_INV_ACK) {
+    if ((a->need_ack >> ag) & 1) {
+      if (!pool_sent(h, X_INV, ag)) return 0;
+      a->need_ack &= (uint16_t)~(1u << ag);
+    } else if (a->data_from == ag + 1 && a->ack_ok) {
+      int fk = a->t.kind == K_GETS ? X_FWD_GETS : X_FWD_GETM;
+      if (!pool_sent(h, fk, ag)) return 0;
+      a->data_from = 0;
+    } else {
+      return 0;
+    }
+  } else if (o->kind == EYD_OP_DATA) {
+    if (a->data_from != ag + 1) return 0;
+    int fk = a->t.kind == K_GETS ? X_FWD_GETS : X_FWD_GETM;
+    if (!pool_sent(h, fk, ag)) return 0;
+    a->data_from = 0;
+    a->got_data = 1;
+    a->got_dirty = (uint8_t)o->dirty;
+    a->got_poison = (uint8_t)o->poison;
+    memcpy(a->buf, o->data, EYD_LINE_BYTES);
+  } else {
+    return 0;
+  }
+
+  if (a->need_ack || a->data_from) return 1;
+  return finish(h, l);
+}
+
+/* candidate may start only behind no older request of its own ordering key */
+static int first_of_key(const hyp_t *h, int i) {
+  for (int j = 0; j < i; j++)
+    if (h->pend[j].order == h->pend[i].order) return 0;
+  return 1;
+}
+
+
+static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index, const obs_t *o,
+                      hset_t *out) {
+  {
+    hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
+    *n = *h;
+    if (pend_index >= 0) pend_del(n, pend_index);
+    int before = n->npool;
+    if (start(n, l, t)) {
+      /* the observation must be one of the messages this transaction just sent */
+      hyp_t probe = *n;
+      int ok = 0;
+      for (int i = before; i < n->npool; i++) {
+        const exp_t *x = &n->pool[i];
+        if (x->kind != o->kind) continue;
+        if ((o->kind == X_DATA_RSP || o->kind == X_ERR_RSP || o->kind == X_DMA_RDATA ||
+             o->kind == X_PUT_ACK) && (x->dest != o->agent || x->tid != o->tid))
+          continue;
+        if ((o->kind == X_FWD_GETS || o->kind == X_FWD_GETM || o->kind == X_INV) &&
+            x->dest != o->agent)
+          continue;
+        ok = 1;
+      }
+      if (ok && take_output(&probe, o)) hset_add(out, &probe);
+    }
+    free(n);
+  }
+}
+
+/* states reachable by serving, unseen, requests that needed nobody */
+static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
+  int *plain = (int *)calloc(MAX_STATES, sizeof(int));   /* predecessors other than DMA writes */
+  int  first = 0;
+  hyp_t root = *h;
+
+  hset_put(all, &root, MAX_STATES);
+  for (int level = 0; level < MAX_LEVELS && first < all->n; level++) {
+    int last = all->n;
+    for (int si = first; si < last; si++) {
+      for (int i = 0; i < all->v[si].npend; i++) {
+        txn_t t = all->v[si].pend[i];
+        int dma_write = t.kind == K_DMA_WR;
+        if (!first_of_key(&all->v[si], i) || !input_free(&all->v[si], &t)) continue;
+        if (!dma_write && plain[si] >= MAX_DEPTH) continue;
+        if (all->n >= MAX_STATES) break;
+        hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
+        *n = all->v[si];
+        pend_del(n, i);
+        if (start(n, l, &t) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
+          plain[all->n - 1] = plain[si] + !dma_write;
+        free(n);
+      }
+
+      /* a clean line can leave the LLC without a message, seen only as a later miss */
+      txn_t quiet;
+      memset(&quiet, 0, sizeof quiet);
+      quiet.kind = K_SILENT;
+      if (before_read && input_free(&all->v[si], &quiet) && all->n < MAX_STATES) {
+        hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
+        *n = all->v[si];
+        if (start(n, l, &quiet) && hset_put(all, n, MAX_STATES) > 0) plain[all->n - 1] = plain[si];
+        free(n);
+      }
+    }
+    first = last;
+  }
+  free(plain);
+}
+
+static void search(const hyp_t *h, line_t *l, const obs_t *o, hset_t *out) {
+  hset_t all = {NULL, NULL, 0, 0};
+  if (h->act.on) return;
+  closure(h, l, o->kind == X_AR, &all);
+  for (int si = 0; si < all.n; si++) {
+    const hyp_t *s = &all.v[si];
+    for (int i = 0; i < s->npend; i++) {
+      if (!first_of_key(s, i)) continue;
+      try_final(s, l, &s->pend[i], i, o, out);
+    }
+    if (s->state != EYD_DIR_I) {
+      txn_t ev;
+      memset(&ev, 0, sizeof ev);
+      ev.kind = K_EVICT;
+      try_final(s, l, &ev, -1, o, out);
+    }
+  }
+  hset_free(&all);
+}
+
+static void describe(char *buf, size_t n, const line_t *l) {
+  int pos = snprintf(buf, n, "model line 0x%010llx has %d hypotheses",
+                     (unsigned long long)(l->line << 6), l->nhyp);
+  for (int k = 0; k < l->nhyp && k < 3 && pos < (int)n - 200; k++) {
+    const hyp_t *h = &l->hyp[k];
+    char d[160];
+    dump_bytes(d, sizeof d, h->data);
+    pos += snprintf(buf + pos, n - (size_t)pos,
+                    "; [%d] state %s owner %d sharers 0x%03x dirty %d poison %d active %d pending",
+                    k, state_name[h->state], h->owner, h->sharers, h->dirty, h->poison,
+                    h->act.on ? h->act.t.kind : 0);
+    for (int i = 0; i < h->npend && pos < (int)n - 40; i++)
+      pos += snprintf(buf + pos, n - (size_t)pos, " %d/%d/0x%02x", h->pend[i].kind, h->pend[i].src,
+                      h->pend[i].tid);
+    pos += snprintf(buf + pos, n - (size_t)pos, " expected");
+    for (int i = 0; i < h->npool && pos < (int)n - 40; i++)
+      pos += snprintf(buf + pos, n - (size_t)pos, " %d/%d/0x%02x", h->pool[i].kind, h->pool[i].dest,
+                      h->pool[i].tid);
+    if (pos < (int)n - 150) pos += snprintf(buf + pos, n - (size_t)pos, " data %s", d);
+  }
+}
+
+static const char *obs_name(const obs_t *o) {
+  static const char *out_names[] = {"?",       "Data",   "error response", "Fwd-GetS", "Fwd-GetM",
+                                    "Inv",     "Put-Ack", "DMA read data", "DMA write ack", "AR",
+                                    "AW"};
+  if (!o->input) return o->kind <= X_AW ? out_names[o->kind] : "?";
+  if (o->kind == EYD_OP_INV_ACK) return "Inv-Ack";
+  if (o->kind == EYD_OP_DATA) return "owner Data";
+  return "memory read data";
+}
+
+static int observe(line_t *l, const obs_t *o) {
+  hset_t out = {NULL, NULL, 0, 0};
+  g_checks++;
+
+  for (int i = 0; i < l->nhyp; i++) {
+    hyp_t *h = (hyp_t *)malloc(sizeof(hyp_t));
+    *h = l->hyp[i];
+    if (o->input) {
+      if (take_input(h, l, o)) hset_add(&out, h);
+    } else if (pool_find(h, o->kind, o->agent, o->tid) >= 0) {
+      if (take_output(h, o)) hset_add(&out, h);
+    } else {
+      search(h, l, o, &out);
+    }
+    free(h);
+  }
+
+  if (!out.n) {
+    char d[160];
+    char m[3000];
+    dump_bytes(d, sizeof d, o->data);
+    describe(m, sizeof m, l);
+    hset_free(&out);
+    return fail("unexplained %s line 0x%010llx agent/port %d tid 0x%02x grant %d poison %d dirty %d "
+                "data %s; %s",
+                obs_name(o), (unsigned long long)(l->line << 6), o->agent, o->tid, o->grant,
+                o->poison, o->dirty, d, m);
+  }
+  free(l->hyp);
+  free(out.key);
+  l->hyp = out.v;
+  l->nhyp = out.n;
+  if (out.n > g_max_hyp) g_max_hyp = out.n;
+  return 0;
+}
+
+/* ==========================================================================
+ * Requests
+ * ========================================================================== */
+
+static int add_pending(line_t *l, const txn_t *t) {
+  for (int i = 0; i < l->nhyp; i++) {
+    hyp_t *h = &l->hyp[i];
+    if (h->npend >= MAX_PEND) return fail("model limit: more than %d requests queued on one line",
+                                          MAX_PEND);
+    h->pend[h->npend++] = *t;
+  }
+  return 0;
+}
+
+/* a second live request of one agent to one line is answered with an error */
+static int add_agent_request(line_t *l, const txn_t *t) {
+  hset_t out = {NULL, NULL, 0, 0};
+  for (int i = 0; i < l->nhyp; i++) {
+    hyp_t h = l->hyp[i];
+    int live = 0;
+    for (int j = 0; j < h.npend; j++)
+      if (h.pend[j].src == t->src) live = 1;
+    if (h.act.on && h.act.t.src == t->src && h.act.t.kind != K_EVICT) live = 1;
+    int answered = 0;
+    for (int j = 0; j < h.npool; j++)
+      if ((h.pool[j].kind == X_DATA_RSP || h.pool[j].kind == X_PUT_ACK) && h.pool[j].dest == t->src)
+        answered = 1;
+    if (live || answered) {
+      hyp_t e = h;
+      if (pool_add(&e, X_ERR_RSP, t->src, t->tid, 0, 0, 0, NULL, t->id)) hset_add(&out, &e);
+    }
+    if (!live) {
+      if (h.npend >= MAX_PEND) {
+        hset_free(&out);
+        return fail("model limit: more than %d requests queued on one line", MAX_PEND);
+      }
+      h.pend[h.npend++] = *t;
+      hset_add(&out, &h);
+    }
+  }
+  free(l->hyp);
+  free(out.key);
+  l->hyp = out.v;
+  l->nhyp = out.n;
+  return 0;
+}
+
+static burst_t *find_burst(int port, int tid) {
+  for (int i = 0; i < MAX_BURSTS; i++)
+    if (g_burst[i].used && g_burst[i].port == port && g_burst[i].tid == tid) return &g_burst[i];
+  return NULL;
+}
+
+static int issue_burst_lines(burst_t *b) {
+  uint64_t first = b->addr >> 6;
+  uint64_t last = (b->addr + b->length - 1) >> 6;
+  b->nlines = (uint32_t)(last - first + 1);
+  for (uint64_t ln = first; ln <= last; ln++) {
+    uint32_t k = (uint32_t)(ln - first);
+    txn_t t;
+    memset(&t, 0, sizeof t);
+    t.kind = b->write ? K_DMA_WR : K_DMA_RD;
+    t.src = (uint8_t)(EYD_NUM_AGENTS + b->port);
+    t.order = (uint8_t)(16 + b->port * 4 + b->stream);
+    t.tid = b->tid;
+    t.coherent = b->coherent;
+    t.id = g_next_id++;
+    for (int byte = 0; byte < EYD_LINE_BYTES; byte++) {
+      uint64_t a = (ln << 6) + (uint64_t)byte;
+      if (a >= b->addr && a < b->addr + b->length) {
+        t.mask |= 1ull << byte;
+        if (b->write) t.data[byte] = b->bytes[a - (b->addr & ~31ull)];
+      }
+    }
+    t.full = t.mask == ~0ull;
+    b->lines[k] = ln;
+    b->ids[k] = t.id;
+    if (add_pending(find_line(ln, 1), &t)) return 1;
+  }
+  free(b->bytes);
+  b->bytes = NULL;
+  return 0;
+}
+
+int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
+  int opcode = (int)bits(hdr, 0, 8);
+  int source = (int)bits(hdr, 8, 4);
+  int tid = (int)bits(hdr, 16, 8);
+  int part = (int)bits(hdr, 24, 3);
+  int poison = (int)bits(hdr, 27, 1);
+  uint64_t addr = bits(hdr, 32, 40);
+  g_requests++;
+
+  if (port >= EYD_NUM_AGENTS) {
+    int dport = port - EYD_NUM_AGENTS;
+    if (opcode != EYD_OP_DMA_READ && opcode != EYD_OP_DMA_WRITE)
+      return fail("DMA port %d request with opcode 0x%02x", dport, opcode);
+    int len = (int)bits(hdr, 72, 13);
+    if (len < 1 || len > 4096) return fail("DMA port %d length %d", dport, len);
+    if (find_burst(dport, tid)) return fail("DMA port %d burst tag 0x%02x reused while live", dport, tid);
+    int slot = -1;
+    for (int i = 0; i < MAX_BURSTS; i++)
+      if (!g_burst[i].used) {
+        slot = i;
+        break;
+      }
+    if (slot < 0) return fail("model limit: more than %d DMA bursts live", MAX_BURSTS);
+    burst_t *b = &g_burst[slot];
+    memset(b, 0, sizeof *b);
+    b->used = 1;
+    b->port = (uint8_t)dport;
+    b->tid = (uint8_t)tid;
+    b->write = opcode == EYD_OP_DMA_WRITE;
+    b->stream = (uint8_t)bits(hdr, 85, 2);
+    b->coherent = (uint8_t)bits(hdr, 87, 1);
+    b->addr = addr;
+    b->length = (uint32_t)len;
+    if (!((g_parts[EYD_NUM_AGENTS + dport] >> part) & 1)) {
+      b->used = 0;
+      return 0;
+    }
+    if (!b->write) return issue_burst_lines(b);
+    b->beats_needed = (uint32_t)(((addr & 31) + (uint64_t)len + 31) / 32);
+    b->bytes = (uint8_t *)calloc(b->beats_needed, 32);
+    g_dma_open[dport] = slot;
+    return 0;
+  }
+
+  if (source != port) return 0;
+  if (!((g_parts[port] >> part) & 1)) return 0;
+  if (opcode != EYD_OP_GETS && opcode != EYD_OP_GETM && opcode != EYD_OP_PUTS &&
+      opcode != EYD_OP_PUTM)
+    return fail("agent %d request with opcode 0x%02x", port, opcode);
+
+  txn_t t;
+  memset(&t, 0, sizeof t);
+  t.kind = opcode == EYD_OP_GETS ? K_GETS
+         : opcode == EYD_OP_GETM ? K_GETM
+         : opcode == EYD_OP_PUTS ? K_PUTS
+                                 : K_PUTM;
+  t.src = (uint8_t)port;
+  t.order = (uint8_t)port;
+  t.tid = (uint8_t)tid;
+  t.poison = (uint8_t)poison;
+  t.id = g_next_id++;
+  if (t.kind == K_PUTM && line) line_bytes(line, t.data);
+
+  line_t *l = find_line(addr >> 6, 1);
+  g_req_line[port][tid] = addr >> 6;
+  g_req_valid[port][tid] = 1;
+  if ((g_fence >> port) & 1) {
+    for (int i = 0; i < l->nhyp; i++)
+      if (t.kind == K_GETS || t.kind == K_GETM)
+        pool_add(&l->hyp[i], X_ERR_RSP, port, tid, 0, 0, 0, NULL, t.id);
+    return 0;
+  }
+  return add_agent_request(l, &t);
+}
+
+int eyd_ref_dma_beat(int port, const uint32_t *beat) {
+  int slot = port >= EYD_NUM_AGENTS ? g_dma_open[port - EYD_NUM_AGENTS] : g_dma_open[port];
+  if (port >= EYD_NUM_AGENTS) port -= EYD_NUM_AGENTS;
+  if (slot < 0) return fail("DMA port %d data beat without an open write burst", port);
+  burst_t *b = &g_burst[slot];
+  for (int k = 0; k < 32; k++) b->bytes[b->beats_got * 32 + k] = (uint8_t)(beat[k >> 2] >> (8 * (k & 3)));
+  b->beats_got++;
+  if (b->beats_got < b->beats_needed) return 0;
+  g_dma_open[port] = -1;
+  return issue_burst_lines(b);
+}
+
+/* ==========================================================================
+ * Responses
+ * ========================================================================== */
+
+/* the write of a burst is acknowledged once every line of it is done */
+static int dma_write_ack(int port, int tid, int poison) {
+  burst_t *b = find_burst(port, tid);
+  if (!b || !b->write) return fail("DMA write ack on port %d tag 0x%02x without a live write burst",
+                                   port, tid);
+  int any_poison = 0;
+  for (uint32_t k = 0; k < b->nlines; k++) {
+    line_t *l = find_line(b->lines[k], 1);
+    hset_t out = {NULL, NULL, 0, 0};
+    int seen_poison = 0;
+    for (int i = 0; i < l->nhyp; i++) {
+      /* the write may have been served unseen, behind others that were too */
+      hset_t all = {NULL, NULL, 0, 0};
+      if (l->hyp[i].act.on) {
+        hyp_t only = l->hyp[i];
+        hset_put(&all, &only, 1);
+      } else {
+        closure(&l->hyp[i], l, 0, &all);
+      }
+      for (int si = 0; si < all.n; si++) {
+        hyp_t h = all.v[si];
+        int x = -1;
+        for (int j = 0; j < h.npool; j++)
+          if (h.pool[j].kind == X_WACK_LINE && h.pool[j].id == b->ids[k]) x = j;
+        if (x < 0) continue;
+        if (!poison && h.pool[x].poison) continue;
+        seen_poison |= h.pool[x].poison;
+        pool_del(&h, x);
+        hset_add(&out, &h);
+      }
+      hset_free(&all);
+    }
+    if (!out.n) {
+      char m[3000];
+      describe(m, sizeof m, l);
+      hset_free(&out);
+      return fail("DMA write ack on port %d tag 0x%02x before line 0x%010llx could be complete "
+                  "(or poison %d wrong); %s",
+                  port, tid, (unsigned long long)(b->lines[k] << 6), poison, m);
+    }
+    free(l->hyp);
+    free(out.key);
+    l->hyp = out.v;
+    l->nhyp = out.n;
+    any_poison |= seen_poison;
+  }
+  if (poison && !any_poison)
+    return fail("DMA write ack on port %d tag 0x%02x poisoned, no line of it was", port, tid);
+  b->used = 0;
+  return 0;
+}
+
+int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *line) {
+  obs_t o;
+  memset(&o, 0, sizeof o);
+  int opcode = (int)bits(hdr, 0, 8);
+  int source = (int)bits(hdr, 8, 4);
+  uint64_t addr = bits(hdr, 32, 40);
+  o.agent = port;
+  o.tid = (int)bits(hdr, 16, 8);
+  o.poison = (int)bits(hdr, 27, 1);
+  o.dirty = (int)bits(hdr, 28, 1);
+  o.grant = (int)bits(hdr, 29, 2);
+  if (line) line_bytes(line, o.data);
+  uint64_t ln = addr >> 6;
+
+  switch (plane) {
+  case EYD_PLANE_RSP_IN:
+    if (source != port) return 0;
+    if (opcode != EYD_OP_INV_ACK && opcode != EYD_OP_DATA)
+      return fail("agent %d response opcode 0x%02x not modelled", port, opcode);
+    o.input = 1;
+    o.kind = opcode;
+    if (g_fwd_valid[o.tid][port]) ln = g_fwd_line[o.tid][port];
+    if ((g_fence >> port) & 1) return 0;
+    break;
+
+  case EYD_PLANE_FWD_OUT:
+    switch (opcode) {
+    case EYD_OP_FWD_GETS: o.kind = X_FWD_GETS; break;
+    case EYD_OP_FWD_GETM: o.kind = X_FWD_GETM; break;
+    case EYD_OP_INV:      o.kind = X_INV; break;
+    case EYD_OP_PUT_ACK:  o.kind = X_PUT_ACK; break;
+    default: return fail("forward to agent %d with opcode 0x%02x not modelled", port, opcode);
+    }
+    if (opcode != EYD_OP_PUT_ACK && ((o.tid >> 6) & 3) != slice_of(addr))
+      return fail("forward 0x%02x to agent %d line 0x%010llx carries tracker 0x%02x of slice %d, "
+                  "line maps to slice %d",
+                  opcode, port, (unsigned long long)addr, o.tid, (o.tid >> 6) & 3, slice_of(addr));
+    if (opcode != EYD_OP_PUT_ACK) {
+      g_fwd_line[o.tid][port] = ln;
+      g_fwd_valid[o.tid][port] = 1;
+      o.tid = 0;
+    }
+    break;
+
+  case EYD_PLANE_RSP_OUT:
+    if (opcode != EYD_OP_DATA_RSP && opcode != EYD_OP_ERR_RSP)
+      return fail("response to agent %d with opcode 0x%02x", port, opcode);
+    o.kind = opcode == EYD_OP_DATA_RSP ? X_DATA_RSP : X_ERR_RSP;
+    if (!g_req_valid[port][o.tid])
+      return fail("response 0x%02x to agent %d tag 0x%02x that was never requested", opcode, port,
+                  o.tid);
+    ln = g_req_line[port][o.tid];
+    if (o.kind == X_ERR_RSP) o.poison = 0;
+    break;
+
+  case EYD_PLANE_DMA_RSP:
+    if (opcode == EYD_OP_DMA_WACK) return dma_write_ack(port, o.tid, o.poison);
+    if (opcode != EYD_OP_DMA_RDATA)
+      return fail("DMA port %d response opcode 0x%02x", port, opcode);
+    {
+      burst_t *b = find_burst(port, o.tid);
+      if (!b || b->write)
+        return fail("DMA read data on port %d tag 0x%02x without a live read burst", port, o.tid);
+      o.kind = X_DMA_RDATA;
+      int r = observe(find_line(ln, 1), &o);
+      if (r) return r;
+      int done = 1;
+      for (uint32_t k = 0; k < b->nlines; k++) {
+        line_t *l = find_line(b->lines[k], 1);
+        for (int i = 0; i < l->nhyp; i++) {
+          for (int j = 0; j < l->hyp[i].npend; j++)
+            if (l->hyp[i].pend[j].id == b->ids[k]) done = 0;
+          if (l->hyp[i].act.on && l->hyp[i].act.t.id == b->ids[k]) done = 0;
+          for (int j = 0; j < l->hyp[i].npool; j++)
+            if (l->hyp[i].pool[j].id == b->ids[k]) done = 0;
+        }
+      }
+      if (done) b->used = 0;
+      return 0;
+    }
+
+  default:
+    return fail("unknown plane %d", plane);
+  }
+  return observe(find_line(ln, 1), &o);
+}
+
+/* ==========================================================================
+ * Memory
+ * ========================================================================== */
+
+int eyd_ref_memory(int slice, int event, uint64_t addr, int flag, const uint32_t *line) {
+  obs_t o;
+  memset(&o, 0, sizeof o);
+  uint64_t ln = addr >> 6;
+  if (addr & 63) return fail("slice %d memory address 0x%010llx not line aligned", slice,
+                             (unsigned long long)addr);
+  if (slice_of(addr) != slice)
+    return fail("slice %d memory access to 0x%010llx, which maps to slice %d", slice,
+                (unsigned long long)addr, slice_of(addr));
+  line_t *l = find_line(ln, 1);
+
+  switch (event) {
+  case EYD_MEM_AR:
+    o.kind = X_AR;
+    return observe(l, &o);
+  case EYD_MEM_R:
+    o.input = 1;
+    o.kind = EYD_MEM_R + 0x100;
+    o.poison = flag;
+    if (line) line_bytes(line, o.data);
+    return observe(l, &o);
+  case EYD_MEM_W:
+    o.kind = X_AW;
+    o.poison = flag;
+    if (line) line_bytes(line, o.data);
+    {
+      int r = observe(l, &o);
+      if (r) return r;
+    }
+    memcpy(l->mem, o.data, EYD_LINE_BYTES);
+    l->mem_poison = (uint8_t)flag;
+    return 0;
+  case EYD_MEM_B:
+    if (flag) {
+      /* the home repeats an errored write once, poisoned */
+      l->write_fails++;
+      if (l->write_fails == 1) {
+        for (int i = 0; i < l->nhyp; i++)
+          if (!pool_add(&l->hyp[i], X_AW, 0, 0, 0, 1, 0, NULL, 0))
+            return fail("model limit: expected message pool full");
+      } else {
+        l->lost = 1;
+        l->write_fails = 0;
+      }
+    } else {
+      l->write_fails = 0;
+    }
+    return 0;
+  }
+  return fail("unknown memory event %d", event);
+}
+
+/* ==========================================================================
+ * Control and queries
+ * ========================================================================== */
+
+void eyd_ref_init(int sets) {
+  free_all();
+  for (int i = 0; i < MAX_BURSTS; i++) {
+    free(g_burst[i].bytes);
+    memset(&g_burst[i], 0, sizeof g_burst[i]);
+  }
+  for (int p = 0; p < EYD_NUM_DMA; p++) g_dma_open[p] = -1;
+  memset(g_parts, 0xff, sizeof g_parts);
+  memset(g_fwd_valid, 0, sizeof g_fwd_valid);
+  memset(g_req_valid, 0, sizeof g_req_valid);
+  g_fence = 0;
+  g_sets = sets;
+  g_err[0] = 0;
+  g_requests = g_checks = g_max_hyp = 0;
+  g_overflow = 0;
+}
+
+/* a reset keeps memory and drops every cached copy and request */
+void eyd_ref_reset(void) {
+  for (int h = 0; h < HASH_SIZE; h++)
+    for (line_t *l = g_hash[h]; l; l = l->next) {
+      free(l->hyp);
+      l->hyp = (hyp_t *)calloc(1, sizeof(hyp_t));
+      l->nhyp = 1;
+      l->write_fails = 0;
+      l->lost = 0;
+    }
+  for (int i = 0; i < MAX_BURSTS; i++) {
+    free(g_burst[i].bytes);
+    memset(&g_burst[i], 0, sizeof g_burst[i]);
+  }
+  for (int p = 0; p < EYD_NUM_DMA; p++) g_dma_open[p] = -1;
+  memset(g_parts, 0xff, sizeof g_parts);
+  memset(g_fwd_valid, 0, sizeof g_fwd_valid);
+  memset(g_req_valid, 0, sizeof g_req_valid);
+  g_fence = 0;
+}
+
+int eyd_ref_config(int item, int index, uint64_t value) {
+  switch (item) {
+  case EYD_CFG_SRC_PARTS:
+    if (index < 0 || index >= 16) return fail("source %d out of range", index);
+    g_parts[index] = (uint8_t)value;
+    return 0;
+  case EYD_CFG_FENCE:
+    g_fence = (uint16_t)value;
+    return 0;
+  }
+  return fail("unknown configuration item %d", item);
+}
+
+/* at the end every request must have been answered exactly once */
+int eyd_ref_final(void) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next) {
+      int clean = 0;
+      for (int i = 0; i < l->nhyp; i++) {
+        const hyp_t *h = &l->hyp[i];
+        if (h->act.on || h->npend) continue;
+        int open = 0;
+        for (int j = 0; j < h->npool; j++)
+          if (h->pool[j].kind != X_WACK_LINE) open = 1;
+        if (!open) clean = 1;
+      }
+      if (!clean) {
+        char m[3000];
+        describe(m, sizeof m, l);
+        return fail("requests or expected messages left at the end; %s", m);
+      }
+    }
+  for (int i = 0; i < MAX_BURSTS; i++)
+    if (g_burst[i].used)
+      return fail("DMA burst on port %d tag 0x%02x never completed", g_burst[i].port,
+                  g_burst[i].tid);
+  return 0;
+}
+
+int eyd_ref_dir(uint64_t addr, int *state, int *owner, int *sharers, int *dirty, int *poison) {
+  line_t *l = find_line(addr >> 6, 0);
+  if (!l) {
+    *state = EYD_DIR_I;
+    *owner = *sharers = *dirty = *poison = 0;
+    return 0;
+  }
+  const hyp_t *h = &l->hyp[0];
+  *state = h->state;
+  *owner = h->owner;
+  *sharers = h->sharers;
+  *dirty = h->dirty;
+  *poison = h->poison;
+  for (int i = 1; i < l->nhyp; i++)
+    if (l->hyp[i].state != h->state || l->hyp[i].sharers != h->sharers ||
+        l->hyp[i].owner != h->owner)
+      return 1;
+  return 0;
+}
+
+int eyd_ref_line(uint64_t addr, uint32_t *line) {
+  line_t *l = find_line(addr >> 6, 0);
+  uint8_t zero[EYD_LINE_BYTES] = {0};
+  if (!l) {
+    line_words(zero, line);
+    return 0;
+  }
+  const hyp_t *h = &l->hyp[0];
+  line_words(h->state == EYD_DIR_I ? l->mem : h->data, line);
+  return l->nhyp > 1;
+}
+
+int eyd_ref_hypotheses(uint64_t addr) {
+  line_t *l = find_line(addr >> 6, 0);
+  return l ? l->nhyp : 1;
+}
+
+const char *eyd_ref_error(void) {
+  return g_err;
+}
+
+/* Hypotheses past the limit are dropped, newest orders first. That can only
+ * make the model refuse a legal trace, never accept an illegal one. */
+void eyd_ref_stats(long *requests, long *checks, long *max_hyps, long *dropped) {
+  *requests = g_requests;
+  *checks = g_checks;
+  *max_hyps = g_max_hyp;
+  *dropped = g_overflow;
+}

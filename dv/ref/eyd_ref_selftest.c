@@ -1,0 +1,389 @@
+/* ==========================================================================
+ * eyd_ref_selftest.c : directed checks of the reference model
+ * ========================================================================== */
+
+#include "eyd_ref.h"
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+static int g_failures;
+static int g_steps;
+static const char *g_case = "";
+
+/* ==========================================================================
+ * Message builders
+ * ========================================================================== */
+
+static void put_bits(uint32_t *w, int lo, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    int b = lo + i;
+    w[b >> 5] &= ~(1u << (b & 31));
+    w[b >> 5] |= (uint32_t)((v >> i) & 1) << (b & 31);
+  }
+}
+
+typedef struct {
+  uint32_t hdr[8];
+  uint32_t line[16];
+} msg_t;
+
+static msg_t hdr(int opcode, int source, int tid, uint64_t addr) {
+  msg_t m;
+  memset(&m, 0, sizeof m);
+  put_bits(m.hdr, 0, 8, (uint64_t)opcode);
+  put_bits(m.hdr, 8, 4, (uint64_t)source);
+  put_bits(m.hdr, 16, 8, (uint64_t)tid);
+  put_bits(m.hdr, 32, 40, addr);
+  return m;
+}
+
+static void fill(msg_t *m, uint8_t seed) {
+  for (int k = 0; k < 64; k++) put_bits(m->line, 8 * k, 8, (uint8_t)(seed + k));
+}
+
+static int slice_of(uint64_t addr) {
+  int s = 0;
+  for (int k = 6; k + 1 < 40; k += 2) s ^= (int)((addr >> k) & 3);
+  return s;
+}
+
+static int home_tid(uint64_t addr, int tracker) {
+  return (slice_of(addr) << 6) | tracker;
+}
+
+/* ==========================================================================
+ * Expectation helpers
+ * ========================================================================== */
+
+static void expect(int rc, int want_ok, const char *what) {
+  g_steps++;
+  if ((rc == 0) != want_ok) {
+    g_failures++;
+    printf("selftest %s: %s: %s (%s)\n", g_case, what, want_ok ? "rejected" : "accepted",
+           want_ok ? eyd_ref_error() : "should have been refused");
+  }
+}
+
+static void req(int agent, int opcode, int tid, uint64_t addr, uint8_t seed) {
+  msg_t m = hdr(opcode, agent, tid, addr);
+  if (opcode == EYD_OP_PUTM) fill(&m, seed);
+  expect(eyd_ref_request(agent, m.hdr, m.line), 1, "request");
+}
+
+static int fwd(int agent, int opcode, uint64_t addr, int tracker) {
+  msg_t m = hdr(opcode, 0, opcode == EYD_OP_PUT_ACK ? tracker : home_tid(addr, tracker), addr);
+  return eyd_ref_response(EYD_PLANE_FWD_OUT, agent, m.hdr, m.line);
+}
+
+static int rsp_in(int agent, int opcode, uint64_t addr, int tracker, int dirty, uint8_t seed) {
+  msg_t m = hdr(opcode, agent, home_tid(addr, tracker), addr);
+  put_bits(m.hdr, 28, 1, (uint64_t)dirty);
+  if (opcode == EYD_OP_DATA) fill(&m, seed);
+  return eyd_ref_response(EYD_PLANE_RSP_IN, agent, m.hdr, m.line);
+}
+
+static int data_rsp(int agent, int tid, uint64_t addr, int grant, int poison, uint8_t seed) {
+  msg_t m = hdr(EYD_OP_DATA_RSP, 0, tid, addr);
+  put_bits(m.hdr, 29, 2, (uint64_t)grant);
+  put_bits(m.hdr, 27, 1, (uint64_t)poison);
+  fill(&m, seed);
+  return eyd_ref_response(EYD_PLANE_RSP_OUT, agent, m.hdr, m.line);
+}
+
+static int err_rsp(int agent, int tid, uint64_t addr) {
+  msg_t m = hdr(EYD_OP_ERR_RSP, 0, tid, addr);
+  return eyd_ref_response(EYD_PLANE_RSP_OUT, agent, m.hdr, m.line);
+}
+
+static int mem(int event, uint64_t addr, int flag, uint8_t seed) {
+  msg_t m = hdr(0, 0, 0, 0);
+  fill(&m, seed);
+  return eyd_ref_memory(slice_of(addr), event, addr, flag, m.line);
+}
+
+static int mem_line(int event, uint64_t addr, int flag, const uint32_t *line) {
+  return eyd_ref_memory(slice_of(addr), event, addr, flag, line);
+}
+
+static void begin(const char *name) {
+  g_case = name;
+  eyd_ref_init(256);
+}
+
+/* ==========================================================================
+ * Cases
+ * ========================================================================== */
+
+static void case_miss_share_upgrade(void) {
+  uint64_t x = 0x12340;
+  begin("miss_share_upgrade");
+  req(0, EYD_OP_GETS, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR for GetS miss");
+  expect(data_rsp(0, 1, x, 2, 0, 0x10), 0, "Data before the fill");
+  expect(mem(EYD_MEM_R, x, 0, 0x10), 1, "fill");
+  expect(data_rsp(0, 1, x, 1, 0, 0x10), 0, "grant S on a miss");
+  expect(data_rsp(0, 1, x, 2, 0, 0x11), 0, "wrong fill data");
+  expect(data_rsp(0, 1, x, 2, 0, 0x10), 1, "Data E");
+
+  req(1, EYD_OP_GETS, 2, x, 0);
+  expect(fwd(0, EYD_OP_FWD_GETS, x, 5), 1, "Fwd-GetS to the E owner");
+  expect(rsp_in(0, EYD_OP_DATA, x, 5, 0, 0x10), 1, "owner data");
+  expect(data_rsp(1, 2, x, 1, 0, 0x10), 1, "Data S to the second reader");
+
+  req(2, EYD_OP_GETM, 3, x, 0);
+  expect(fwd(1, EYD_OP_INV, x, 6), 1, "Inv to sharer 1");
+  expect(data_rsp(2, 3, x, 3, 0, 0x10), 0, "Data M before the acks");
+  expect(fwd(0, EYD_OP_INV, x, 6), 1, "Inv to sharer 0");
+  expect(rsp_in(1, EYD_OP_INV_ACK, x, 6, 0, 0), 1, "ack 1");
+  expect(rsp_in(1, EYD_OP_INV_ACK, x, 6, 0, 0), 0, "second ack 1");
+  expect(rsp_in(0, EYD_OP_INV_ACK, x, 6, 0, 0), 1, "ack 0");
+  expect(data_rsp(2, 3, x, 3, 0, 0x10), 1, "Data M");
+  expect(eyd_ref_final(), 1, "final");
+  expect(data_rsp(2, 3, x, 3, 0, 0x10), 0, "duplicate Data M");
+}
+
+static void case_overtaking_outputs(void) {
+  uint64_t x = 0x40000;
+  begin("overtaking_outputs");
+  req(3, EYD_OP_GETS, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x20), 1, "fill");
+  expect(data_rsp(3, 1, x, 2, 0, 0x20), 1, "Data E to 3");
+  req(3, EYD_OP_PUTS, 2, x, 0);
+  req(4, EYD_OP_GETS, 3, x, 0);
+  /* the Put-Ack to 3 is still queued when 4 sees its data */
+  expect(data_rsp(4, 3, x, 2, 0, 0x20), 1, "Data E to 4 behind an unseen PutS");
+  expect(fwd(3, EYD_OP_PUT_ACK, x, 2), 1, "late Put-Ack");
+  req(5, EYD_OP_GETS, 4, x, 0);
+  expect(fwd(4, EYD_OP_FWD_GETS, x, 2), 1, "Fwd-GetS to 4");
+  expect(rsp_in(4, EYD_OP_DATA, x, 2, 1, 0x30), 1, "dirty owner data");
+  expect(data_rsp(5, 4, x, 1, 0, 0x30), 1, "Data S with the owner data");
+  expect(eyd_ref_final(), 1, "final");
+}
+
+static void case_putm_races_fwd_getm(void) {
+  uint64_t x = 0x80040;
+  begin("putm_races_fwd_getm");
+  req(0, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x40), 1, "fill");
+  expect(data_rsp(0, 1, x, 3, 0, 0x40), 1, "Data M to 0");
+  req(1, EYD_OP_GETM, 2, x, 0);
+  req(0, EYD_OP_PUTM, 3, x, 0x55);
+  expect(fwd(0, EYD_OP_FWD_GETM, x, 9), 1, "Fwd-GetM to 0 ahead of its PutM");
+  expect(rsp_in(0, EYD_OP_DATA, x, 9, 1, 0x55), 1, "0 answers from MI_A");
+  expect(data_rsp(1, 2, x, 3, 0, 0x55), 1, "Data M to 1");
+  expect(fwd(0, EYD_OP_PUT_ACK, x, 3), 1, "stale PutM acknowledged");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("putm_first");
+  req(0, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x40), 1, "fill");
+  expect(data_rsp(0, 1, x, 3, 0, 0x40), 1, "Data M to 0");
+  req(1, EYD_OP_GETM, 2, x, 0);
+  req(0, EYD_OP_PUTM, 3, x, 0x55);
+  expect(data_rsp(1, 2, x, 3, 0, 0x40), 0, "Data M with data older than the PutM");
+  expect(data_rsp(1, 2, x, 3, 0, 0x55), 1, "Data M from the PutM data");
+  expect(fwd(0, EYD_OP_PUT_ACK, x, 3), 1, "Put-Ack");
+  expect(eyd_ref_final(), 1, "final");
+}
+
+static void case_evict_m_with_putm(void) {
+  uint64_t x = 0x100080;
+  begin("evict_m_with_putm_in_flight");
+  req(2, EYD_OP_GETM, 7, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x60), 1, "fill");
+  expect(data_rsp(2, 7, x, 3, 0, 0x60), 1, "Data M");
+  req(2, EYD_OP_PUTM, 8, x, 0x70);
+  expect(fwd(2, EYD_OP_FWD_GETM, x, 60), 1, "victim recall");
+  expect(rsp_in(2, EYD_OP_DATA, x, 60, 1, 0x70), 1, "owner data");
+  msg_t w = hdr(0, 0, 0, 0);
+  fill(&w, 0x60);
+  expect(mem_line(EYD_MEM_W, x, 0, w.line), 0, "writeback of the old data");
+  fill(&w, 0x70);
+  expect(mem_line(EYD_MEM_W, x, 0, w.line), 1, "writeback of the recalled data");
+  expect(mem(EYD_MEM_B, x, 0, 0), 1, "B");
+  expect(fwd(2, EYD_OP_PUT_ACK, x, 8), 1, "Put-Ack for the stale PutM");
+  req(3, EYD_OP_GETS, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "miss after the eviction");
+  expect(mem(EYD_MEM_R, x, 0, 0x70), 1, "fill");
+  expect(data_rsp(3, 1, x, 2, 0, 0x70), 1, "Data E");
+  expect(eyd_ref_final(), 1, "final");
+}
+
+static void case_silent_clean_eviction(void) {
+  uint64_t x = 0x2000c0;
+  begin("silent_clean_eviction");
+  req(1, EYD_OP_GETS, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x11), 1, "fill");
+  expect(data_rsp(1, 1, x, 2, 0, 0x11), 1, "Data E");
+  req(1, EYD_OP_PUTS, 2, x, 0);
+  expect(fwd(1, EYD_OP_PUT_ACK, x, 1), 0, "Put-Ack with the wrong tag");
+  expect(fwd(1, EYD_OP_PUT_ACK, x, 2), 1, "Put-Ack");
+  req(1, EYD_OP_GETS, 3, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "miss on a clean V line");
+  expect(mem(EYD_MEM_R, x, 0, 0x11), 1, "fill");
+  expect(data_rsp(1, 3, x, 2, 0, 0x11), 1, "Data E");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("dirty_line_never_silent");
+  req(1, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x11), 1, "fill");
+  expect(data_rsp(1, 1, x, 3, 0, 0x11), 1, "Data M");
+  req(1, EYD_OP_PUTM, 2, x, 0x22);
+  expect(fwd(1, EYD_OP_PUT_ACK, x, 2), 1, "Put-Ack");
+  req(1, EYD_OP_GETS, 3, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 0, "miss on a dirty line without writeback");
+}
+
+static void case_dma(void) {
+  uint64_t x = 0x300100;
+  begin("dma_partial_write_and_read");
+  msg_t m = hdr(EYD_OP_DMA_WRITE, 12, 0x21, x + 8);
+  put_bits(m.hdr, 72, 13, 16);
+  put_bits(m.hdr, 87, 1, 1);
+  expect(eyd_ref_request(12, m.hdr, NULL), 1, "DMA write header");
+  uint32_t beat[8];
+  for (int k = 0; k < 8; k++) beat[k] = 0xa0a0a0a0u + (uint32_t)k;
+  expect(eyd_ref_dma_beat(0, beat), 1, "DMA write beat");
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR for the partial write");
+  expect(mem(EYD_MEM_R, x, 0, 0x00), 1, "fill");
+  msg_t ack = hdr(EYD_OP_DMA_WACK, 0, 0x21, x);
+  expect(eyd_ref_response(EYD_PLANE_DMA_RSP, 0, ack.hdr, NULL), 1, "write ack");
+
+  msg_t rd = hdr(EYD_OP_DMA_READ, 13, 0x05, x);
+  put_bits(rd.hdr, 72, 13, 64);
+  put_bits(rd.hdr, 87, 1, 1);
+  expect(eyd_ref_request(13, rd.hdr, NULL), 1, "DMA read");
+  msg_t rdata = hdr(EYD_OP_DMA_RDATA, 0, 0x05, x);
+  fill(&rdata, 0x00);
+  for (int k = 8; k < 24; k++) put_bits(rdata.line, 8 * k, 8, (beat[k >> 2] >> (8 * (k & 3))) & 0xff);
+  expect(eyd_ref_response(EYD_PLANE_DMA_RSP, 1, rdata.hdr, rdata.line), 1, "merged read data");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("dma_masked_write_to_m");
+  req(0, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x00), 1, "fill");
+  expect(data_rsp(0, 1, x, 3, 0, 0x00), 1, "Data M");
+  expect(eyd_ref_request(12, m.hdr, NULL), 1, "DMA write header");
+  expect(eyd_ref_dma_beat(0, beat), 1, "DMA write beat");
+  expect(eyd_ref_response(EYD_PLANE_DMA_RSP, 0, ack.hdr, NULL), 0, "ack before the recall");
+  expect(fwd(0, EYD_OP_FWD_GETM, x, 4), 1, "recall");
+  expect(rsp_in(0, EYD_OP_DATA, x, 4, 1, 0x80), 1, "owner data");
+  expect(eyd_ref_response(EYD_PLANE_DMA_RSP, 0, ack.hdr, NULL), 1, "write ack");
+  req(1, EYD_OP_GETS, 2, x, 0);
+  msg_t want = hdr(0, 0, 0, 0);
+  fill(&want, 0x80);
+  for (int k = 8; k < 24; k++) put_bits(want.line, 8 * k, 8, (beat[k >> 2] >> (8 * (k & 3))) & 0xff);
+  msg_t d = hdr(EYD_OP_DATA_RSP, 0, 2, x);
+  put_bits(d.hdr, 29, 2, 2);
+  expect(data_rsp(1, 2, x, 2, 0, 0x80), 0, "owner data over the DMA bytes");
+  memcpy(d.line, want.line, sizeof d.line);
+  expect(eyd_ref_response(EYD_PLANE_RSP_OUT, 1, d.hdr, d.line), 1, "DMA bytes kept");
+  expect(eyd_ref_final(), 1, "final");
+}
+
+static void case_duplicate(void) {
+  uint64_t x = 0x400140;
+  begin("duplicate_request");
+  req(6, EYD_OP_GETS, 1, x, 0);
+  req(6, EYD_OP_GETS, 2, x, 0);
+  expect(err_rsp(6, 2, x), 1, "error response to the second request");
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x33), 1, "fill");
+  expect(data_rsp(6, 1, x, 2, 0, 0x33), 1, "Data E");
+  expect(eyd_ref_final(), 1, "final");
+}
+
+static void case_write_error(void) {
+  uint64_t x = 0x500180;
+  begin("writeback_slverr");
+  req(0, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x01), 1, "fill");
+  expect(data_rsp(0, 1, x, 3, 0, 0x01), 1, "Data M");
+  req(0, EYD_OP_PUTM, 2, x, 0x44);
+  expect(fwd(0, EYD_OP_PUT_ACK, x, 2), 1, "Put-Ack");
+  msg_t w = hdr(0, 0, 0, 0);
+  fill(&w, 0x44);
+  expect(mem_line(EYD_MEM_W, x, 0, w.line), 1, "victim writeback");
+  expect(mem(EYD_MEM_B, x, 2, 0), 1, "SLVERR");
+  expect(eyd_ref_final(), 0, "final without the repeated write");
+  expect(mem_line(EYD_MEM_W, x, 1, w.line), 1, "repeated write with poison");
+  expect(mem(EYD_MEM_B, x, 0, 0), 1, "OKAY");
+  expect(eyd_ref_final(), 1, "final");
+}
+
+static void case_owner_errors(void) {
+  uint64_t x = 0x600200;
+  begin("owner_requests_and_clean_answers");
+  req(0, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x05), 1, "fill");
+  expect(data_rsp(0, 1, x, 3, 0, 0x05), 1, "Data M");
+  req(0, EYD_OP_GETS, 2, x, 0);
+  expect(fwd(0, EYD_OP_FWD_GETS, x, 1), 0, "forward to the requester itself");
+  expect(err_rsp(0, 2, x), 1, "GetS from the owner answered with an error");
+  req(0, EYD_OP_PUTS, 3, x, 0);
+  expect(fwd(0, EYD_OP_PUT_ACK, x, 3), 0, "Put-Ack for PutS of an M owner");
+  expect(err_rsp(0, 3, x), 1, "PutS of an M owner answered with an error");
+  req(1, EYD_OP_GETS, 4, x, 0);
+  expect(fwd(0, EYD_OP_FWD_GETS, x, 7), 1, "Fwd-GetS");
+  expect(rsp_in(0, EYD_OP_INV_ACK, x, 7, 0, 0), 1, "owner gives its clean copy up");
+  expect(data_rsp(1, 4, x, 1, 0, 0x05), 1, "Data S from the LLC");
+  req(2, EYD_OP_GETM, 5, x, 0);
+  expect(fwd(0, EYD_OP_INV, x, 8), 0, "Inv to the owner that gave up");
+  expect(fwd(1, EYD_OP_INV, x, 8), 1, "Inv to the only sharer");
+  expect(rsp_in(1, EYD_OP_INV_ACK, x, 8, 0, 0), 1, "ack");
+  expect(data_rsp(2, 5, x, 3, 0, 0x05), 1, "Data M");
+  expect(eyd_ref_final(), 1, "final");
+}
+
+static void case_s_eviction(void) {
+  uint64_t x = 0x700240;
+  begin("dirty_s_eviction_writes_after_acks");
+  req(0, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x05), 1, "fill");
+  expect(data_rsp(0, 1, x, 3, 0, 0x05), 1, "Data M");
+  req(1, EYD_OP_GETS, 2, x, 0);
+  expect(fwd(0, EYD_OP_FWD_GETS, x, 7), 1, "Fwd-GetS");
+  expect(rsp_in(0, EYD_OP_DATA, x, 7, 1, 0x09), 1, "dirty owner data");
+  expect(data_rsp(1, 2, x, 1, 0, 0x09), 1, "Data S");
+  expect(fwd(1, EYD_OP_INV, x, 9), 1, "victim Inv to sharer 1");
+  msg_t w = hdr(0, 0, 0, 0);
+  fill(&w, 0x09);
+  expect(mem_line(EYD_MEM_W, x, 0, w.line), 0, "writeback before the acks");
+  expect(fwd(0, EYD_OP_INV, x, 9), 1, "victim Inv to sharer 0");
+  expect(rsp_in(0, EYD_OP_INV_ACK, x, 9, 0, 0), 1, "ack 0");
+  expect(rsp_in(1, EYD_OP_INV_ACK, x, 9, 0, 0), 1, "ack 1");
+  expect(mem_line(EYD_MEM_W, x, 0, w.line), 1, "writeback");
+  expect(mem(EYD_MEM_B, x, 0, 0), 1, "B");
+  expect(eyd_ref_final(), 1, "final");
+}
+
+int main(void) {
+  case_owner_errors();
+  case_s_eviction();
+  case_miss_share_upgrade();
+  case_overtaking_outputs();
+  case_putm_races_fwd_getm();
+  case_evict_m_with_putm();
+  case_silent_clean_eviction();
+  case_dma();
+  case_duplicate();
+  case_write_error();
+  if (g_failures) {
+    printf("TEST FAILED ref_model_selftest: %d of %d steps\n", g_failures, g_steps);
+    return 1;
+  }
+  printf("TEST PASSED ref_model_selftest\n");
+  return 0;
+}

@@ -1,0 +1,64 @@
+// ============================================================================
+// eyd_tb_apb.svh : APB4 register driver
+// ============================================================================
+
+class eyd_tb_apb;
+  virtual eyd_apb_if vif;
+  semaphore          lock;
+
+  function new(virtual eyd_apb_if vif);
+    this.vif = vif;
+    lock = new(1);
+  endfunction
+
+  function void idle();
+    vif.psel = 1'b0;
+    vif.penable = 1'b0;
+    vif.pwrite = 1'b0;
+    vif.paddr = '0;
+    vif.pwdata = '0;
+    vif.pstrb = '0;
+    vif.pprot = '0;
+  endfunction
+
+  // setup phase at one falling edge, access phase until pready
+  task transfer(bit write, logic [ApbAddrW-1:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                output bit slverr);
+    int waited;
+    lock.get(1);
+    @(negedge vif.clk);
+    vif.psel = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite = write;
+    vif.paddr = addr;
+    vif.pwdata = wdata;
+    vif.pstrb = write ? 4'hF : 4'h0;
+    vif.pprot = 3'b000;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    waited = 0;
+    do begin
+      @(posedge vif.clk);
+      waited++;
+    end while (!vif.pready && waited < 64);
+    if (!vif.pready) tb_error($sformatf("APB transfer to 0x%04h got no pready", addr));
+    rdata = vif.prdata;
+    slverr = vif.pslverr;
+    @(negedge vif.clk);
+    idle();
+    lock.put(1);
+  endtask
+
+  task read(logic [ApbAddrW-1:0] addr, output logic [31:0] data);
+    bit err;
+    transfer(1'b0, addr, '0, data, err);
+    if (err) tb_error($sformatf("APB read of 0x%04h answered PSLVERR", addr));
+  endtask
+
+  task write(logic [ApbAddrW-1:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    bit          err;
+    transfer(1'b1, addr, data, unused, err);
+    if (err) tb_error($sformatf("APB write of 0x%04h answered PSLVERR", addr));
+  endtask
+endclass

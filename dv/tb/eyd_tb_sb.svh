@@ -1,0 +1,101 @@
+// ============================================================================
+// eyd_tb_sb.svh : scoreboard between the ports and the reference model
+// ============================================================================
+
+// Events of one cycle are handed to the model at the following falling
+// edge, inputs to the home first. Nothing the home sends in a cycle can
+// depend on what it accepted in that cycle, so this order is always valid.
+class eyd_tb_sb;
+  typedef struct {
+    int              plane;   // PlReq .. PlDmaRsp, or 16 + memory event
+    int              port;
+    eyd_tb_msg       m;
+    longint unsigned addr;
+    int              flag;
+    bit [511:0]      line;
+  } event_t;
+
+  virtual eyd_beat_if clk_vif;
+  event_t             inputs[$];
+  event_t             outputs[$];
+  bit                 enabled;
+  longint unsigned    calls;
+  longint unsigned    lines_out[NumSlices];  // coherent data responses per slice
+  bit                 verbose;
+
+  function new(virtual eyd_beat_if clk_vif);
+    this.clk_vif = clk_vif;
+    enabled = 1;
+    calls = 0;
+    verbose = 0;
+    foreach (lines_out[s]) lines_out[s] = 0;
+  endfunction
+
+  function void observe(eyd_tb_mon mon, eyd_tb_msg m);
+    event_t e;
+    e.plane = mon.plane;
+    e.port = mon.port;
+    e.m = m;
+    e.addr = m.addr();
+    e.flag = 0;
+    e.line = m.line;
+    if (mon.home_drives) outputs.push_back(e);
+    else inputs.push_back(e);
+    if (mon.plane == PlRspOut && m.hdr.opcode == OP_DATA_RSP)
+      lines_out[slice_index(e.addr)]++;
+  endfunction
+
+  function void memory(int slice, int kind, longint unsigned addr, int flag, bit [511:0] line);
+    event_t e;
+    e.plane = 16 + kind;
+    e.port = slice;
+    e.m = null;
+    e.addr = addr;
+    e.flag = flag;
+    e.line = line;
+    if (kind == MemR || kind == MemB) inputs.push_back(e);
+    else outputs.push_back(e);
+  endfunction
+
+  function void clear();
+    inputs.delete();
+    outputs.delete();
+  endfunction
+
+  function int apply(event_t e);
+    int rc;
+    rc = 0;
+    calls++;
+    if (verbose)
+      tb_note($sformatf("sb plane %0d port %0d %s addr 0x%010h flag %0d", e.plane, e.port,
+                        e.m != null ? e.m.show() : "", e.addr, e.flag));
+    case (e.plane)
+      PlReq: rc = eyd_ref_request(e.port, e.m.hdr, e.m.line);
+      PlDmaReq: begin
+        rc = eyd_ref_request(NumAgents + e.port, e.m.hdr, e.m.line);
+        foreach (e.m.payload[k]) if (rc == 0) rc = eyd_ref_dma_beat(e.port, e.m.payload[k]);
+      end
+      PlRspIn:  rc = eyd_ref_response(PlaneRspIn, e.port, e.m.hdr, e.m.line);
+      PlFwd:    rc = eyd_ref_response(PlaneFwdOut, e.port, e.m.hdr, e.m.line);
+      PlRspOut: rc = eyd_ref_response(PlaneRspOut, e.port, e.m.hdr, e.m.line);
+      PlDmaRsp: rc = eyd_ref_response(PlaneDmaRsp, e.port, e.m.hdr, e.m.line);
+      default:  rc = eyd_ref_memory(e.port, e.plane - 16, e.addr, e.flag, e.line);
+    endcase
+    return rc;
+  endfunction
+
+  task run();
+    event_t e;
+    forever begin
+      @(negedge clk_vif.clk);
+      while (inputs.size() != 0) begin
+        e = inputs.pop_front();
+        if (enabled && apply(e) != 0) tb_error({"model: ", eyd_ref_error()});
+      end
+      while (outputs.size() != 0) begin
+        e = outputs.pop_front();
+        if (enabled && apply(e) != 0) tb_error({"model: ", eyd_ref_error()});
+      end
+    end
+  endtask
+endclass

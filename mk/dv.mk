@@ -1,0 +1,89 @@
+# ============================================================================
+# dv.mk : top-level testbench build and tests
+# ============================================================================
+
+SEED       ?= 1
+DV_BUILD   := $(BUILD)/dv
+DV_RTL     ?= -f rtl/eyd_llc.f
+# a build against other RTL (DV_RTL=file) is kept apart from the block's own
+DV_OBJ     := $(DV_BUILD)/$(if $(filter -f rtl/eyd_llc.f,$(DV_RTL)),obj,obj_alt)
+DV_BIN     := $(DV_OBJ)/Vtb_eyd_llc
+# the block's list brings the package and interfaces, and its bound checkers run too
+DV_BASE    := $(if $(filter -f,$(DV_RTL)),,rtl/pkg/eyd_pkg.sv $(wildcard rtl/if/*.sv))
+DV_CHECKS  := $(if $(filter -f,$(DV_RTL)),$(wildcard rtl/check/*.sv))
+# a module missing from the list is still found by its file name
+DV_LIBS    := $(if $(filter -f,$(DV_RTL)),-y rtl/slice -y rtl/top -y rtl/common)
+DV_TOP     := dv/top/tb_eyd_llc.sv
+DV_PKG     := dv/tb/eyd_tb_pkg.sv
+DV_REF     := dv/ref/eyd_ref.c
+DV_SOURCES := $(shell find rtl dv/ref dv/tb dv/top dv/tests -type f \
+                \( -name '*.sv' -o -name '*.svh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \) \
+                2>/dev/null)
+
+# class code of the testbench is not held to the RTL lint rules
+DV_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --timescale 1ns/1ps \
+             --x-initial unique --x-assign unique \
+             -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNOPTFLAT -Wno-CASEINCOMPLETE \
+             +incdir+dv/tb +incdir+dv/tests \
+             -CFLAGS "-O1 -I$(CURDIR)/dv/ref" --top-module tb_eyd_llc
+
+DV_TESTS := smoke_reset mesi_random dma_modes reset_mid_traffic \
+            putm_races_fwd_getm evict_m_with_putm_in_flight miss_all_ways_transient \
+            dr05_write_slverr_reread dr07_inv_overtakes_data dr08_dirty_victim_reread \
+            dr09_masked_dma_to_m dr15_duplicate_request dr16_forbidden_partition \
+            perf_hit_latency perf_hit_throughput perf_stream_miss perf_stream_warm
+
+TESTS += ref_model_selftest $(DV_TESTS)
+
+.PHONY: dv-build run-ref_model_selftest $(addprefix run-,$(DV_TESTS))
+
+# ============================================================================
+# Reference model on its own
+# ============================================================================
+
+run-ref_model_selftest:
+	@mkdir -p $(DV_BUILD)
+	@cc -std=c11 -O2 -Wall -Wextra -Werror -Idv/ref dv/ref/eyd_ref.c dv/ref/eyd_ref_selftest.c \
+	  -o $(DV_BUILD)/ref_selftest \
+	  || { echo "TEST FAILED ref_model_selftest: build error"; exit 1; }
+	@$(DV_BUILD)/ref_selftest
+
+# ============================================================================
+# Testbench build, one binary for every test
+# ============================================================================
+
+$(DV_BIN): $(DV_SOURCES) $(wildcard $(filter-out -f,$(DV_RTL)))
+	@mkdir -p $(DV_BUILD)
+	@$(VERILATOR) $(DV_VFLAGS) --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
+	  $(DV_LIBS) $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
+	  > $(DV_BUILD)/build.txt 2>&1 \
+	  || { grep -E '%Error' $(DV_BUILD)/build.txt | head -n 30; exit 1; }
+
+# parallel test runs share the binary, so the build takes a lock
+dv-build:
+	@mkdir -p $(DV_BUILD)
+	@flock $(DV_BUILD)/.lock $(MAKE) --no-print-directory $(DV_BIN)
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+$(addprefix run-,$(DV_TESTS)): run-%:
+	@$(MAKE) --no-print-directory dv-build \
+	  || { echo "TEST FAILED $*: testbench build error"; exit 1; }
+	@log=$(DV_OBJ)-$*-$(SEED).txt; \
+	  $(DV_BIN) +TEST=$* +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    > $$log 2>&1; \
+	  status=$$?; \
+	  grep -E '^RESULT ' $$log; \
+	  result=$$(grep -E '^TEST (PASSED|FAILED) ' $$log | tail -n 1); \
+	  if [ $$status -eq 0 ] && [ "$$result" = "TEST PASSED $*" ]; then \
+	    echo "$$result"; exit 0; \
+	  fi; \
+	  grep -E 'ERROR|%Error|%Fatal|Assertion' $$log | head -n 10; \
+	  case "$$result" in \
+	    "TEST FAILED $*"*) echo "$$result" ;; \
+	    *) stop=$$(grep -m 1 -E '%Error|%Fatal' $$log); \
+	       echo "TEST FAILED $*: $${stop:-no result line} (exit $$status, log $$log)" ;; \
+	  esac; \
+	  exit 1
