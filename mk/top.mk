@@ -1,0 +1,87 @@
+# ============================================================================
+# top.mk : top-level port unit tests
+# ============================================================================
+
+TESTS += top_ingress top_egress top_dma top_regs top_llc
+
+TOP_DIR := $(BUILD)/top
+
+# shared sources of every top unit test, checkers bound in
+TOP_BASE := rtl/pkg/eyd_pkg.sv \
+  rtl/top/eyd_top_pkg.sv \
+  rtl/common/eyd_fifo.sv \
+  rtl/common/eyd_ram_1r1w.sv \
+  rtl/top/eyd_rr_arb.sv
+
+TOP_SRC_ingress := rtl/top/eyd_ingress.sv rtl/check/eyd_ingress_chk.sv
+TOP_SRC_egress  := rtl/top/eyd_fwd_fanout.sv rtl/top/eyd_egress.sv \
+  rtl/check/eyd_fwd_fanout_chk.sv rtl/check/eyd_egress_chk.sv
+TOP_SRC_dma     := rtl/top/eyd_dma_port.sv rtl/check/eyd_dma_port_chk.sv
+TOP_SRC_regs    := rtl/top/eyd_err_agg.sv rtl/top/eyd_regs.sv \
+  rtl/check/eyd_err_agg_chk.sv rtl/check/eyd_regs_chk.sv
+
+# testbenches assign their models blocking and leave some DUT outputs open
+TOP_WAIVE := -Wno-fatal -Wno-lint -Wno-style
+
+# $(1): unit name; the test is top_$(1), its bench dv/unit/top/tb_top_$(1).sv
+define top_test
+$(TOP_DIR)/$(1)/sim: $(TOP_BASE) $(TOP_SRC_$(1)) dv/unit/top/tb_top_$(1).sv dv/unit/top/tb_common.svh
+	@mkdir -p $(TOP_DIR)/$(1)
+	@$(VERILATOR) --binary --timing --assert $(TOP_WAIVE) -j $(JOBS) \
+	  --x-initial unique --x-assign unique -Idv/unit/top \
+	  --Mdir $(TOP_DIR)/$(1) -o sim --top-module tb_top_$(1) \
+	  $(TOP_BASE) $(TOP_SRC_$(1)) dv/unit/top/tb_top_$(1).sv \
+	  > $(TOP_DIR)/$(1)/build.txt 2>&1 \
+	  || { cat $(TOP_DIR)/$(1)/build.txt; rm -f $$@; exit 1; }
+
+run-top_$(1):
+	@$$(MAKE) --no-print-directory $(TOP_DIR)/$(1)/sim || { echo "TEST FAILED top_$(1): build error"; exit 1; }
+	@$(TOP_DIR)/$(1)/sim +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
+	  > $(TOP_DIR)/$(1)/run.txt 2>&1; \
+	  status=$$$$?; \
+	  grep -v '^TEST ' $(TOP_DIR)/$(1)/run.txt | grep -v '^- ' ; \
+	  result=$$$$(grep '^TEST ' $(TOP_DIR)/$(1)/run.txt | tail -n 1); \
+	  if [ $$$$status -eq 0 ] && [ "$$$$result" = "TEST PASSED top_$(1)" ]; then \
+	    echo "$$$$result"; exit 0; \
+	  fi; \
+	  case "$$$$result" in \
+	    "TEST FAILED top_$(1)"*) echo "$$$$result" ;; \
+	    *) echo "TEST FAILED top_$(1): no result line (exit $$$$status)" ;; \
+	  esac; \
+	  exit 1
+endef
+
+$(foreach u,ingress egress dma regs,$(eval $(call top_test,$(u))))
+
+# ============================================================================
+# Block smoke test through the top-level ports, layout set count
+# ============================================================================
+
+TOP_LLC_SRC := $(shell sed -e 's|^-f ||' -e '/^\/\//d' rtl/eyd_slice.f 2>/dev/null) \
+  $(shell sed -e '/^-f /d' -e '/^\/\//d' rtl/eyd_llc.f 2>/dev/null) \
+  $(wildcard rtl/check/*.sv) dv/unit/top/tb_top_llc.sv
+
+$(TOP_DIR)/llc/sim: $(TOP_LLC_SRC) dv/unit/top/tb_common.svh
+	@mkdir -p $(TOP_DIR)/llc
+	@$(VERILATOR) --binary --timing --assert $(TOP_WAIVE) -j $(JOBS) \
+	  --x-initial unique --x-assign unique -Idv/unit/top \
+	  --Mdir $(TOP_DIR)/llc -o sim --top-module tb_top_llc \
+	  -f rtl/eyd_llc.f $(wildcard rtl/check/*.sv) dv/unit/top/tb_top_llc.sv \
+	  > $(TOP_DIR)/llc/build.txt 2>&1 \
+	  || { cat $(TOP_DIR)/llc/build.txt; rm -f $@; exit 1; }
+
+run-top_llc:
+	@$(MAKE) --no-print-directory $(TOP_DIR)/llc/sim || { echo "TEST FAILED top_llc: build error"; exit 1; }
+	@$(TOP_DIR)/llc/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  > $(TOP_DIR)/llc/run.txt 2>&1; \
+	  status=$$?; \
+	  grep -v '^TEST ' $(TOP_DIR)/llc/run.txt | grep -v '^- ' ; \
+	  result=$$(grep '^TEST ' $(TOP_DIR)/llc/run.txt | tail -n 1); \
+	  if [ $$status -eq 0 ] && [ "$$result" = "TEST PASSED top_llc" ]; then \
+	    echo "$$result"; exit 0; \
+	  fi; \
+	  case "$$result" in \
+	    "TEST FAILED top_llc"*) echo "$$result" ;; \
+	    *) echo "TEST FAILED top_llc: no result line (exit $$status)" ;; \
+	  esac; \
+	  exit 1

@@ -1,0 +1,111 @@
+// ============================================================================
+// eyd_dma_port_chk.sv : DMA port ordering and buffer checks
+// ============================================================================
+
+// Port types of the DMA port are passed as plain vectors, so that this file
+// builds without the top package in slice-only file lists.
+module eyd_dma_port_chk
+  import eyd_pkg::*;
+#(
+    parameter int unsigned InW  = 8,
+    parameter int unsigned OutW = 8
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        in_valid,
+    input logic                                        in_ready,
+    input logic      [         InW-1:0]                in,
+    input logic                                        line_valid,
+    input logic                                        line_ready,
+    input dma_line_t                                   line_msg,
+    input logic                                        out_valid,
+    input logic                                        out_ready,
+    input logic      [        OutW-1:0]                out_msg,
+    input logic      [ DmaRobLines-1:0]                rob_valid_q,
+    input logic      [ DmaRobLines-1:0]                rob_done_q,
+    input logic      [ DmaRobLines-1:0][LineAddrW-1:0] rob_line_q,
+    input logic      [      DmaSlotW:0]                rob_count_q,
+    input logic      [  NumStreams-1:0]                w_busy_q,
+    input logic      [  NumStreams-1:0][ DmaSlotW-1:0] w_slot_q,
+    input logic      [DmaWbufLines-1:0][LineAddrW-1:0] slot_line_q,
+    input logic      [DmaWbufLines-1:0]                slot_free_q
+);
+
+  a_line_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_valid && !line_ready |=> line_valid && $stable(
+      line_msg
+  ));
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && !out_ready |=> out_valid && $stable(
+      out_msg
+  ));
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_valid && !in_ready |=> in_valid && $stable(
+      in
+  ));
+
+  a_rob_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rob_count_q <= (DmaSlotW + 1)'(DmaRobLines) &&
+                   rob_count_q == (DmaSlotW + 1)'($countones(
+      rob_valid_q
+  )));
+
+  // a write in flight holds its slot
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    a_write_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) w_busy_q[s] |-> !slot_free_q[w_slot_q[s]]);
+  end
+
+  // never two line operations of this port on one line at once
+  function automatic logic lines_distinct();
+    logic [LineAddrW-1:0] live[DmaRobLines + NumStreams];
+    logic                 used[DmaRobLines + NumStreams];
+    for (int i = 0; i < DmaRobLines; i++) begin
+      live[i] = rob_line_q[i];
+      used[i] = rob_valid_q[i] && !rob_done_q[i];
+    end
+    for (int s = 0; s < NumStreams; s++) begin
+      live[DmaRobLines+s] = slot_line_q[w_slot_q[s]];
+      used[DmaRobLines+s] = w_busy_q[s];
+    end
+    for (int i = 0; i < DmaRobLines + NumStreams; i++) begin
+      for (int j = i + 1; j < DmaRobLines + NumStreams; j++) begin
+        if (used[i] && used[j] && live[i] == live[j]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_one_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) lines_distinct());
+
+endmodule
+
+bind eyd_dma_port eyd_dma_port_chk #(
+    .InW ($bits(in)),
+    .OutW($bits(out_msg))
+) u_dma_port_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_ready   (in_ready),
+    .in         (in),
+    .line_valid (line_valid),
+    .line_ready (line_ready),
+    .line_msg   (line_msg),
+    .out_valid  (out_valid),
+    .out_ready  (out_ready),
+    .out_msg    (out_msg),
+    .rob_valid_q(rob_valid_q),
+    .rob_done_q (rob_done_q),
+    .rob_line_q (rob_line_q),
+    .rob_count_q(rob_count_q),
+    .w_busy_q   (w_busy_q),
+    .w_slot_q   (w_slot_q),
+    .slot_line_q(slot_line_q),
+    .slot_free_q(slot_free_q)
+);

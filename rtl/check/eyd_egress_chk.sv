@@ -1,0 +1,100 @@
+// ============================================================================
+// eyd_egress_chk.sv : egress beat protocol and drain checks
+// ============================================================================
+
+// The queued message type of the egress is passed as a plain vector, so that
+// this file builds without the top package in slice-only file lists.
+module eyd_egress_chk
+  import eyd_pkg::*;
+#(
+    parameter int unsigned NumIn = 4,
+    parameter bit          Plane = 1'b0,
+    parameter int unsigned MsgW  = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [   NumIn-1:0] in_valid,
+    input logic [   NumIn-1:0] in_ready,
+    input logic [    MsgW-1:0] in_msg       [NumIn],
+    input logic                out_valid,
+    input logic                out_ready,
+    input logic [   BeatW-1:0] out_data,
+    input logic [BeatParW-1:0] out_parity,
+    input logic                out_last,
+    input logic                fenced,
+    input logic [         1:0] beat_q,
+    input logic                flush,
+    input logic                head_has_data,
+    input logic [         1:0] count
+);
+
+  // a beat on the port stays until taken; only a fenced forward plane may
+  // withdraw a header that has not been taken
+  a_beat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && !out_ready |=>
+                   (out_valid && $stable(
+      out_data
+  ) && $stable(
+      out_parity
+  ) && $stable(
+      out_last
+  )) || (fenced && !Plane && beat_q == 2'd0));
+
+  // a started message is always finished
+  a_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_q != 2'd0 |-> !flush && out_valid);
+
+  a_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid |-> out_last == (!head_has_data || beat_q == 2'd2));
+
+  a_header_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && beat_q == 2'd0 |-> out_parity == beat_parity(
+      out_data
+  ));
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_ready));
+
+  a_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd2);
+
+  // packed copy of the inputs, because $stable does not take an unpacked element
+  logic [NumIn-1:0][MsgW-1:0] in_flat;
+  always_comb begin
+    for (int i = 0; i < NumIn; i++) in_flat[i] = in_msg[i];
+  end
+
+  for (genvar i = 0; i < NumIn; i++) begin : g_in
+    a_in_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     in_valid[i] && !in_ready[i] |=> in_valid[i] && $stable(
+        in_flat[i]
+    ));
+  end
+
+endmodule
+
+bind eyd_egress eyd_egress_chk #(
+    .NumIn(NumIn),
+    .Plane(Plane),
+    .MsgW (MsgW)
+) u_egress_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in_valid),
+    .in_ready     (in_ready),
+    .in_msg       (in_msg),
+    .out_valid    (out_valid),
+    .out_ready    (out_ready),
+    .out_data     (out_data),
+    .out_parity   (out_parity),
+    .out_last     (out_last),
+    .fenced       (fenced),
+    .beat_q       (beat_q),
+    .flush        (flush),
+    .head_has_data(head.has_data),
+    .count        (count)
+);

@@ -1,0 +1,50 @@
+// ============================================================================
+// eyd_err_agg_chk.sv : error merge and log FIFO checks
+// ============================================================================
+
+module eyd_err_agg_chk
+  import eyd_pkg::*;
+#(
+    parameter int unsigned NumSrc = 8
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic       [NumSrc-1:0] ev_valid,
+    input logic       [NumSrc-1:0] ev_ready,
+    input err_event_t              ev       [NumSrc],
+    input logic       [       4:0] log_count
+);
+
+  a_one_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ev_ready));
+  a_taken_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (ev_ready & ~ev_valid) == '0);
+  a_log_level :
+  assert property (@(posedge clk) disable iff (!rst_n) log_count <= 5'd16);
+
+  // packed copy of the events, because $stable does not take an unpacked element
+  logic [NumSrc-1:0][$bits(err_event_t)-1:0] ev_flat;
+  always_comb begin
+    for (int i = 0; i < NumSrc; i++) ev_flat[i] = ev[i];
+  end
+
+  for (genvar i = 0; i < NumSrc; i++) begin : g_src
+    a_ev_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ev_valid[i] && !ev_ready[i] |=> ev_valid[i] && $stable(
+        ev_flat[i]
+    ));
+  end
+
+endmodule
+
+bind eyd_err_agg eyd_err_agg_chk #(
+    .NumSrc(NumSrc)
+) u_err_agg_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ev_valid (ev_valid),
+    .ev_ready (ev_ready),
+    .ev       (ev),
+    .log_count(log_count)
+);

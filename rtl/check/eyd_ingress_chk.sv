@@ -1,0 +1,92 @@
+// ============================================================================
+// eyd_ingress_chk.sv : ingress handshake and queue checks
+// ============================================================================
+
+// Port types of the top-level units are passed as plain vectors, so that
+// this file builds without the top package in slice-only file lists.
+module eyd_ingress_chk
+  import eyd_pkg::*;
+#(
+    parameter int unsigned DmaW  = 8,
+    parameter int unsigned ErspW = 8
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   in_ready,
+    input logic                   hold,
+    input logic                   msg_valid,
+    input logic                   msg_ready,
+    input msg_t                   msg,
+    input logic                   dma_valid,
+    input logic                   dma_ready,
+    input logic       [ DmaW-1:0] dma,
+    input logic                   ersp_valid,
+    input logic                   ersp_ready,
+    input logic       [ErspW-1:0] ersp,
+    input logic                   err_valid,
+    input logic                   err_ready,
+    input err_event_t             err_ev,
+    input logic       [      1:0] queue_count
+);
+
+  // no beat is taken in reset or during a tag sweep
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !in_ready);
+  a_ready_hold :
+  assert property (@(posedge clk) hold |-> !in_ready);
+
+  // handshakes
+  a_msg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_valid && !msg_ready |=> msg_valid && $stable(
+      msg
+  ));
+  a_dma_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dma_valid && !dma_ready |=> dma_valid && $stable(
+      dma
+  ));
+  a_ersp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ersp_valid && !ersp_ready |=> ersp_valid && $stable(
+      ersp
+  ));
+  a_err_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   err_valid && !err_ready |=> err_valid && $stable(
+      err_ev
+  ));
+
+  // a message carries data exactly when its opcode does
+  a_msg_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_valid |-> msg.has_data == (msg.opcode inside {OP_PUTM, OP_DATA,
+                                                                     OP_INV_SET_DATA}));
+
+  a_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2);
+
+endmodule
+
+bind eyd_ingress eyd_ingress_chk #(
+    .DmaW ($bits(dma)),
+    .ErspW($bits(ersp))
+) u_ingress_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_ready   (in_ready),
+    .hold       (hold),
+    .msg_valid  (msg_valid),
+    .msg_ready  (msg_ready),
+    .msg        (msg),
+    .dma_valid  (dma_valid),
+    .dma_ready  (dma_ready),
+    .dma        (dma),
+    .ersp_valid (ersp_valid),
+    .ersp_ready (ersp_ready),
+    .ersp       (ersp),
+    .err_valid  (err_valid),
+    .err_ready  (err_ready),
+    .err_ev     (err_ev),
+    .queue_count(queue_count)
+);

@@ -1,0 +1,208 @@
+// ============================================================================
+// eyd_egress.sv : outbound message queue, beat split and drain fence
+// ============================================================================
+
+module eyd_egress
+  import eyd_pkg::*;
+  import eyd_top_pkg::*;
+#(
+    parameter int unsigned NumIn = 4,
+    parameter bit          Drain = 1'b1,
+    parameter int unsigned Port  = 0,
+    parameter bit          Plane = 1'b0   // 0 forward, 1 response out
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // messages from slices and ingress
+    input  logic     [NumIn-1:0] in_valid,
+    output logic     [NumIn-1:0] in_ready,
+    input  out_msg_t             in_msg  [NumIn],
+
+    // port plane
+    output logic                out_valid,
+    input  logic                out_ready,
+    output logic [   BeatW-1:0] out_data,
+    output logic [BeatParW-1:0] out_parity,
+    output logic                out_last,
+
+    // drain rule
+    input  logic [TimeoutW-1:0] timeout,
+    input  logic                fenced,
+    output logic                drain_fence,
+
+    // error event
+    output logic       err_valid,
+    input  logic       err_ready,
+    output err_event_t err_ev
+);
+
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned MsgW = $bits(out_msg_t);
+  localparam int unsigned CountW = $clog2(QueueDepth + 1);
+  localparam int unsigned DrainW = TimeoutW + 1;
+  localparam int unsigned DrainStep = 16;
+
+  // ==========================================================================
+  // Input arbitration
+  // ==========================================================================
+
+  logic     [NumIn-1:0] grant;
+  logic                 push;
+  logic                 push_ready;
+  out_msg_t             push_msg;
+
+  eyd_rr_arb #(
+      .N(NumIn)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (in_valid),
+      .advance(push),
+      .gnt    (grant)
+  );
+
+  always_comb begin
+    push_msg = '0;
+    for (int unsigned i = 0; i < NumIn; i++) begin
+      if (grant[i]) push_msg = in_msg[i];
+    end
+  end
+
+  // A fenced agent never stalls a slice. Its forward plane drops every new
+  // message, and its response plane drops a message that finds the queue full.
+  logic fwd_drop;
+  logic rsp_drop;
+  logic taking;
+
+  assign fwd_drop = Drain && fenced && !Plane;
+  assign rsp_drop = Drain && fenced && Plane;
+  assign taking   = push_ready || fwd_drop || rsp_drop;
+  assign push     = (grant != '0) && push_ready && !fwd_drop;
+  assign in_ready = taking ? grant : '0;
+
+  // ==========================================================================
+  // Message queue
+  // ==========================================================================
+
+  logic                  head_valid;
+  logic                  head_pop;
+  out_msg_t              head;
+  logic     [CountW-1:0] count;
+
+  eyd_fifo #(
+      .Width(MsgW),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (push_ready),
+      .in_data  (push_msg),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (count)
+  );
+
+  // ==========================================================================
+  // Beat split
+  // ==========================================================================
+
+  logic [      1:0] beat_q;
+  logic             beat_taken;
+  logic             flush;
+  logic [BeatW-1:0] hdr_beat;
+
+  // queued forwards of a fenced agent are dropped unless already started,
+  // so a message always leaves whole or not at all
+  assign flush      = fwd_drop && head_valid && (beat_q == 2'd0);
+  assign hdr_beat   = BeatW'(hdr_of(head));
+  assign out_valid  = head_valid && !flush;
+  assign out_last   = !head.has_data || (beat_q == 2'd2);
+  assign beat_taken = out_valid && out_ready;
+  assign head_pop   = flush || (beat_taken && out_last);
+
+  always_comb begin
+    case (beat_q)
+      2'd1: begin
+        out_data   = head.data[0+:BeatW];
+        out_parity = head.parity[0+:BeatParW];
+      end
+      2'd2: begin
+        out_data   = head.data[BeatW+:BeatW];
+        out_parity = head.parity[BeatParW+:BeatParW];
+      end
+      default: begin
+        out_data   = hdr_beat;
+        out_parity = beat_parity(hdr_beat);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else if (beat_taken) begin
+      beat_q <= out_last ? 2'd0 : beat_q + 2'd1;
+    end
+  end
+
+  // ==========================================================================
+  // Drain counter and fence
+  // ==========================================================================
+
+  logic [DrainW-1:0] drain_q;
+  logic              stuck;
+  logic              trip;
+  logic              tripped_q;
+  logic              seen_fence_q;
+
+  assign stuck = (count == CountW'(QueueDepth)) && out_valid && !out_ready;
+  assign trip  = Drain && !fenced && !tripped_q && (drain_q >= DrainW'(timeout));
+
+  // The counter rests while the agent is fenced. A trip waits for its fence
+  // to be set and released before the counter runs again.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_q      <= '0;
+      tripped_q    <= 1'b0;
+      seen_fence_q <= 1'b0;
+    end else if (fenced) begin
+      drain_q <= '0;
+      if (tripped_q) seen_fence_q <= 1'b1;
+    end else if (seen_fence_q) begin
+      tripped_q    <= 1'b0;
+      seen_fence_q <= 1'b0;
+    end else if (trip) begin
+      tripped_q <= 1'b1;
+    end else if (!tripped_q) begin
+      if (beat_taken) begin
+        drain_q <= (drain_q > DrainW'(DrainStep)) ? drain_q - DrainW'(DrainStep) : '0;
+      end else if (stuck && drain_q != '1) begin
+        drain_q <= drain_q + 1'b1;
+      end
+    end
+  end
+
+  assign drain_fence = trip;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) err_valid <= 1'b0;
+    else if (trip) err_valid <= 1'b1;
+    else if (err_ready) err_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (trip) begin
+      err_ev.cls          <= ERR_EGRESS_TIMEOUT;
+      err_ev.source       <= SourceW'(Port);
+      err_ev.source_valid <= 1'b1;
+      err_ev.slice        <= '0;
+      err_ev.slice_valid  <= 1'b0;
+      err_ev.addr         <= head.addr;
+      err_ev.syndrome     <= {15'd0, Plane};
+    end
+  end
+
+endmodule

@@ -1,0 +1,664 @@
+// ============================================================================
+// eyd_llc.sv : four-slice LLC home node top level
+// ============================================================================
+
+module eyd_llc
+  import eyd_pkg::*;
+  import eyd_top_pkg::*;
+#(
+    parameter int unsigned Sets = SetsFull
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // request plane in, agents 0..11
+    input  logic [  NumAgents-1:0]               req_valid,
+    output logic [  NumAgents-1:0]               req_ready,
+    input  logic [  NumAgents-1:0][   BeatW-1:0] req_data,
+    input  logic [  NumAgents-1:0][BeatParW-1:0] req_parity,
+    input  logic [  NumAgents-1:0]               req_last,
+    // response plane in (Inv-Ack, Data, Inv-Set data and ack)
+    input  logic [  NumAgents-1:0]               rsp_in_valid,
+    output logic [  NumAgents-1:0]               rsp_in_ready,
+    input  logic [  NumAgents-1:0][   BeatW-1:0] rsp_in_data,
+    input  logic [  NumAgents-1:0][BeatParW-1:0] rsp_in_parity,
+    input  logic [  NumAgents-1:0]               rsp_in_last,
+    // forward plane out (Fwd-GetS, Fwd-GetM, Inv, Put-Ack, Inv-Set)
+    output logic [  NumAgents-1:0]               fwd_valid,
+    input  logic [  NumAgents-1:0]               fwd_ready,
+    output logic [  NumAgents-1:0][   BeatW-1:0] fwd_data,
+    output logic [  NumAgents-1:0][BeatParW-1:0] fwd_parity,
+    output logic [  NumAgents-1:0]               fwd_last,
+    // response plane out (Data, error response)
+    output logic [  NumAgents-1:0]               rsp_out_valid,
+    input  logic [  NumAgents-1:0]               rsp_out_ready,
+    output logic [  NumAgents-1:0][   BeatW-1:0] rsp_out_data,
+    output logic [  NumAgents-1:0][BeatParW-1:0] rsp_out_parity,
+    output logic [  NumAgents-1:0]               rsp_out_last,
+    // DMA request plane in, ports 0..3 (sources 12..15)
+    input  logic [NumDmaPorts-1:0]               dma_req_valid,
+    output logic [NumDmaPorts-1:0]               dma_req_ready,
+    input  logic [NumDmaPorts-1:0][   BeatW-1:0] dma_req_data,
+    input  logic [NumDmaPorts-1:0][BeatParW-1:0] dma_req_parity,
+    input  logic [NumDmaPorts-1:0]               dma_req_last,
+    // DMA response plane out
+    output logic [NumDmaPorts-1:0]               dma_rsp_valid,
+    input  logic [NumDmaPorts-1:0]               dma_rsp_ready,
+    output logic [NumDmaPorts-1:0][   BeatW-1:0] dma_rsp_data,
+    output logic [NumDmaPorts-1:0][BeatParW-1:0] dma_rsp_parity,
+    output logic [NumDmaPorts-1:0]               dma_rsp_last,
+    // AXI4 masters, one per slice (m_axi_<signal>[slice])
+    output logic [  NumSlices-1:0]               m_axi_arvalid,
+    input  logic [  NumSlices-1:0]               m_axi_arready,
+    output logic [  NumSlices-1:0][  AxiIdW-1:0] m_axi_arid,
+    output logic [  NumSlices-1:0][   AddrW-1:0] m_axi_araddr,
+    output logic [  NumSlices-1:0][         7:0] m_axi_arlen,
+    output logic [  NumSlices-1:0][         2:0] m_axi_arsize,
+    output logic [  NumSlices-1:0][         1:0] m_axi_arburst,
+    input  logic [  NumSlices-1:0]               m_axi_rvalid,
+    output logic [  NumSlices-1:0]               m_axi_rready,
+    input  logic [  NumSlices-1:0][  AxiIdW-1:0] m_axi_rid,
+    input  logic [  NumSlices-1:0][AxiDataW-1:0] m_axi_rdata,
+    input  logic [  NumSlices-1:0][         1:0] m_axi_rresp,
+    input  logic [  NumSlices-1:0]               m_axi_rlast,
+    input  logic [  NumSlices-1:0]               m_axi_ruser,
+    output logic [  NumSlices-1:0]               m_axi_awvalid,
+    input  logic [  NumSlices-1:0]               m_axi_awready,
+    output logic [  NumSlices-1:0][  AxiIdW-1:0] m_axi_awid,
+    output logic [  NumSlices-1:0][   AddrW-1:0] m_axi_awaddr,
+    output logic [  NumSlices-1:0][         7:0] m_axi_awlen,
+    output logic [  NumSlices-1:0][         2:0] m_axi_awsize,
+    output logic [  NumSlices-1:0][         1:0] m_axi_awburst,
+    output logic [  NumSlices-1:0]               m_axi_wvalid,
+    input  logic [  NumSlices-1:0]               m_axi_wready,
+    output logic [  NumSlices-1:0][AxiDataW-1:0] m_axi_wdata,
+    output logic [  NumSlices-1:0][AxiStrbW-1:0] m_axi_wstrb,
+    output logic [  NumSlices-1:0]               m_axi_wlast,
+    output logic [  NumSlices-1:0]               m_axi_wuser,
+    input  logic [  NumSlices-1:0]               m_axi_bvalid,
+    output logic [  NumSlices-1:0]               m_axi_bready,
+    input  logic [  NumSlices-1:0][  AxiIdW-1:0] m_axi_bid,
+    input  logic [  NumSlices-1:0][         1:0] m_axi_bresp,
+    // APB4 slave
+    input  logic                                 psel,
+    input  logic                                 penable,
+    input  logic                                 pwrite,
+    input  logic [   ApbAddrW-1:0]               paddr,
+    input  logic [   ApbDataW-1:0]               pwdata,
+    input  logic [            3:0]               pstrb,
+    input  logic [            2:0]               pprot,
+    output logic                                 pready,
+    output logic [   ApbDataW-1:0]               prdata,
+    output logic                                 pslverr,
+    output logic                                 irq
+);
+
+  localparam int unsigned NumErrSrc = 3 * NumAgents + NumDmaPorts + 2 * NumAgents + NumSlices;
+
+  // ==========================================================================
+  // Registers and error log
+  // ==========================================================================
+
+  cfg_t                                          cfg;
+  logic                                          ports_hold;
+  logic       [    NumAgents-1:0]                drain_fence;
+
+  logic       [    NumSlices-1:0]                mnt_valid;
+  logic       [    NumSlices-1:0]                mnt_ready;
+  maint_op_e                                     mnt_op             [NumSlices];
+  logic       [    NumSlices-1:0]                mnt_all;
+  logic       [    NumSlices-1:0][LineAddrW-1:0] mnt_start;
+  logic       [    NumSlices-1:0][LineAddrW-1:0] mnt_end;
+  logic       [    NumSlices-1:0][NumAgents-1:0] mnt_agents;
+  logic       [    NumSlices-1:0][     SetW-1:0] mnt_set;
+  logic       [    NumSlices-1:0]                mnt_done;
+  logic       [    NumSlices-1:0]                dir_valid;
+  logic       [    NumSlices-1:0][     WayW-1:0] dir_way;
+  dir_entry_t                                    dir_entry          [NumSlices];
+  logic       [    NumSlices-1:0][    RripW-1:0] dir_rrip;
+  logic       [    NumSlices-1:0][NumAgents-1:0] fence_req;
+  logic       [    NumSlices-1:0]                sweep_busy;
+  logic       [    NumSlices-1:0][       TrkW:0] trk_live;
+  logic       [    NumSlices-1:0][      WbIdW:0] wb_live;
+  logic       [    NumSlices-1:0][       TrkW:0] reads_live;
+  logic       [    NumSlices-1:0][         31:0] scrub_count;
+
+  logic       [NumErrClasses-1:0]                err_status_clear;
+  logic       [NumErrClasses-1:0]                err_count_clear;
+  logic                                          err_first_clear;
+  logic                                          err_log_pop;
+  logic                                          err_overflow_clear;
+  logic       [NumErrClasses-1:0]                err_status;
+  logic       [NumErrClasses-1:0][         31:0] err_count;
+  logic                                          err_first_valid;
+  err_event_t                                    err_first;
+  logic                                          err_log_valid;
+  err_event_t                                    err_log_head;
+  logic       [              4:0]                err_log_count;
+  logic                                          err_log_overflow;
+
+  logic       [    NumErrSrc-1:0]                ev_valid;
+  logic       [    NumErrSrc-1:0]                ev_ready;
+  err_event_t                                    ev                 [NumErrSrc];
+
+  eyd_regs #(
+      .Sets(Sets)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .pready            (pready),
+      .prdata            (prdata),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .cfg               (cfg),
+      .ports_hold        (ports_hold),
+      .mnt_valid         (mnt_valid),
+      .mnt_ready         (mnt_ready),
+      .mnt_op            (mnt_op),
+      .mnt_all           (mnt_all),
+      .mnt_start         (mnt_start),
+      .mnt_end           (mnt_end),
+      .mnt_agents        (mnt_agents),
+      .mnt_set           (mnt_set),
+      .mnt_done          (mnt_done),
+      .dir_valid         (dir_valid),
+      .dir_way           (dir_way),
+      .dir_entry         (dir_entry),
+      .dir_rrip          (dir_rrip),
+      .fence_req         (fence_req),
+      .sweep_busy        (sweep_busy),
+      .trk_live          (trk_live),
+      .wb_live           (wb_live),
+      .reads_live        (reads_live),
+      .scrub_count       (scrub_count),
+      .drain_fence       (drain_fence),
+      .err_status_clear  (err_status_clear),
+      .err_count_clear   (err_count_clear),
+      .err_first_clear   (err_first_clear),
+      .err_log_pop       (err_log_pop),
+      .err_overflow_clear(err_overflow_clear),
+      .err_status        (err_status),
+      .err_count         (err_count),
+      .err_first_valid   (err_first_valid),
+      .err_first         (err_first),
+      .err_log_valid     (err_log_valid),
+      .err_log_head      (err_log_head),
+      .err_log_count     (err_log_count),
+      .err_log_overflow  (err_log_overflow)
+  );
+
+  eyd_err_agg #(
+      .NumSrc(NumErrSrc)
+  ) u_err_agg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ev_valid      (ev_valid),
+      .ev_ready      (ev_ready),
+      .ev            (ev),
+      .status_clear  (err_status_clear),
+      .count_clear   (err_count_clear),
+      .first_clear   (err_first_clear),
+      .log_pop       (err_log_pop),
+      .overflow_clear(err_overflow_clear),
+      .status        (err_status),
+      .count         (err_count),
+      .first_valid   (err_first_valid),
+      .first         (err_first),
+      .log_valid     (err_log_valid),
+      .log_head      (err_log_head),
+      .log_count     (err_log_count),
+      .log_overflow  (err_log_overflow)
+  );
+
+  // error sources, in this order: request ingress, response ingress, DMA
+  // ingress, forward egress, response egress, slices
+  localparam int unsigned EvReqIn = 0;
+  localparam int unsigned EvRspIn = EvReqIn + NumAgents;
+  localparam int unsigned EvDmaIn = EvRspIn + NumAgents;
+  localparam int unsigned EvFwdOut = EvDmaIn + NumDmaPorts;
+  localparam int unsigned EvRspOut = EvFwdOut + NumAgents;
+  localparam int unsigned EvSlice = EvRspOut + NumAgents;
+
+  // ==========================================================================
+  // Ingress
+  // ==========================================================================
+
+  logic     [  NumAgents-1:0] req_msg_valid;
+  logic     [  NumAgents-1:0] req_msg_ready;
+  msg_t                       req_msg       [  NumAgents];
+  logic     [  NumAgents-1:0] rsp_msg_valid;
+  logic     [  NumAgents-1:0] rsp_msg_ready;
+  msg_t                       rsp_msg       [  NumAgents];
+  logic     [  NumAgents-1:0] ersp_valid;
+  logic     [  NumAgents-1:0] ersp_ready;
+  out_msg_t                   ersp          [  NumAgents];
+  logic     [NumDmaPorts-1:0] dma_in_valid;
+  logic     [NumDmaPorts-1:0] dma_in_ready;
+  dma_in_t                    dma_in        [NumDmaPorts];
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_agent_in
+    logic     unused_dma_valid;
+    dma_in_t  unused_dma;
+    logic     unused_rsp_ersp_valid;
+    out_msg_t unused_rsp_ersp;
+
+    eyd_ingress #(
+        .Plane(PLANE_REQ),
+        .Port (a)
+    ) u_req_in (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (req_valid[a]),
+        .in_ready  (req_ready[a]),
+        .in_data   (req_data[a]),
+        .in_parity (req_parity[a]),
+        .in_last   (req_last[a]),
+        .cfg       (cfg),
+        .hold      (ports_hold),
+        .msg_valid (req_msg_valid[a]),
+        .msg_ready (req_msg_ready[a]),
+        .msg       (req_msg[a]),
+        .dma_valid (unused_dma_valid),
+        .dma_ready (1'b0),
+        .dma       (unused_dma),
+        .ersp_valid(ersp_valid[a]),
+        .ersp_ready(ersp_ready[a]),
+        .ersp      (ersp[a]),
+        .err_valid (ev_valid[EvReqIn+a]),
+        .err_ready (ev_ready[EvReqIn+a]),
+        .err_ev    (ev[EvReqIn+a])
+    );
+
+    logic    unused_rsp_dma_valid;
+    dma_in_t unused_rsp_dma;
+
+    eyd_ingress #(
+        .Plane(PLANE_RSP),
+        .Port (a)
+    ) u_rsp_in (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (rsp_in_valid[a]),
+        .in_ready  (rsp_in_ready[a]),
+        .in_data   (rsp_in_data[a]),
+        .in_parity (rsp_in_parity[a]),
+        .in_last   (rsp_in_last[a]),
+        .cfg       (cfg),
+        .hold      (ports_hold),
+        .msg_valid (rsp_msg_valid[a]),
+        .msg_ready (rsp_msg_ready[a]),
+        .msg       (rsp_msg[a]),
+        .dma_valid (unused_rsp_dma_valid),
+        .dma_ready (1'b0),
+        .dma       (unused_rsp_dma),
+        .ersp_valid(unused_rsp_ersp_valid),
+        .ersp_ready(1'b0),
+        .ersp      (unused_rsp_ersp),
+        .err_valid (ev_valid[EvRspIn+a]),
+        .err_ready (ev_ready[EvRspIn+a]),
+        .err_ev    (ev[EvRspIn+a])
+    );
+  end
+
+  for (genvar p = 0; p < NumDmaPorts; p++) begin : g_dma_in
+    logic     unused_msg_valid;
+    msg_t     unused_msg;
+    logic     unused_ersp_valid;
+    out_msg_t unused_ersp;
+
+    eyd_ingress #(
+        .Plane(PLANE_DMA),
+        .Port (p)
+    ) u_dma_in (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (dma_req_valid[p]),
+        .in_ready  (dma_req_ready[p]),
+        .in_data   (dma_req_data[p]),
+        .in_parity (dma_req_parity[p]),
+        .in_last   (dma_req_last[p]),
+        .cfg       (cfg),
+        .hold      (ports_hold),
+        .msg_valid (unused_msg_valid),
+        .msg_ready (1'b0),
+        .msg       (unused_msg),
+        .dma_valid (dma_in_valid[p]),
+        .dma_ready (dma_in_ready[p]),
+        .dma       (dma_in[p]),
+        .ersp_valid(unused_ersp_valid),
+        .ersp_ready(1'b0),
+        .ersp      (unused_ersp),
+        .err_valid (ev_valid[EvDmaIn+p]),
+        .err_ready (ev_ready[EvDmaIn+p]),
+        .err_ev    (ev[EvDmaIn+p])
+    );
+  end
+
+  // ==========================================================================
+  // DMA ports
+  // ==========================================================================
+
+  logic          [NumDmaPorts-1:0]                line_valid;
+  logic          [NumDmaPorts-1:0]                line_ready;
+  dma_line_t                                      line_msg            [NumDmaPorts];
+  logic          [NumDmaPorts-1:0][NumSlices-1:0] port_rsp_valid;
+  logic          [NumDmaPorts-1:0][NumSlices-1:0] port_rsp_ready;
+  logic          [NumDmaPorts-1:0]                dma_out_valid;
+  logic          [NumDmaPorts-1:0]                dma_out_ready;
+  out_msg_t                                       dma_out_msg         [NumDmaPorts];
+
+  logic          [  NumSlices-1:0]                slice_dma_rsp_valid;
+  logic          [  NumSlices-1:0]                slice_dma_rsp_ready;
+  dma_line_rsp_t                                  slice_dma_rsp_msg   [  NumSlices];
+
+  for (genvar p = 0; p < NumDmaPorts; p++) begin : g_dma_port
+    always_comb begin
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        port_rsp_valid[p][s] = slice_dma_rsp_valid[s] && (slice_dma_rsp_msg[s].port == 2'(p));
+      end
+    end
+
+    eyd_dma_port #(
+        .Port(p)
+    ) u_dma_port (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (dma_in_valid[p]),
+        .in_ready  (dma_in_ready[p]),
+        .in        (dma_in[p]),
+        .line_valid(line_valid[p]),
+        .line_ready(line_ready[p]),
+        .line_msg  (line_msg[p]),
+        .rsp_valid (port_rsp_valid[p]),
+        .rsp_ready (port_rsp_ready[p]),
+        .rsp_msg   (slice_dma_rsp_msg),
+        .out_valid (dma_out_valid[p]),
+        .out_ready (dma_out_ready[p]),
+        .out_msg   (dma_out_msg[p])
+    );
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      slice_dma_rsp_ready[s] = port_rsp_ready[slice_dma_rsp_msg[s].port][s];
+    end
+  end
+
+  // ==========================================================================
+  // Crossbar
+  // ==========================================================================
+
+  logic      [NumSlices-1:0]                 slice_req_valid;
+  logic      [NumSlices-1:0]                 slice_req_ready;
+  msg_t                                      slice_req_msg      [NumSlices];
+  logic      [NumSlices-1:0][NumSources-1:0] slice_src_full;
+  logic      [NumSlices-1:0]                 slice_rsp_in_valid;
+  msg_t                                      slice_rsp_in_msg   [NumSlices];
+  logic      [NumSlices-1:0]                 slice_dma_valid;
+  logic      [NumSlices-1:0]                 slice_dma_ready;
+  dma_line_t                                 slice_dma_msg      [NumSlices];
+
+  eyd_xbar u_xbar (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_valid      (req_msg_valid),
+      .req_ready      (req_msg_ready),
+      .req_msg        (req_msg),
+      .rsp_valid      (rsp_msg_valid),
+      .rsp_ready      (rsp_msg_ready),
+      .rsp_msg        (rsp_msg),
+      .dma_valid      (line_valid),
+      .dma_ready      (line_ready),
+      .dma_msg        (line_msg),
+      .slice_req_valid(slice_req_valid),
+      .slice_req_ready(slice_req_ready),
+      .slice_req_msg  (slice_req_msg),
+      .slice_src_full (slice_src_full),
+      .slice_rsp_valid(slice_rsp_in_valid),
+      .slice_rsp_msg  (slice_rsp_in_msg),
+      .slice_dma_valid(slice_dma_valid),
+      .slice_dma_ready(slice_dma_ready),
+      .slice_dma_msg  (slice_dma_msg)
+  );
+
+  // ==========================================================================
+  // Slices
+  // ==========================================================================
+
+  logic [NumSlices-1:0] slice_fwd_valid;
+  logic [NumSlices-1:0] slice_fwd_ready;
+  fwd_t                 slice_fwd_msg   [NumSlices];
+  logic [NumSlices-1:0] slice_rsp_valid;
+  logic [NumSlices-1:0] slice_rsp_ready;
+  rsp_t                 slice_rsp_msg   [NumSlices];
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    eyd_slice #(
+        .Sets   (Sets),
+        .SliceId(SliceW'(s))
+    ) u_slice (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .req_valid    (slice_req_valid[s]),
+        .req_ready    (slice_req_ready[s]),
+        .req_msg      (slice_req_msg[s]),
+        .src_full     (slice_src_full[s]),
+        .rsp_in_valid (slice_rsp_in_valid[s]),
+        .rsp_in_msg   (slice_rsp_in_msg[s]),
+        .dma_valid    (slice_dma_valid[s]),
+        .dma_ready    (slice_dma_ready[s]),
+        .dma_msg      (slice_dma_msg[s]),
+        .fwd_valid    (slice_fwd_valid[s]),
+        .fwd_ready    (slice_fwd_ready[s]),
+        .fwd_msg      (slice_fwd_msg[s]),
+        .rsp_valid    (slice_rsp_valid[s]),
+        .rsp_ready    (slice_rsp_ready[s]),
+        .rsp_msg      (slice_rsp_msg[s]),
+        .dma_rsp_valid(slice_dma_rsp_valid[s]),
+        .dma_rsp_ready(slice_dma_rsp_ready[s]),
+        .dma_rsp_msg  (slice_dma_rsp_msg[s]),
+        .m_axi_arvalid(m_axi_arvalid[s]),
+        .m_axi_arready(m_axi_arready[s]),
+        .m_axi_arid   (m_axi_arid[s]),
+        .m_axi_araddr (m_axi_araddr[s]),
+        .m_axi_arlen  (m_axi_arlen[s]),
+        .m_axi_arsize (m_axi_arsize[s]),
+        .m_axi_arburst(m_axi_arburst[s]),
+        .m_axi_rvalid (m_axi_rvalid[s]),
+        .m_axi_rready (m_axi_rready[s]),
+        .m_axi_rid    (m_axi_rid[s]),
+        .m_axi_rdata  (m_axi_rdata[s]),
+        .m_axi_rresp  (m_axi_rresp[s]),
+        .m_axi_rlast  (m_axi_rlast[s]),
+        .m_axi_ruser  (m_axi_ruser[s]),
+        .m_axi_awvalid(m_axi_awvalid[s]),
+        .m_axi_awready(m_axi_awready[s]),
+        .m_axi_awid   (m_axi_awid[s]),
+        .m_axi_awaddr (m_axi_awaddr[s]),
+        .m_axi_awlen  (m_axi_awlen[s]),
+        .m_axi_awsize (m_axi_awsize[s]),
+        .m_axi_awburst(m_axi_awburst[s]),
+        .m_axi_wvalid (m_axi_wvalid[s]),
+        .m_axi_wready (m_axi_wready[s]),
+        .m_axi_wdata  (m_axi_wdata[s]),
+        .m_axi_wstrb  (m_axi_wstrb[s]),
+        .m_axi_wlast  (m_axi_wlast[s]),
+        .m_axi_wuser  (m_axi_wuser[s]),
+        .m_axi_bvalid (m_axi_bvalid[s]),
+        .m_axi_bready (m_axi_bready[s]),
+        .m_axi_bid    (m_axi_bid[s]),
+        .m_axi_bresp  (m_axi_bresp[s]),
+        .cfg          (cfg),
+        .mnt_valid    (mnt_valid[s]),
+        .mnt_ready    (mnt_ready[s]),
+        .mnt_op       (mnt_op[s]),
+        .mnt_all      (mnt_all[s]),
+        .mnt_start    (mnt_start[s]),
+        .mnt_end      (mnt_end[s]),
+        .mnt_agents   (mnt_agents[s]),
+        .mnt_set      (mnt_set[s]),
+        .mnt_done     (mnt_done[s]),
+        .dir_valid    (dir_valid[s]),
+        .dir_way      (dir_way[s]),
+        .dir_entry    (dir_entry[s]),
+        .dir_rrip     (dir_rrip[s]),
+        .fence_req    (fence_req[s]),
+        .sweep_busy   (sweep_busy[s]),
+        .trk_live     (trk_live[s]),
+        .wb_live      (wb_live[s]),
+        .reads_live   (reads_live[s]),
+        .scrub_count  (scrub_count[s]),
+        .err_valid    (ev_valid[EvSlice+s]),
+        .err_ready    (ev_ready[EvSlice+s]),
+        .err_ev       (ev[EvSlice+s])
+    );
+  end
+
+  // ==========================================================================
+  // Forward multicast
+  // ==========================================================================
+
+  logic [NumSlices-1:0][NumAgents-1:0] fan_valid;
+  logic [NumSlices-1:0][NumAgents-1:0] fan_ready;
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_fanout
+    eyd_fwd_fanout u_fanout (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .fwd_valid(slice_fwd_valid[s]),
+        .fwd_ready(slice_fwd_ready[s]),
+        .fwd_msg  (slice_fwd_msg[s]),
+        .out_valid(fan_valid[s]),
+        .out_ready(fan_ready[s])
+    );
+  end
+
+  // ==========================================================================
+  // Egress
+  // ==========================================================================
+
+  localparam int unsigned RspIn = NumSlices + 1;
+
+  logic [NumAgents-1:0][NumSlices-1:0] rsp_out_ready_of;
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_agent_out
+    logic     [NumSlices-1:0] fwd_in_valid;
+    logic     [NumSlices-1:0] fwd_in_ready;
+    out_msg_t                 fwd_in_msg      [NumSlices];
+    logic     [    RspIn-1:0] rsp_in_valid_of;
+    logic     [    RspIn-1:0] rsp_in_ready_of;
+    out_msg_t                 rsp_in_msg      [    RspIn];
+    logic                     fwd_drain;
+    logic                     rsp_drain;
+
+    always_comb begin
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        fwd_in_valid[s]        = fan_valid[s][a];
+        fwd_in_msg[s]          = out_of_fwd(slice_fwd_msg[s]);
+        rsp_in_valid_of[s]     = slice_rsp_valid[s] && (slice_rsp_msg[s].dest == AgentW'(a));
+        rsp_in_msg[s]          = out_of_rsp(slice_rsp_msg[s]);
+        fan_ready[s][a]        = fwd_in_ready[s];
+        rsp_out_ready_of[a][s] = rsp_in_ready_of[s];
+      end
+      rsp_in_valid_of[NumSlices] = ersp_valid[a];
+      rsp_in_msg[NumSlices]      = ersp[a];
+      ersp_ready[a]              = rsp_in_ready_of[NumSlices];
+    end
+
+    eyd_egress #(
+        .NumIn(NumSlices),
+        .Drain(1'b1),
+        .Port (a),
+        .Plane(1'b0)
+    ) u_fwd_out (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (fwd_in_valid),
+        .in_ready   (fwd_in_ready),
+        .in_msg     (fwd_in_msg),
+        .out_valid  (fwd_valid[a]),
+        .out_ready  (fwd_ready[a]),
+        .out_data   (fwd_data[a]),
+        .out_parity (fwd_parity[a]),
+        .out_last   (fwd_last[a]),
+        .timeout    (cfg.egress_timeout),
+        .fenced     (cfg.fence[a]),
+        .drain_fence(fwd_drain),
+        .err_valid  (ev_valid[EvFwdOut+a]),
+        .err_ready  (ev_ready[EvFwdOut+a]),
+        .err_ev     (ev[EvFwdOut+a])
+    );
+
+    eyd_egress #(
+        .NumIn(RspIn),
+        .Drain(1'b1),
+        .Port (a),
+        .Plane(1'b1)
+    ) u_rsp_out (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (rsp_in_valid_of),
+        .in_ready   (rsp_in_ready_of),
+        .in_msg     (rsp_in_msg),
+        .out_valid  (rsp_out_valid[a]),
+        .out_ready  (rsp_out_ready[a]),
+        .out_data   (rsp_out_data[a]),
+        .out_parity (rsp_out_parity[a]),
+        .out_last   (rsp_out_last[a]),
+        .timeout    (cfg.egress_timeout),
+        .fenced     (cfg.fence[a]),
+        .drain_fence(rsp_drain),
+        .err_valid  (ev_valid[EvRspOut+a]),
+        .err_ready  (ev_ready[EvRspOut+a]),
+        .err_ev     (ev[EvRspOut+a])
+    );
+
+    assign drain_fence[a] = fwd_drain || rsp_drain;
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      slice_rsp_ready[s] = rsp_out_ready_of[slice_rsp_msg[s].dest][s];
+    end
+  end
+
+  for (genvar p = 0; p < NumDmaPorts; p++) begin : g_dma_out
+    out_msg_t   in_msg           [1];
+    logic       unused_drain;
+    logic       unused_err_valid;
+    err_event_t unused_err_ev;
+
+    assign in_msg[0] = dma_out_msg[p];
+
+    eyd_egress #(
+        .NumIn(1),
+        .Drain(1'b0),
+        .Port (NumAgents + p),
+        .Plane(1'b1)
+    ) u_dma_out (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .in_valid   (dma_out_valid[p]),
+        .in_ready   (dma_out_ready[p]),
+        .in_msg     (in_msg),
+        .out_valid  (dma_rsp_valid[p]),
+        .out_ready  (dma_rsp_ready[p]),
+        .out_data   (dma_rsp_data[p]),
+        .out_parity (dma_rsp_parity[p]),
+        .out_last   (dma_rsp_last[p]),
+        .timeout    (cfg.egress_timeout),
+        .fenced     (1'b0),
+        .drain_fence(unused_drain),
+        .err_valid  (unused_err_valid),
+        .err_ready  (1'b1),
+        .err_ev     (unused_err_ev)
+    );
+  end
+
+endmodule

@@ -1,0 +1,211 @@
+// ============================================================================
+// eyd_xbar.sv : hash routing and per-slice input arbitration
+// ============================================================================
+
+module eyd_xbar
+  import eyd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // agent requests from ingress
+    input  logic [NumAgents-1:0] req_valid,
+    output logic [NumAgents-1:0] req_ready,
+    input  msg_t                 req_msg  [NumAgents],
+
+    // agent responses from ingress
+    input  logic [NumAgents-1:0] rsp_valid,
+    output logic [NumAgents-1:0] rsp_ready,
+    input  msg_t                 rsp_msg  [NumAgents],
+
+    // DMA line requests
+    input  logic      [NumDmaPorts-1:0] dma_valid,
+    output logic      [NumDmaPorts-1:0] dma_ready,
+    input  dma_line_t                   dma_msg  [NumDmaPorts],
+
+    // toward the slices
+    output logic      [NumSlices-1:0]                 slice_req_valid,
+    input  logic      [NumSlices-1:0]                 slice_req_ready,
+    output msg_t                                      slice_req_msg  [NumSlices],
+    input  logic      [NumSlices-1:0][NumSources-1:0] slice_src_full,
+    output logic      [NumSlices-1:0]                 slice_rsp_valid,
+    output msg_t                                      slice_rsp_msg  [NumSlices],
+    output logic      [NumSlices-1:0]                 slice_dma_valid,
+    input  logic      [NumSlices-1:0]                 slice_dma_ready,
+    output dma_line_t                                 slice_dma_msg  [NumSlices]
+);
+
+  // ==========================================================================
+  // Target slice of every input
+  // ==========================================================================
+
+  logic [  NumAgents-1:0][SliceW-1:0] req_slice;
+  logic [  NumAgents-1:0][SliceW-1:0] rsp_slice;
+  logic [NumDmaPorts-1:0][SliceW-1:0] dma_slice;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumAgents; i++) begin
+      req_slice[i] = slice_of(req_msg[i].addr);
+      rsp_slice[i] = rsp_msg[i].tid[TagIdW-1-:SliceW];
+    end
+    for (int unsigned p = 0; p < NumDmaPorts; p++) begin
+      dma_slice[p] = slice_of({dma_msg[p].line, LineOffW'(0)});
+    end
+  end
+
+  logic [NumSlices-1:0][  NumAgents-1:0] req_grant;
+  logic [NumSlices-1:0]                  req_load;
+  logic [NumSlices-1:0][  NumAgents-1:0] rsp_grant;
+  logic [NumSlices-1:0][NumDmaPorts-1:0] dma_grant;
+  logic [NumSlices-1:0]                  dma_load;
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+
+    // ========================================================================
+    // Requests
+    // ========================================================================
+
+    logic [NumAgents-1:0] req_cand;
+    logic [   AgentW-1:0] req_src_q;
+    logic                 req_leaving;
+    msg_t                 req_pick;
+
+    // A source whose request leaves this cycle is skipped, so that the
+    // quota flag of the slice already counts it when its next one is picked.
+    assign req_leaving = slice_req_valid[s] && slice_req_ready[s];
+
+    always_comb begin
+      for (int unsigned i = 0; i < NumAgents; i++) begin
+        req_cand[i] = req_valid[i] && (req_slice[i] == SliceW'(s)) && !slice_src_full[s][i] &&
+            !(req_leaving && req_src_q == AgentW'(i));
+      end
+    end
+
+    eyd_rr_arb #(
+        .N(NumAgents)
+    ) u_req_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (req_cand),
+        .advance(req_load[s]),
+        .gnt    (req_grant[s])
+    );
+
+    assign req_load[s] = !slice_req_valid[s] || slice_req_ready[s];
+
+    always_comb begin
+      req_pick = '0;
+      for (int unsigned i = 0; i < NumAgents; i++) begin
+        if (req_grant[s][i]) req_pick = req_msg[i];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) slice_req_valid[s] <= 1'b0;
+      else if (req_load[s]) slice_req_valid[s] <= (req_cand != '0);
+    end
+
+    always_ff @(posedge clk) begin
+      if (req_load[s] && req_cand != '0) begin
+        slice_req_msg[s] <= req_pick;
+        req_src_q        <= req_pick.source[AgentW-1:0];
+      end
+    end
+
+    // ========================================================================
+    // Responses, one per cycle and never held
+    // ========================================================================
+
+    logic [NumAgents-1:0] rsp_cand;
+    msg_t                 rsp_pick;
+
+    always_comb begin
+      for (int unsigned i = 0; i < NumAgents; i++) begin
+        rsp_cand[i] = rsp_valid[i] && (rsp_slice[i] == SliceW'(s));
+      end
+    end
+
+    eyd_rr_arb #(
+        .N(NumAgents)
+    ) u_rsp_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (rsp_cand),
+        .advance(1'b1),
+        .gnt    (rsp_grant[s])
+    );
+
+    always_comb begin
+      rsp_pick = '0;
+      for (int unsigned i = 0; i < NumAgents; i++) begin
+        if (rsp_grant[s][i]) rsp_pick = rsp_msg[i];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) slice_rsp_valid[s] <= 1'b0;
+      else slice_rsp_valid[s] <= (rsp_cand != '0);
+    end
+
+    always_ff @(posedge clk) begin
+      if (rsp_cand != '0) slice_rsp_msg[s] <= rsp_pick;
+    end
+
+    // ========================================================================
+    // DMA lines
+    // ========================================================================
+
+    logic      [NumDmaPorts-1:0] dma_cand;
+    dma_line_t                   dma_pick;
+
+    always_comb begin
+      for (int unsigned p = 0; p < NumDmaPorts; p++) begin
+        dma_cand[p] = dma_valid[p] && (dma_slice[p] == SliceW'(s));
+      end
+    end
+
+    eyd_rr_arb #(
+        .N(NumDmaPorts)
+    ) u_dma_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (dma_cand),
+        .advance(dma_load[s]),
+        .gnt    (dma_grant[s])
+    );
+
+    assign dma_load[s] = !slice_dma_valid[s] || slice_dma_ready[s];
+
+    always_comb begin
+      dma_pick = '0;
+      for (int unsigned p = 0; p < NumDmaPorts; p++) begin
+        if (dma_grant[s][p]) dma_pick = dma_msg[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) slice_dma_valid[s] <= 1'b0;
+      else if (dma_load[s]) slice_dma_valid[s] <= (dma_cand != '0);
+    end
+
+    always_ff @(posedge clk) begin
+      if (dma_load[s] && dma_cand != '0) slice_dma_msg[s] <= dma_pick;
+    end
+  end
+
+  // ==========================================================================
+  // Ready back to the inputs
+  // ==========================================================================
+
+  always_comb begin
+    req_ready = '0;
+    rsp_ready = '0;
+    dma_ready = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      req_ready |= req_load[s] ? req_grant[s] : '0;
+      rsp_ready |= rsp_grant[s];
+      dma_ready |= dma_load[s] ? dma_grant[s] : '0;
+    end
+  end
+
+endmodule
