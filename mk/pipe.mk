@@ -2,9 +2,10 @@
 # pipe.mk : slice pipeline tests
 # ============================================================================
 
-TESTS += slice_smoke slice_stall slice_axi_err slice_put_race
+TESTS += slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay \
+         slice_victim_stale_park slice_dma_mask
 
-SLICE_TB_DIR := $(BUILD)/pipe/slice_tb
+SLICE_TB_DIR := build/slicefix/slice_tb
 SLICE_TB_BIN := $(SLICE_TB_DIR)/Vslice_tb
 
 # the package files first, then interfaces, primitives, units and checkers
@@ -57,3 +58,12 @@ $(eval $(call slice_tb_run,slice_axi_err,+axi_err +rd_err_line=c28))
 
 # the agent answers in the cycle after its data leaves the slice
 $(eval $(call slice_tb_run,slice_put_race,+turn=0))
+
+# a woken GetM meets a victim picked in the cycle before, over +-10 cycles
+$(eval $(call slice_tb_run,slice_victim_replay,))
+
+# the owner answers a victim recall at once, with 0 to 6 cycles between requests
+$(eval $(call slice_tb_run,slice_victim_stale_park,))
+
+# coherent byte-masked DMA writes over an M copy and into a one-way partition
+$(eval $(call slice_tb_run,slice_dma_mask,))

@@ -6,7 +6,8 @@ module eyd_fill_out_chk
   import eyd_pkg::*;
 #(
     parameter int unsigned Slots  = 4,
-    parameter int unsigned CountW = 3
+    parameter int unsigned CountW = 3,
+    parameter int unsigned PtrW   = 2
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -14,7 +15,11 @@ module eyd_fill_out_chk
     input logic [CountW-1:0] free_slots,
     input logic [ Slots-1:0] occupied,
     input logic [ Slots-1:0] wr_done,
-    input logic [ Slots-1:0] rsp_done,
+    input logic [  PtrW-1:0] rsp_ptr,
+    input logic              rsp_valid,
+    input logic              rsp_ready,
+    input logic              dma_valid,
+    input logic              dma_ready,
     input logic              done_valid
 );
 
@@ -26,13 +31,22 @@ module eyd_fill_out_chk
   a_count :
   assert property (free_slots <= CountW'(Slots));
   a_done_complete :
-  assert property (done_valid |-> (occupied & wr_done & rsp_done) != '0);
+  assert property (done_valid |-> occupied[rsp_ptr] && wr_done[rsp_ptr]);
+
+  // no response leaves before its line is in the array
+  a_rsp_after_write :
+  assert property (rsp_valid || dma_valid |-> occupied[rsp_ptr] && wr_done[rsp_ptr]);
+
+  // the tracker is freed exactly when its response is taken
+  a_done_at_handshake :
+  assert property (done_valid == ((rsp_valid && rsp_ready) || (dma_valid && dma_ready)));
 
 endmodule
 
 bind eyd_fill_out eyd_fill_out_chk #(
     .Slots (Slots),
-    .CountW(CountW)
+    .CountW(CountW),
+    .PtrW  (PtrW)
 ) u_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -40,6 +54,10 @@ bind eyd_fill_out eyd_fill_out_chk #(
     .free_slots(free_slots),
     .occupied  (occupied),
     .wr_done   (wr_done),
-    .rsp_done  (rsp_done),
+    .rsp_ptr   (rsp_ptr),
+    .rsp_valid (rsp_out.valid),
+    .rsp_ready (rsp_out.ready),
+    .dma_valid (dma_out.valid),
+    .dma_ready (dma_out.ready),
     .done_valid(done_valid)
 );

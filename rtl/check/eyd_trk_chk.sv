@@ -18,6 +18,7 @@ module eyd_trk_chk
     input logic [NumTrackers-1:0][LineAddrW-1:0] line,
     input logic [NumTrackers-1:0][NumAgents-1:0] pending_q,
     input logic [NumTrackers-1:0]                requester,
+    input logic [NumTrackers-1:0]                recall,
     input logic [NumTrackers-1:0][  SourceW-1:0] source,
     input logic [ NumSources-1:0][       TrkW:0] src_count_q,
     input logic [         TrkW:0]                live_q,
@@ -25,9 +26,11 @@ module eyd_trk_chk
     input logic                          upd_q_valid,
     input logic        [       TrkW-1:0] upd_q_id,
     input trk_action_e                   upd_q_action,
+    input logic                          upd_q_fill,
     input logic                          fill_q_valid,
     input logic        [       TrkW-1:0] fill_q_id,
     input logic                          vic_q_valid,
+    input logic                          vic_link,
     input logic        [       TrkW-1:0] vic_q_id,
     input logic                          head_found,
     input logic        [       TrkW-1:0] head_id,
@@ -66,7 +69,7 @@ module eyd_trk_chk
     for (int i = 0; i < NumTrackers; i++) begin
       for (int j = i + 1; j < NumTrackers; j++) begin
         if (valid_q[i] && valid_q[j] && !pred_valid_q[i] && !pred_valid_q[j]
-            && (line[i] == line[j])) begin
+            && !recall[i] && !recall[j] && (line[i] == line[j])) begin
           two_heads = 1'b1;
         end
       end
@@ -161,10 +164,23 @@ module eyd_trk_chk
   assert property (@(posedge clk) disable iff (!rst_n) !mask_grew);
 
   // nothing lost or freed twice
+  logic retire_run;
+  logic retire_fill;
+
+  assign retire_run  = upd_q_valid && (upd_q_action == TRK_RETIRE) && !upd_q_fill;
+  assign retire_fill = upd_q_valid && (upd_q_action == TRK_RETIRE) && upd_q_fill;
+
+  // A request op retires its running tracker. A fill op (poisoned, merged or
+  // for a fenced requester) retires the tracker that waits for that fill.
   a_retire_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_q_valid && (upd_q_action == TRK_RETIRE) |-> valid_q[upd_q_id]
-                                                    && (state_q[upd_q_id] == TsRun));
+    retire_run |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsRun));
+  a_retire_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_fill |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsWaitFil));
+  a_fill_only_retires :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_q_valid && upd_q_fill |-> upd_q_action == TRK_RETIRE);
   a_retire_is_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_q_valid && (upd_q_action == TRK_RETIRE) |-> !pred_valid_q[upd_q_id]);
@@ -175,9 +191,10 @@ module eyd_trk_chk
   a_one_free_each :
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_q_valid && (upd_q_action == TRK_RETIRE) && fill_q_valid |-> upd_q_id != fill_q_id);
+
   a_update_running :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_q_valid && (upd_q_action != TRK_NONE) |-> valid_q[upd_q_id]
+    upd_q_valid && (upd_q_action != TRK_NONE) && !upd_q_fill |-> valid_q[upd_q_id]
                                                  && (state_q[upd_q_id] == TsRun));
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !occupied[alloc_id]);
@@ -192,7 +209,7 @@ module eyd_trk_chk
   // that head will still replay and see that it lost its place.
   a_victim_passes_idle_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    vic_q_valid && head_found && !vic_head_freeing |->
+    vic_link && head_found && !vic_head_freeing |->
       !(state_q[head_id] inside {TsWaitRsp, TsWaitFil, TsCmplQ}));
 
   // a chained tracker always has a live tracker ahead of it
@@ -200,6 +217,9 @@ module eyd_trk_chk
     a_chain_has_pred :
     assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[i] && (state_q[i] == TsChain) |-> pred_valid_q[i]);
+    a_recall_unchained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[i] && recall[i] |-> !pred_valid_q[i] && !succ_valid_q[i]);
   end
 
   // handshakes hold until taken
@@ -229,15 +249,18 @@ bind eyd_trk_file eyd_trk_chk u_trk_chk (
     .line            (line),
     .pending_q       (pending_q),
     .requester       (requester),
+    .recall          (recall),
     .source          (source),
     .src_count_q     (src_count_q),
     .live_q          (live_q),
     .upd_q_valid     (upd_q_valid),
     .upd_q_id        (upd_q_id),
     .upd_q_action    (upd_q_action),
+    .upd_q_fill      (upd_q_fill),
     .fill_q_valid    (fill_q_valid),
     .fill_q_id       (fill_q_id),
     .vic_q_valid     (vic_q_valid),
+    .vic_link        (vic_link),
     .vic_q_id        (vic_q_id),
     .head_found      (head_found),
     .head_id         (head_id),

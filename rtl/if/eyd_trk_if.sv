@@ -36,6 +36,7 @@ interface eyd_trk_if
   logic [AgentW-1:0]     upd_owner;
   logic [SetW-1:0]       upd_set;
   logic [WayW-1:0]       upd_way;
+  logic                  upd_fill;       // update comes from a fill op
 
   // victim tracker taken in stage P, placed at the head of its line
   logic                  vic_avail;
@@ -47,6 +48,12 @@ interface eyd_trk_if
   logic [AgentW-1:0]     vic_owner;
   logic [SetW-1:0]       vic_set;
   logic [WayW-1:0]       vic_way;
+
+  // live victim tracker on the line of the op in P
+  logic [LineAddrW-1:0]  vic_query_line;
+  logic [TrkW-1:0]       vic_query_trk;
+  logic                  vic_query_trk_valid;
+  logic                  vic_query_hit;
 
   // line buffer read in P, data in W
   logic                  lb_rd_valid;
@@ -86,9 +93,11 @@ interface eyd_trk_if
     input  busy_set,
     output busy_ways,
     input  upd_valid, upd_id, upd_action, upd_resource, upd_pending, upd_owner_valid,
-    input  upd_owner, upd_set, upd_way,
+    input  upd_owner, upd_set, upd_way, upd_fill,
     output vic_avail, vic_id,
     input  vic_valid, vic_op, vic_pending, vic_owner_valid, vic_owner, vic_set, vic_way,
+    input  vic_query_line, vic_query_trk, vic_query_trk_valid,
+    output vic_query_hit,
     input  lb_rd_valid, lb_rd_id,
     output lb_rd_data, lb_rd_parity, lb_rd_mask,
     output wake_valid, wake_op,
@@ -111,9 +120,11 @@ interface eyd_trk_if
     output busy_set,
     input  busy_ways,
     output upd_valid, upd_id, upd_action, upd_resource, upd_pending, upd_owner_valid,
-    output upd_owner, upd_set, upd_way,
+    output upd_owner, upd_set, upd_way, upd_fill,
     input  vic_avail, vic_id,
     output vic_valid, vic_op, vic_pending, vic_owner_valid, vic_owner, vic_set, vic_way,
+    output vic_query_line, vic_query_trk, vic_query_trk_valid,
+    input  vic_query_hit,
     output lb_rd_valid, lb_rd_id,
     input  lb_rd_data, lb_rd_parity, lb_rd_mask
   );

@@ -36,9 +36,12 @@ module eyd_fill_out
   // Slots
   // ==========================================================================
 
-  // Slots complete in load order. The array write and the response of a
-  // slot proceed on their own pointers, so a refused response never holds
-  // up the next array write, and the reverse.
+  // Slots complete in load order. The array write runs ahead on its own
+  // pointer, so a refused response never holds up the next array write.
+  // A response is offered only once its line is in the array, and the slot
+  // and its tracker are freed when the response is taken. The tracker is
+  // then gone before the requester can answer its data with a Put, and a
+  // same-line request behind it reads the new line.
   typedef struct packed {
     logic [TrkW-1:0]     trk;
     logic [SetW-1:0]     set;
@@ -60,11 +63,9 @@ module eyd_fill_out
   slot_t              slot     [Slots];
   logic  [ Slots-1:0] occupied;
   logic  [ Slots-1:0] wr_done;
-  logic  [ Slots-1:0] rsp_done;
   logic  [  PtrW-1:0] load_ptr;
   logic  [  PtrW-1:0] wr_ptr;
   logic  [  PtrW-1:0] rsp_ptr;
-  logic  [  PtrW-1:0] done_ptr;
 
   logic  [CountW-1:0] wr_ahead;
   logic               wr_busy;
@@ -72,10 +73,9 @@ module eyd_fill_out
   logic               wr_skip;
   logic               wr_take;
   logic               rsp_take;
-  logic               retire;
 
   assign wr_busy  = occupied[wr_ptr] && !wr_done[wr_ptr];
-  assign rsp_busy = occupied[rsp_ptr] && !rsp_done[rsp_ptr];
+  assign rsp_busy = occupied[rsp_ptr] && wr_done[rsp_ptr];
 
   // The write pointer steps over slots loaded without a write. It counts
   // the slots it has yet to pass, because a full ring looks the same at
@@ -84,7 +84,6 @@ module eyd_fill_out
 
   assign wr_take  = wr_busy && data.fill_ready;
   assign rsp_take = rsp_busy && (slot[rsp_ptr].to_dma ? dma_out.ready : rsp_out.ready);
-  assign retire   = occupied[done_ptr] && wr_done[done_ptr] && rsp_done[done_ptr];
 
   always_comb begin
     free_slots = '0;
@@ -99,17 +98,14 @@ module eyd_fill_out
     if (!rst_n) begin
       occupied <= '0;
       wr_done  <= '0;
-      rsp_done <= '0;
       load_ptr <= '0;
       wr_ahead <= '0;
       wr_ptr   <= '0;
       rsp_ptr  <= '0;
-      done_ptr <= '0;
     end else begin
       if (load_valid) begin
         occupied[load_ptr] <= 1'b1;
         wr_done[load_ptr]  <= !load_write;
-        rsp_done[load_ptr] <= 1'b0;
         load_ptr           <= next_ptr(load_ptr);
       end
 
@@ -118,13 +114,8 @@ module eyd_fill_out
       wr_ahead <= wr_ahead + CountW'(load_valid) - CountW'(wr_take || wr_skip);
 
       if (rsp_take) begin
-        rsp_done[rsp_ptr] <= 1'b1;
+        occupied[rsp_ptr] <= 1'b0;
         rsp_ptr           <= next_ptr(rsp_ptr);
-      end
-
-      if (retire) begin
-        occupied[done_ptr] <= 1'b0;
-        done_ptr           <= next_ptr(done_ptr);
       end
     end
   end
@@ -179,7 +170,7 @@ module eyd_fill_out
   // Completion
   // ==========================================================================
 
-  assign done_valid = retire;
-  assign done_trk   = slot[done_ptr].trk;
+  assign done_valid = rsp_take;
+  assign done_trk   = slot[rsp_ptr].trk;
 
 endmodule

@@ -24,9 +24,9 @@ module eyd_pipe_p
   input logic       [NumWays-1:0][RripW-1:0] p_rrip,
   input logic                                p_loss,
   input logic       [NumWays-1:0]            p_busy,
-  input logic                                p_head_lost,
   input logic                                p_tag_single,
   input logic                                p_tag_double,
+  input logic       [NumWays-1:0]            p_tag_double_ways,
   input logic       [       15:0]            p_tag_syndrome,
 
   // set produced for the bypass
@@ -38,8 +38,6 @@ module eyd_pipe_p
   output logic       [  NumWays-1:0][RripW-1:0] prod_rrip,
   output logic                                  prod_loss,
   output logic       [  NumWays-1:0]            prod_busy,
-  output logic                                  prod_vic_valid,
-  output logic       [LineAddrW-1:0]            prod_vic_line,
 
   // tracker file, memory reads and writeback entries
   eyd_trk_if.pipe trk,
@@ -74,6 +72,8 @@ module eyd_pipe_p
   output err_event_t                 tag_err_ev,
   output logic                       proto_err_valid,
   output err_event_t                 proto_err_ev,
+  output logic                       loss_err_valid,
+  output err_event_t                 loss_err_ev,
   output logic       [NumAgents-1:0] fence_req
 );
 
@@ -85,6 +85,11 @@ module eyd_pipe_p
 
   function automatic logic uses_fill(data_src_e src);
     return src inside {DSRC_FILL, DSRC_FMRG};
+  endfunction
+
+  // only ops that may start a transaction on their line wait for its victim
+  function automatic logic may_lose_head(op_kind_e kind);
+    return kind inside {OPK_REQ, OPK_DMA, OPK_REPLAY, OPK_MAINT};
   endfunction
 
   logic       fire;
@@ -102,8 +107,10 @@ module eyd_pipe_p
   logic [NumWays-1:0] hit_vec;
   logic               hit;
   logic [   WayW-1:0] hit_way;
+  logic               recall_way;
 
-  assign my_tag = TagW'(p_op.line >> SetIdxW);
+  assign my_tag     = TagW'(p_op.line >> SetIdxW);
+  assign recall_way = (p_op.kind == OPK_MAINT) && (p_op.maint_op == MNT_RECALL_WAY);
 
   always_comb begin
     hit_way = '0;
@@ -115,13 +122,15 @@ module eyd_pipe_p
     end
   end
 
-  assign hit = (hit_vec != '0);
+  // a set recall step names its way and never hits
+  assign hit = (hit_vec != '0) && !recall_way;
 
   // ==========================================================================
   // Victim choice
   // ==========================================================================
 
   logic                                  vic_found;
+  logic       [     WayW-1:0]            sel_way;
   logic       [     WayW-1:0]            vic_way;
   logic       [  NumWays-1:0][RripW-1:0] rrip_aged;
   dir_entry_t                            vic_entry;
@@ -133,12 +142,30 @@ module eyd_pipe_p
     .busy     (p_busy),
     .way_mask (way_mask[p_op.part]),
     .found    (vic_found),
-    .way      (vic_way),
+    .way      (sel_way),
     .rrip_aged(rrip_aged)
   );
 
+  // A set recall step presents the way it names as the victim, so that its
+  // writeback takes the line, the array way and the entry of that way.
+  assign vic_way   = recall_way ? p_op.way : sel_way;
   assign vic_entry = p_entries[vic_way];
   assign vic_line  = (LineAddrW'(vic_entry.tag) << SetIdxW) | LineAddrW'(p_set[SetIdxW-1:0]);
+
+  // ==========================================================================
+  // Victim tracker on the line
+  // ==========================================================================
+
+  // The tracker file answers whether a victim tracker, including one taken
+  // in the cycle before, still recalls this line. Victim tags seen in the
+  // bypass are not used, because a replay can enter A after the tag write
+  // has landed and an op can see a victim that has already retired.
+  logic head_lost;
+
+  assign trk.vic_query_line      = p_op.line;
+  assign trk.vic_query_trk       = p_op.trk;
+  assign trk.vic_query_trk_valid = p_op.trk_valid;
+  assign head_lost               = trk.vic_query_hit && may_lose_head(p_op.kind);
 
   // ==========================================================================
   // Protocol engine
@@ -154,7 +181,7 @@ module eyd_pipe_p
     pin.victim_way       = vic_way;
     pin.victim           = vic_entry;
     pin.set_double_error = p_tag_double;
-    pin.head_lost        = p_head_lost;
+    pin.head_lost        = head_lost;
     pin.vic_trk_avail    = trk.vic_avail;
     pin.read_avail       = mem.rd_avail;
     pin.wb_avail         = wb.alloc_avail;
@@ -164,6 +191,7 @@ module eyd_pipe_p
     pin.set_busy         = (p_busy != '0);
     pin.merge_armed      = merge_write;
     pin.recall_ready     = recall_ready;
+    pin.victim_readable  = !p_tag_double_ways[vic_way];
   end
 
   eyd_proto #(
@@ -235,8 +263,6 @@ module eyd_pipe_p
   assign prod_rrip_write = rrip_write;
   assign prod_rrip       = new_rrip;
   assign prod_loss       = new_loss;
-  assign prod_vic_valid  = fire && pout.vic_trk_alloc;
-  assign prod_vic_line   = vic_line;
 
   // ==========================================================================
   // Tracker file
@@ -254,6 +280,7 @@ module eyd_pipe_p
   assign trk.upd_owner       = pout.trk_owner;
   assign trk.upd_set         = p_set;
   assign trk.upd_way         = line_way;
+  assign trk.upd_fill        = p_op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG};
 
   always_comb begin
     trk.vic_op           = '0;
@@ -475,6 +502,16 @@ module eyd_pipe_p
     tag_err_ev.slice_valid    = 1'b1;
     tag_err_ev.addr           = {p_op.line, LineOffW'(0)};
     tag_err_ev.syndrome       = p_tag_syndrome;
+
+    // the loss flag of the set goes up, syndrome holds the unreadable ways
+    loss_err_valid            = fire && new_loss && !p_loss;
+    loss_err_ev               = '0;
+    loss_err_ev.cls           = ERR_SET_LOSS;
+    loss_err_ev.source        = SourceNone;
+    loss_err_ev.slice         = SliceId;
+    loss_err_ev.slice_valid   = 1'b1;
+    loss_err_ev.addr          = {p_op.line, LineOffW'(0)};
+    loss_err_ev.syndrome      = p_tag_double_ways;
 
     proto_err_valid           = fire && pout.err_valid;
     proto_err_ev              = '0;

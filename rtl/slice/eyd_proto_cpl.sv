@@ -77,9 +77,9 @@ module eyd_proto_cpl
       // ----------------------------------------------------------------------
       // Victim recall finished, the line has already left the directory
       // ----------------------------------------------------------------------
-      // A victim completion that waited for a writeback entry comes back as a
-      // replay without its answer summary. It had to write memory, so it
-      // writes the line buffer with poison, which is never stale.
+      // A parked victim completion replays as a completion with its answers.
+      // A victim replay without them cannot tell whether memory is current,
+      // so it writes the line buffer with poison, which is never stale.
       OPK_REPLAY: begin
         if (!victim_op) begin
           out = with_event(out, op.trk_valid, ERR_UNEXPECTED);

@@ -170,9 +170,9 @@ module eyd_slice
   logic          [  NumWays-1:0][RripW-1:0] p_rrip;
   logic                                     p_loss;
   logic          [  NumWays-1:0]            p_busy;
-  logic                                     p_head_lost;
   logic                                     p_tag_single;
   logic                                     p_tag_double;
+  logic          [  NumWays-1:0]            p_tag_double_ways;
   logic          [         15:0]            p_tag_syndrome;
 
   logic                                     prod_valid;
@@ -183,8 +183,6 @@ module eyd_slice
   logic          [  NumWays-1:0][RripW-1:0] prod_rrip;
   logic                                     prod_loss;
   logic          [  NumWays-1:0]            prod_busy;
-  logic                                     prod_vic_valid;
-  logic          [LineAddrW-1:0]            prod_vic_line;
 
   logic                                     w_valid;
   pipe_ctl_t                                w_ctl;
@@ -210,7 +208,7 @@ module eyd_slice
 
   logic          [NumAgents-1:0]            pipe_fence_req;
 
-  localparam int unsigned NumErrSrc = 7;
+  localparam int unsigned NumErrSrc = 8;
 
   logic       [NumErrSrc-1:0] err_src_valid;
   err_event_t [NumErrSrc-1:0] err_src_ev;
@@ -264,8 +262,6 @@ module eyd_slice
     .prod_rrip      (prod_rrip),
     .prod_loss      (prod_loss),
     .prod_busy      (prod_busy),
-    .prod_vic_valid (prod_vic_valid),
-    .prod_vic_line  (prod_vic_line),
     .w_tag_we       (w_valid && w_tag_write && pipe_adv),
     .w_rrip_we      (w_valid && w_rrip_write && pipe_adv),
     .w_set          (w_set),
@@ -279,9 +275,9 @@ module eyd_slice
     .p_rrip         (p_rrip),
     .p_loss         (p_loss),
     .p_busy         (p_busy),
-    .p_head_lost    (p_head_lost),
     .p_tag_single   (p_tag_single),
     .p_tag_double   (p_tag_double),
+    .p_tag_double_ways(p_tag_double_ways),
     .p_tag_syndrome (p_tag_syndrome)
   );
 
@@ -305,9 +301,9 @@ module eyd_slice
     .p_rrip         (p_rrip),
     .p_loss         (p_loss),
     .p_busy         (p_busy),
-    .p_head_lost    (p_head_lost),
     .p_tag_single   (p_tag_single),
     .p_tag_double   (p_tag_double),
+    .p_tag_double_ways(p_tag_double_ways),
     .p_tag_syndrome (p_tag_syndrome),
     .prod_valid     (prod_valid),
     .prod_set       (prod_set),
@@ -317,8 +313,6 @@ module eyd_slice
     .prod_rrip      (prod_rrip),
     .prod_loss      (prod_loss),
     .prod_busy      (prod_busy),
-    .prod_vic_valid (prod_vic_valid),
-    .prod_vic_line  (prod_vic_line),
     .trk            (u_trk_if.pipe),
     .mem            (u_mem_if.pipe),
     .wb             (u_wb_if.pipe),
@@ -343,6 +337,8 @@ module eyd_slice
     .tag_err_ev     (err_src_ev[0]),
     .proto_err_valid(err_src_valid[1]),
     .proto_err_ev   (err_src_ev[1]),
+    .loss_err_valid (err_src_valid[7]),
+    .loss_err_ev    (err_src_ev[7]),
     .fence_req      (pipe_fence_req)
   );
 
@@ -505,23 +501,34 @@ module eyd_slice
   // Maintenance
   // ==========================================================================
 
-  // Reserved trackers held by maintenance ops, so that a flush can tell when
-  // its recalls are over.
+  // Reserved trackers held by maintenance ops and victim recalls, so that a
+  // flush can tell when its recalls and the evictions it caused are over.
   logic [2:0] home_live;
   logic       home_alloc;
   logic       home_retire;
+  logic [2:0] victim_live;
+  logic       victim_retire;
   logic       drained;
 
   assign home_alloc = u_trk_if.alloc_valid && u_trk_if.alloc_ready && u_trk_if.alloc_reserved;
   assign home_retire = u_trk_if.upd_valid && (u_trk_if.upd_action == TRK_RETIRE) &&
                        (p_op.opcode == OpHome);
 
+  assign victim_retire = u_trk_if.upd_valid && (u_trk_if.upd_action == TRK_RETIRE) &&
+                         (p_op.opcode inside {OP_INV, OP_FWD_GETM}) &&
+                         (p_op.source == SourceNone);
+
   always_ff @(posedge clk) begin
-    if (!rst_n) home_live <= '0;
-    else home_live <= home_live + 3'(home_alloc) - 3'(home_retire);
+    if (!rst_n) begin
+      home_live   <= '0;
+      victim_live <= '0;
+    end else begin
+      home_live   <= home_live + 3'(home_alloc) - 3'(home_retire);
+      victim_live <= victim_live + 3'(u_trk_if.vic_valid) - 3'(victim_retire);
+    end
   end
 
-  assign drained = (home_live == '0) && !u_wb_if.any_pending;
+  assign drained = (home_live == '0) && (victim_live == '0) && !u_wb_if.any_pending;
 
   eyd_maint #(
     .Sets   (Sets),

@@ -30,8 +30,6 @@ module eyd_tag_pipe
   input logic       [  NumWays-1:0][RripW-1:0] prod_rrip,
   input logic                                  prod_loss,
   input logic       [  NumWays-1:0]            prod_busy,
-  input logic                                  prod_vic_valid,
-  input logic       [LineAddrW-1:0]            prod_vic_line,
 
   // array write from W
   input logic                                w_tag_we,
@@ -49,21 +47,15 @@ module eyd_tag_pipe
   output logic       [NumWays-1:0][RripW-1:0] p_rrip,
   output logic                                p_loss,
   output logic       [NumWays-1:0]            p_busy,
-  output logic                                p_head_lost,
   output logic                                p_tag_single,
   output logic                                p_tag_double,
+  output logic       [NumWays-1:0]            p_tag_double_ways,
   output logic       [       15:0]            p_tag_syndrome
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
   localparam int unsigned TagRowW = NumWays * DirCodeW;
   localparam int unsigned RripRowW = NumWays * RripW + 1;
-
-  // Only ops that may start a transaction on their line can lose its head.
-  function automatic logic may_lose_head(op_kind_e kind, logic [LineAddrW-1:0] line,
-                                         logic [LineAddrW-1:0] vic_line);
-    return (kind inside {OPK_REQ, OPK_DMA, OPK_REPLAY, OPK_MAINT}) && (line == vic_line);
-  endfunction
 
   // ==========================================================================
   // Reset sweep
@@ -89,7 +81,6 @@ module eyd_tag_pipe
   logic                                     t1_valid;
   op_t                                      t1_op;
   logic       [    SetW-1:0]                t1_set;
-  logic                                     t1_head_lost;
 
   logic       [ TagRowW-1:0]                tag_rdata;
   logic       [ TagRowW-1:0]                tag_wdata;
@@ -167,7 +158,6 @@ module eyd_tag_pipe
     if (pipe_adv) begin
       t1_op        <= a_op;
       t1_set       <= a_set;
-      t1_head_lost <= prod_vic_valid && may_lose_head(a_op.kind, a_op.line, prod_vic_line);
     end
   end
 
@@ -187,7 +177,6 @@ module eyd_tag_pipe
   logic       [NumWays-1:0][RripW-1:0] t2_rrip_row;
   logic                                t2_loss_row;
   logic       [NumWays-1:0]            t2_busy;
-  logic                                t2_head_lost;
   logic                                t1_prod_hit;
   logic                                t1_w_hit;
 
@@ -207,9 +196,6 @@ module eyd_tag_pipe
       t2_op <= t1_op;
       t2_set <= t1_set;
       t2_busy <= busy_ways | (t1_prod_hit ? prod_busy : '0);
-      t2_head_lost <= t1_head_lost || (prod_vic_valid && may_lose_head(
-          t1_op.kind, t1_op.line, prod_vic_line
-      ));
 
       if (t1_prod_hit && prod_tag_write) begin
         t2_tag_ovr <= 1'b1;
@@ -302,11 +288,9 @@ module eyd_tag_pipe
       p_rrip <= (t2_prod_hit && prod_rrip_write) ? prod_rrip : t2_rrip;
       p_loss <= (t2_prod_hit && prod_rrip_write) ? prod_loss : t2_loss;
       p_busy <= t2_busy | (t2_prod_hit ? prod_busy : '0);
-      p_head_lost <= t2_head_lost || (prod_vic_valid && may_lose_head(
-          t2_op.kind, t2_op.line, prod_vic_line
-      ));
       p_tag_single <= t2_single && !(t2_prod_hit && prod_tag_write);
       p_tag_double <= t2_double && !(t2_prod_hit && prod_tag_write);
+      p_tag_double_ways <= (t2_tag_ovr || (t2_prod_hit && prod_tag_write)) ? '0 : dec_double;
       p_tag_syndrome <= t2_syndrome;
     end
   end

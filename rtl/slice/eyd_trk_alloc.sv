@@ -12,6 +12,7 @@ module eyd_trk_alloc
     input logic [NumTrackers-1:0]                trk_head,
     input logic [NumTrackers-1:0]                trk_requester,
     input logic [NumTrackers-1:0]                trk_freeing,
+    input logic [NumTrackers-1:0]                trk_recall,
     input logic [NumTrackers-1:0][LineAddrW-1:0] trk_line,
     input logic [NumTrackers-1:0][  SourceW-1:0] trk_source,
 
@@ -51,14 +52,15 @@ module eyd_trk_alloc
 
   // A tracker freed in this cycle no longer counts as the tail or as a
   // duplicate. The victim head match keeps it, and the chain update
-  // forwards the victim link to its successor.
+  // forwards the victim link to its successor. A set recall tracker stands
+  // for its whole set under an all-ones tag, so it is never part of a chain.
   always_comb begin
     for (int i = 0; i < NumTrackers; i++) begin
       same_line[i] = trk_valid[i] && (trk_line[i] == alloc_line);
-      tail_match[i] = same_line[i] && trk_tail[i] && !trk_freeing[i];
+      tail_match[i] = same_line[i] && trk_tail[i] && !trk_freeing[i] && !trk_recall[i];
       dup_match[i]  = same_line[i] && trk_requester[i] && !trk_freeing[i]
                       && (trk_source[i] == alloc_source);
-      head_match[i] = trk_valid[i] && trk_head[i] && (trk_line[i] == vic_line);
+      head_match[i] = trk_valid[i] && trk_head[i] && !trk_recall[i] && (trk_line[i] == vic_line);
     end
   end
 

@@ -50,6 +50,8 @@ module eyd_trk_file
   logic        [NumTrackers-1:0]                data_dirty_q;
   logic        [NumTrackers-1:0]                data_poison_q;
   logic        [NumTrackers-1:0]                way_valid_q;
+  logic        [NumTrackers-1:0]                victim_q;
+  logic        [NumTrackers-1:0]                completed_q;
   logic        [NumTrackers-1:0][     SetW-1:0] set_q;
   logic        [NumTrackers-1:0][     WayW-1:0] way_q;
   resource_e   [NumTrackers-1:0]                park_res_q;
@@ -97,6 +99,9 @@ module eyd_trk_file
   logic        [     AgentW-1:0]                upd_q_owner;
   logic        [       SetW-1:0]                upd_q_set;
   logic        [       WayW-1:0]                upd_q_way;
+  /* verilator lint_off UNUSEDSIGNAL */  // the bound checker tells fill retires apart with it
+  logic                                         upd_q_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                         vic_q_valid;
   logic        [       TrkW-1:0]                vic_q_id;
@@ -132,6 +137,7 @@ module eyd_trk_file
       upd_q_owner       <= trk.upd_owner;
       upd_q_set         <= trk.upd_set;
       upd_q_way         <= trk.upd_way;
+      upd_q_fill        <= trk.upd_fill;
     end
     if (trk.vic_valid) begin
       vic_q_id          <= trk.vic_id;
@@ -205,6 +211,7 @@ module eyd_trk_file
       .trk_head      (head),
       .trk_requester (requester),
       .trk_freeing   (freeing),
+      .trk_recall    (recall),
       .trk_line      (line),
       .trk_source    (source),
       .alloc_reserved(trk.alloc_reserved),
@@ -229,6 +236,9 @@ module eyd_trk_file
   logic            alloc_fire;
   logic [TrkW-1:0] alloc_id;
   logic            alloc_behind_vic;
+  logic            alloc_recall;
+  logic            alloc_tail;
+  logic            vic_link;
   logic            vic_head_freeing;
   logic            vic_succ_valid;
   logic [TrkW-1:0] vic_succ;
@@ -241,18 +251,40 @@ module eyd_trk_file
                                                      && !trk.src_full[trk.alloc_op.source]));
 
   // A victim inserted in this cycle is already part of its line.
-  assign alloc_behind_vic = vic_q_valid && !tail_found && (trk.alloc_op.line == vic_q_op.line);
+  assign alloc_recall = (trk.alloc_op.kind == OPK_MAINT) && (trk.alloc_op.maint_op == MNT_SET_RECALL);
+  assign alloc_tail = tail_found && !alloc_recall;
+  assign vic_link = vic_q_valid && !((vic_q_op.kind == OPK_MAINT)
+                                     && (vic_q_op.maint_op == MNT_SET_RECALL));
+  assign alloc_behind_vic = vic_link && !tail_found && !alloc_recall
+                            && (trk.alloc_op.line == vic_q_op.line);
 
   assign alloc_id = trk.alloc_reserved ? rsv_free_id : req_free_id;
   assign trk.alloc_id = alloc_id;
   assign trk.alloc_duplicate = duplicate;
-  assign trk.alloc_chained = tail_found || alloc_behind_vic;
+  assign trk.alloc_chained = alloc_tail || alloc_behind_vic;
   assign alloc_fire = trk.alloc_valid && trk.alloc_ready && !duplicate;
 
   // victim link, forwarded past a head that frees in the same cycle
   assign vic_head_freeing = freeing[head_id];
   assign vic_succ_valid = head_found && (!vic_head_freeing || succ_valid_q[head_id]);
   assign vic_succ = vic_head_freeing ? succ_q[head_id] : head_id;
+
+  // ==========================================================================
+  // Victim lookup for the op in P
+  // ==========================================================================
+
+  // Victims only ever take reserved trackers, so four compares are enough.
+  // The asking op's own tracker and a victim retiring now do not count.
+  always_comb begin
+    trk.vic_query_hit = vic_q_valid && (vic_q_op.line == trk.vic_query_line)
+                        && !(trk.vic_query_trk_valid && (trk.vic_query_trk == vic_q_id));
+    for (int i = NumReqTrk; i < NumTrackers; i++) begin
+      if (valid_q[i] && victim_q[i] && !freeing[i] && (line[i] == trk.vic_query_line)
+          && !(trk.vic_query_trk_valid && (trk.vic_query_trk == TrkW'(i)))) begin
+        trk.vic_query_hit = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Response intake
@@ -367,7 +399,9 @@ module eyd_trk_file
       wake_ops[i].trk       = TrkW'(i);
       wake_ops[i].trk_valid = 1'b1;
       if (way_valid_q[i]) wake_ops[i].way = way_q[i];
-      if (state_q[i] == TS_CMPL_Q) begin
+      // A completion that parked on a resource replays as a completion,
+      // because its answers are still needed to decide the line.
+      if ((state_q[i] == TS_CMPL_Q) || completed_q[i]) begin
         wake_ops[i].kind                 = OPK_COMPLETE;
         wake_ops[i].rsp.timeout          = |missing_q[i];
         wake_ops[i].rsp.missing          = missing_q[i];
@@ -456,18 +490,18 @@ module eyd_trk_file
 
       // chain links
       if (pred_valid_q[i] && freeing[pred_q[i]]) begin
-        if (vic_q_valid && head_found && vic_head_freeing && (succ_q[head_id] == TrkW'(i))
+        if (vic_link && head_found && vic_head_freeing && (succ_q[head_id] == TrkW'(i))
             && (pred_q[i] == head_id)) begin
           pred_d[i] = vic_q_id;
         end else begin
           pred_valid_d[i] = 1'b0;
         end
       end
-      if (vic_q_valid && head_found && !vic_head_freeing && (head_id == TrkW'(i))) begin
+      if (vic_link && head_found && !vic_head_freeing && (head_id == TrkW'(i))) begin
         pred_valid_d[i] = 1'b1;
         pred_d[i]       = vic_q_id;
       end
-      if (alloc_fire && tail_found && (tail_id == TrkW'(i))) begin
+      if (alloc_fire && alloc_tail && (tail_id == TrkW'(i))) begin
         succ_valid_d[i] = 1'b1;
         succ_d[i]       = alloc_id;
         tail_d[i]       = 1'b0;
@@ -539,7 +573,7 @@ module eyd_trk_file
         valid_d[i]      = 1'b1;
         state_d[i]      = TS_WAIT_RSP;
         pred_valid_d[i] = 1'b0;
-        succ_valid_d[i] = vic_succ_valid || (alloc_fire && alloc_behind_vic);
+        succ_valid_d[i] = vic_link && (vic_succ_valid || (alloc_fire && alloc_behind_vic));
         succ_d[i]       = vic_succ_valid ? vic_succ : alloc_id;
         tail_d[i]       = !succ_valid_d[i];
         pending_d[i]    = vic_q_pending;
@@ -553,7 +587,7 @@ module eyd_trk_file
         valid_d[i]      = 1'b1;
         state_d[i]      = trk.alloc_chained ? TS_CHAIN : TS_RUN;
         pred_valid_d[i] = trk.alloc_chained;
-        pred_d[i]       = tail_found ? tail_id : vic_q_id;
+        pred_d[i]       = alloc_tail ? tail_id : vic_q_id;
         succ_valid_d[i] = 1'b0;
         tail_d[i]       = 1'b1;
         pending_d[i]    = '0;
@@ -583,6 +617,8 @@ module eyd_trk_file
       pending_q    <= '0;
       missing_q    <= '0;
       way_valid_q  <= '0;
+      victim_q     <= '0;
+      completed_q  <= '0;
       seen_set_q   <= '0;
       seen_res_q   <= '0;
       tmo_err_q    <= '0;
@@ -601,12 +637,23 @@ module eyd_trk_file
       fence_req_q  <= fence_req_d;
 
       for (int i = 0; i < NumTrackers; i++) begin
-        if (alloc_fire && (alloc_id == TrkW'(i))) way_valid_q[i] <= 1'b0;
+        if (alloc_fire && (alloc_id == TrkW'(i))) begin
+          way_valid_q[i] <= 1'b0;
+          victim_q[i]    <= 1'b0;
+        end
+        if (take && (take_id == TrkW'(i)) && (state_q[i] == TS_CMPL_Q)) completed_q[i] <= 1'b1;
+        if ((alloc_fire && (alloc_id == TrkW'(i))) || (vic_q_valid && (vic_q_id == TrkW'(i)))
+            || (upd_q_valid && (upd_q_id == TrkW'(i)) && (upd_q_action == TRK_WAIT_RSP))) begin
+          completed_q[i] <= 1'b0;
+        end
         if (upd_q_valid && (upd_q_id == TrkW'(i))
             && ((upd_q_action == TRK_WAIT_RSP) || (upd_q_action == TRK_WAIT_FILL))) begin
           way_valid_q[i] <= 1'b1;
         end
-        if (vic_q_valid && (vic_q_id == TrkW'(i))) way_valid_q[i] <= 1'b1;
+        if (vic_q_valid && (vic_q_id == TrkW'(i))) begin
+          way_valid_q[i] <= 1'b1;
+          victim_q[i]    <= 1'b1;
+        end
       end
     end
   end

@@ -538,13 +538,17 @@ module tb_mem_axi;
         end
       end
     end
+
+    check_fill_done();
   end
 
   // ==========================================================================
   // Fill completion
   // ==========================================================================
 
-  always @(posedge clk) begin
+  // The tracker is freed in the cycle its response is taken, so this runs
+  // after the response checks of the same edge.
+  function automatic void check_fill_done();
     if (rst_n && fill_done_valid) begin
       int t;
       t = int'(fill_done_id);
@@ -564,7 +568,7 @@ module tb_mem_axi;
         n_expect_readback++;
       end
     end
-  end
+  endfunction
 
   // ==========================================================================
   // Fill ops: accept, read the fill buffer in P, check in W, done later
@@ -608,47 +612,50 @@ module tb_mem_axi;
         @(negedge clk);
         op_ready    = ($urandom_range(99) < op_ready_pct);
         fb_rd_valid = 1'b0;
-        if (o.kind == OPK_FILL_ERR) n_err_ops++;
-        if (o.kind == OPK_FILL_MRG) n_mrg_ops++;
-        if (o.line != trk[t].line || !o.trk_valid)
-          fail($sformatf("op for trk %0d names the wrong line", t));
-        if (o.rsp.requester_fenced) n_fenced_ops++;
-        if (o.rsp.data_dirty) n_dirty_ops++;
-        if (o.rsp.requester_fenced != exp_fenced(t))
-          fail($sformatf(
-               "trk %0d op requester_fenced %0d, expected %0d",
-               t,
-               o.rsp.requester_fenced,
-               exp_fenced(
-                   t
-               )
-               ));
-        if (o.kind == OPK_FILL_ERR) begin
-          if (!fb_rd_poison) fail($sformatf("trk %0d error op without fill buffer poison", t));
-          if (!o.rsp.data_poison) fail($sformatf("trk %0d error op without data_poison", t));
-          if (pe == P_CLEAN)
-            fail($sformatf("trk %0d poisoned, none expected (line %h)", t, trk[t].line));
-          if (lost_poison(t) && !o.rsp.data_dirty)
+        // a reset during the read empties the fill buffer and drops the op
+        if (ep == epoch) begin
+          if (o.kind == OPK_FILL_ERR) n_err_ops++;
+          if (o.kind == OPK_FILL_MRG) n_mrg_ops++;
+          if (o.line != trk[t].line || !o.trk_valid)
+            fail($sformatf("op for trk %0d names the wrong line", t));
+          if (o.rsp.requester_fenced) n_fenced_ops++;
+          if (o.rsp.data_dirty) n_dirty_ops++;
+          if (o.rsp.requester_fenced != exp_fenced(t))
             fail($sformatf(
-                 "trk %0d (kind %s) lost or loss-flag poison without data_dirty",
+                 "trk %0d op requester_fenced %0d, expected %0d",
                  t,
-                 trk[t].kind.name()
+                 o.rsp.requester_fenced,
+                 exp_fenced(
+                     t
+                 )
                  ));
-          if (memory_poison_only(t) && o.rsp.data_dirty)
-            fail($sformatf("trk %0d memory poison marked dirty", t));
-        end else if (o.kind == OPK_FILL_MRG) begin
-          if (o.rsp.data_dirty || o.rsp.data_poison)
-            fail($sformatf("trk %0d merge op flagged dirty or poisoned", t));
-          if (trk[t].kind != K_DMA_WRITE_PART && !exp_fenced(t))
-            fail($sformatf("trk %0d merge op for a plain read", t));
-          if (fb_rd_poison) fail($sformatf("trk %0d merge op with poison", t));
-          if (pe == P_POISON) fail($sformatf("trk %0d merge op, poison expected", t));
-          if (fb_rd_data !== exp_data(trk[t].line)) fail($sformatf("trk %0d fill buffer data", t));
-        end else begin
-          fail($sformatf("op kind %0d", o.kind));
+          if (o.kind == OPK_FILL_ERR) begin
+            if (!fb_rd_poison) fail($sformatf("trk %0d error op without fill buffer poison", t));
+            if (!o.rsp.data_poison) fail($sformatf("trk %0d error op without data_poison", t));
+            if (pe == P_CLEAN)
+              fail($sformatf("trk %0d poisoned, none expected (line %h)", t, trk[t].line));
+            if (lost_poison(t) && !o.rsp.data_dirty)
+              fail($sformatf(
+                   "trk %0d (kind %s) lost or loss-flag poison without data_dirty",
+                   t,
+                   trk[t].kind.name()
+                   ));
+            if (memory_poison_only(t) && o.rsp.data_dirty)
+              fail($sformatf("trk %0d memory poison marked dirty", t));
+          end else if (o.kind == OPK_FILL_MRG) begin
+            if (o.rsp.data_dirty || o.rsp.data_poison)
+              fail($sformatf("trk %0d merge op flagged dirty or poisoned", t));
+            if (trk[t].kind != K_DMA_WRITE_PART && !exp_fenced(t))
+              fail($sformatf("trk %0d merge op for a plain read", t));
+            if (fb_rd_poison) fail($sformatf("trk %0d merge op with poison", t));
+            if (pe == P_POISON) fail($sformatf("trk %0d merge op, poison expected", t));
+            if (fb_rd_data !== exp_data(trk[t].line)) fail($sformatf("trk %0d fill buffer data", t));
+          end else begin
+            fail($sformatf("op kind %0d", o.kind));
+          end
+          if (trk[t].must_be_lost && trk[t].ar_seen)
+            fail($sformatf("lost line of trk %0d went to memory", t));
         end
-        if (trk[t].must_be_lost && trk[t].ar_seen)
-          fail($sformatf("lost line of trk %0d went to memory", t));
         repeat ($urandom_range(3)) @(negedge clk);
         // an op caught by a reset is dropped with everything else
         if (ep == epoch) begin

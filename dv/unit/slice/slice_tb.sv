@@ -234,6 +234,7 @@ module slice_tb;
     cfg                = '0;
     cfg.way_mask       = {NumPartitions{16'hffff}};
     cfg.way_mask[1]    = 16'h0001;
+    cfg.way_mask[2]    = 16'h0003;
     cfg.allowed_parts  = {NumSources{8'hff}};
     cfg.quota          = {NumSources{7'(QuotaReset)}};
     cfg.fwd_timeout    = 16'(FwdTimeoutReset);
@@ -270,14 +271,31 @@ module slice_tb;
   fwd_t                        ack_q        [        $];
   int unsigned                 answers_sent;
 
+  // answers of an agent for one line can be held back and released later
+  bit                          hold_on      [NumAgents];
+  logic            [LineAddrW-1:0] hold_line [NumAgents];
+  msg_t                        held_q       [        $];
+  longint unsigned             answered     [NumAgents] [logic [LineAddrW-1:0]];
+  longint unsigned             data_seen    [NumAgents] [logic [LineAddrW-1:0]];
+  bit                          fast_answers;
+  bit                          auto_copy;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (rsp_valid && rsp_ready) begin
         rsp_q.push_back(rsp_msg);
         rsp_cycle_q.push_back(cycle);
+        if (auto_copy && (rsp_msg.opcode == OP_DATA_RSP)) begin
+          copy[rsp_msg.dest][rsp_msg.addr[AddrW-1:LineOffW]]       = rsp_msg.data;
+          copy_dirty[rsp_msg.dest][rsp_msg.addr[AddrW-1:LineOffW]] = 1'b0;
+          data_seen[rsp_msg.dest][rsp_msg.addr[AddrW-1:LineOffW]]  = cycle;
+        end
       end
 
-      if (dma_rsp_valid && dma_rsp_ready) fail("unexpected DMA response");
+      if (dma_rsp_valid && dma_rsp_ready) begin
+        if (test_name == "slice_dma_mask") dma_rsp_q.push_back(dma_rsp_msg);
+        else fail("unexpected DMA response");
+      end
 
       if (err_valid && err_ready) begin
         if (axi_err_on && (err_ev.cls == ERR_AXI_READ) &&
@@ -301,8 +319,8 @@ module slice_tb;
             case (fwd_msg.opcode)
               OP_PUT_ACK: ack_q.push_back(fwd_msg);
               OP_INV: begin
-                answer_q.push_back(make_msg(
-                                   OP_INV_ACK, a, fwd_msg.tid, '0, fwd_msg.addr, 1'b0, 1'b0, '0));
+                queue_answer(make_msg(
+                             OP_INV_ACK, a, fwd_msg.tid, '0, fwd_msg.addr, 1'b0, 1'b0, '0));
                 copy[a].delete(line);
                 copy_dirty[a].delete(line);
               end
@@ -310,7 +328,7 @@ module slice_tb;
                 if (!copy[a].exists(line)) begin
                   fail($sformatf("forward %h to agent %0d without a copy", fwd_msg.addr, a));
                 end else begin
-                  answer_q.push_back(make_msg(
+                  queue_answer(make_msg(
                                      OP_DATA,
                                      a,
                                      fwd_msg.tid,
@@ -336,13 +354,39 @@ module slice_tb;
     end
   end
 
+  function automatic void queue_answer(msg_t msg);
+    int unsigned a;
+    a = int'(msg.source);
+    if (hold_on[a] && (hold_line[a] == msg.addr[AddrW-1:LineOffW])) held_q.push_back(msg);
+    else answer_q.push_back(msg);
+  endfunction
+
+  function automatic void release_hold(int unsigned agent);
+    hold_on[agent] = 0;
+    for (int i = 0; i < held_q.size(); i++) begin
+      if (int'(held_q[i].source) == agent) begin
+        answer_q.push_back(held_q[i]);
+        held_q.delete(i);
+        i--;
+      end
+    end
+  endfunction
+
+  function automatic int unsigned held_count(int unsigned agent);
+    int unsigned n;
+    n = 0;
+    foreach (held_q[i]) if (int'(held_q[i].source) == agent) n++;
+    return n;
+  endfunction
+
   // one answer per cycle, a few cycles after its forward
   always @(negedge clk) begin
     rsp_in_valid = 1'b0;
     rsp_in_msg   = '0;
-    if (rst_n && answer_q.size() != 0 && (cycle % 3 == 0)) begin
+    if (rst_n && answer_q.size() != 0 && (fast_answers || (cycle % 3 == 0))) begin
       rsp_in_valid = 1'b1;
       rsp_in_msg   = answer_q.pop_front();
+      answered[rsp_in_msg.source][rsp_in_msg.addr[AddrW-1:LineOffW]] = cycle;
       answers_sent++;
     end
   end
@@ -687,6 +731,284 @@ module slice_tb;
 
   endtask
 
+
+
+  // ==========================================================================
+  // Byte-masked DMA writes
+  // ==========================================================================
+
+  dma_line_rsp_t dma_rsp_q[$];
+
+  task automatic dma_send(input dma_line_t msg);
+    @(negedge clk);
+    dma_valid = 1'b1;
+    dma_msg   = msg;
+    #1;
+    while (!dma_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    dma_valid = 1'b0;
+    dma_msg   = '0;
+  endtask
+
+  function automatic logic [LineW-1:0] merge_bytes(logic [LineW-1:0] old, logic [LineW-1:0] data,
+                                                   logic [LineBytes-1:0] mask);
+    logic [LineW-1:0] line;
+    line = old;
+    for (int b = 0; b < LineBytes; b++) if (mask[b]) line[8*b+:8] = data[8*b+:8];
+    return line;
+  endfunction
+
+  task automatic dma_write(input string what, input logic [PartW-1:0] part,
+                           input logic [AddrW-1:0] addr, input logic [LineBytes-1:0] mask,
+                           input int unsigned stamp);
+    dma_line_t        msg;
+    logic [LineW-1:0] data;
+    int unsigned      waited;
+    data         = agent_line(addr[AddrW-1:LineOffW], stamp) ^ {LineW / 32{32'h0f0f_f0f0}};
+    msg          = '0;
+    msg.write    = 1'b1;
+    msg.coherent = 1'b1;
+    msg.port     = 2'd1;
+    msg.slot     = DmaSlotW'(stamp);
+    msg.part     = part;
+    msg.line     = addr[AddrW-1:LineOffW];
+    msg.mask     = mask;
+    msg.data     = data;
+    msg.parity   = line_parity(data);
+    dma_send(msg);
+    waited = 0;
+    while (dma_rsp_q.size() == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (dma_rsp_q.size() == 0) begin
+      fail($sformatf("%s: no DMA write ack", what));
+      return;
+    end
+    begin
+      dma_line_rsp_t rsp;
+      rsp = dma_rsp_q.pop_front();
+      if (!rsp.write || rsp.error || rsp.poison || rsp.port != 2'd1 || rsp.slot != msg.slot)
+        fail($sformatf("%s: bad DMA ack (write %0d error %0d poison %0d)", what, rsp.write,
+                       rsp.error, rsp.poison));
+    end
+    expect_line[msg.line] = merge_bytes(expected(addr), data, mask);
+    $display("[%0d] %s: DMA write %h acknowledged", cycle, what, addr);
+  endtask
+
+  localparam logic [AddrW-1:0] LineDma = AddrW'({26'd40, 8'd77, 6'd0});
+  localparam logic [AddrW-1:0] LineDmaMiss = AddrW'({26'd41, 8'd78, 6'd0});
+  localparam logic [AddrW-1:0] LineDmaOther = AddrW'({26'd42, 8'd78, 6'd0});
+
+  task automatic run_dma_mask();
+    int unsigned      latency;
+    int unsigned      waited;
+    logic [LineW-1:0] written;
+
+    // a core holds the line in M with its own data, the DMA writes two ranges
+    get("dma_getm", 0, OP_GETM, '0, LineDma, GRANT_M, latency);
+    written                                 = agent_line(LineDma[AddrW-1:LineOffW], 9);
+    copy[0][LineDma[AddrW-1:LineOffW]]       = written;
+    copy_dirty[0][LineDma[AddrW-1:LineOffW]] = 1'b1;
+    expect_line[LineDma[AddrW-1:LineOffW]]   = written;
+    dma_write("dma_over_m", '0, LineDma, 64'h0000_ff00_0000_00ff, 3);
+    get("dma_read_back", 1, OP_GETS, '0, LineDma, GRANT_E, latency);
+
+    // a masked write miss in a one-way partition, then a miss that evicts it
+    dma_write("dma_miss", 3'd1, LineDmaMiss, 64'hf000_0000_0ff0_0001, 4);
+    get("dma_evict", 2, OP_GETS, 3'd1, LineDmaOther, GRANT_E, latency);
+    waited = 0;
+    while (u_mem.write_count(LineDmaMiss[AddrW-1:LineOffW]) == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (u_mem.peek(LineDmaMiss[AddrW-1:LineOffW]) != expected(LineDmaMiss))
+      fail("masked DMA line not written back with its merged bytes");
+    get("dma_miss_back", 3, OP_GETS, 3'd1, LineDmaMiss, GRANT_E, latency);
+  endtask
+
+  // ==========================================================================
+  // Victim head tests
+  // ==========================================================================
+
+  // Lines Z, L0 and L1 share one set per round, and partition 2 has two ways.
+  localparam logic [PartW-1:0] PartTwo = 3'd2;
+
+  function automatic logic [AddrW-1:0] round_line(int unsigned tag, int unsigned round);
+    return AddrW'({26'(tag), 8'(100 + round), 6'd0});
+  endfunction
+
+  function automatic logic [LineAddrW-1:0] line_of(logic [AddrW-1:0] addr);
+    return addr[AddrW-1:LineOffW];
+  endfunction
+
+  task automatic wait_held(input int unsigned agent, input int unsigned count, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (held_count(agent) < count) begin
+      idle(1);
+      waited++;
+      if (waited > RspWait) begin
+        fail($sformatf("%s: no forward reached agent %0d", what, agent));
+        return;
+      end
+    end
+  endtask
+
+  task automatic take_data(input string what, input int unsigned agent,
+                           input logic [TagIdW-1:0] tid, input logic [AddrW-1:0] addr,
+                           input grant_e grant, output longint unsigned seen);
+    rsp_t rsp;
+    wait_rsp(agent, tid, rsp, seen);
+    check_data(what, rsp, grant, expected(addr));
+  endtask
+
+  // A woken GetM L0 enters A around the cycle in which a miss on L1 picks
+  // L0 as its victim. The GetM must wait for the victim recall.
+  task automatic victim_replay_round(input int unsigned round, input int offset,
+                                     inout int unsigned delta);
+    logic            [   AddrW-1:0] z;
+    logic            [   AddrW-1:0] l0;
+    logic            [   AddrW-1:0] l1;
+    logic            [  TagIdW-1:0] tid_z;
+    logic            [  TagIdW-1:0] tid_a;
+    logic            [  TagIdW-1:0] tid_b;
+    logic            [  TagIdW-1:0] tid_c;
+    longint unsigned                accepted;
+    longint unsigned                start;
+    longint unsigned                seen;
+    int unsigned                    latency;
+    string                          name;
+
+    z    = round_line(20, round);
+    l0   = round_line(21, round);
+    l1   = round_line(22, round);
+    name = $sformatf("victim_replay[%0d] offset %0d", round, offset);
+
+    // ways 0 and 1 hold Z and L0
+    get({name, " z"}, 0, OP_GETM, PartTwo, z, GRANT_M, latency);
+    get({name, " l0"}, 1, OP_GETM, PartTwo, l0, GRANT_M, latency);
+
+    // agent 0 withholds Z, so way 0 stays busy
+    hold_on[0]   = 1;
+    hold_line[0] = line_of(z);
+    tid_z        = next_tid++;
+    send(make_msg(OP_GETM, 2, tid_z, PartTwo, z, 1'b0, 1'b0, '0), accepted);
+    wait_held(0, 1, name);
+
+    // agent 2 then agent 0 ask for L0, agent 2 will hold the victim recall
+    hold_on[2]   = 1;
+    hold_line[2] = line_of(l0);
+    tid_a        = next_tid++;
+    tid_b        = next_tid++;
+    tid_c        = next_tid++;
+    send(make_msg(OP_GETM, 2, tid_a, PartTwo, l0, 1'b0, 1'b0, '0), accepted);
+    send(make_msg(OP_GETM, 0, tid_b, PartTwo, l0, 1'b0, 1'b0, '0), accepted);
+    start = accepted;
+
+    // the miss on L1 around the Data(M) L0 to agent 2
+    if (round != 0) begin
+      fork
+        begin
+          longint unsigned issued;
+          while (cycle + 1 < start + longint'(int'(delta) + offset)) idle(1);
+          send(make_msg(OP_GETM, 1, tid_c, PartTwo, l1, 1'b0, 1'b0, '0), issued);
+        end
+      join_none
+    end
+    take_data({name, " l0 to agent 2"}, 2, tid_a, l0, GRANT_M, seen);
+    if (round == 0) begin
+      delta = int'(seen - start);
+      send(make_msg(OP_GETM, 1, tid_c, PartTwo, l1, 1'b0, 1'b0, '0), accepted);
+    end
+
+    // agent 2 answers the victim recall of L0 100 cycles after it arrives
+    wait_held(2, 1, name);
+    idle(100);
+    release_hold(2);
+    take_data({name, " l1 to agent 1"}, 1, tid_c, l1, GRANT_M, seen);
+    release_hold(0);
+    take_data({name, " z to agent 2"}, 2, tid_z, z, GRANT_M, seen);
+    take_data({name, " l0 to agent 0"}, 0, tid_b, l0, GRANT_M, seen);
+    if (!answered[2].exists(line_of(l0)) || (seen <= answered[2][line_of(l0)])) begin
+      fail($sformatf("%s: Data(M) L0 to agent 0 before agent 2 answered the recall", name));
+    end
+    wait fork;
+    idle(20);
+    $display("[%0d] %s: done, recall answered at %0d, L0 to agent 0 at %0d", cycle, name,
+             answered[2][line_of(l0)], seen);
+  endtask
+
+  task automatic run_victim_replay();
+    int unsigned delta;
+    auto_copy = 1;
+    delta     = 0;
+    victim_replay_round(0, 0, delta);
+    $display("Data(M) L0 to agent 2 came %0d cycles after the second GetM L0", delta);
+    if (delta < 12) fail($sformatf("calibration too short (%0d cycles)", delta));
+    for (int offset = -10; offset <= 10; offset++) begin
+      victim_replay_round(int'(offset + 11), offset, delta);
+    end
+  endtask
+
+  // An op for L1 sees the victim tag of L1 in the bypass, but the owner
+  // answers the recall at once. The op must not wait for a retired victim.
+  task automatic victim_stale_park_round(input int unsigned round, input int unsigned gap);
+    logic            [   AddrW-1:0] z;
+    logic            [   AddrW-1:0] l0;
+    logic            [   AddrW-1:0] l1;
+    logic            [  TagIdW-1:0] tid_z;
+    logic            [  TagIdW-1:0] tid_a;
+    logic            [  TagIdW-1:0] tid_b;
+    longint unsigned                accepted;
+    longint unsigned                start;
+    longint unsigned                seen;
+    int unsigned                    latency;
+    string                          name;
+
+    z    = round_line(30, round + 40);
+    l0   = round_line(31, round + 40);
+    l1   = round_line(32, round + 40);
+    name = $sformatf("victim_stale_park gap %0d", gap);
+
+    get({name, " z"}, 0, OP_GETM, PartTwo, z, GRANT_M, latency);
+    get({name, " l1"}, 0, OP_GETM, PartTwo, l1, GRANT_M, latency);
+
+    hold_on[0]   = 1;
+    hold_line[0] = line_of(z);
+    tid_z        = next_tid++;
+    send(make_msg(OP_GETM, 1, tid_z, PartTwo, z, 1'b0, 1'b0, '0), accepted);
+    wait_held(0, 1, name);
+
+    tid_a = next_tid++;
+    tid_b = next_tid++;
+    send(make_msg(OP_GETM, 1, tid_a, PartTwo, l0, 1'b0, 1'b0, '0), accepted);
+    start = accepted;
+    idle(gap);
+    send(make_msg(OP_GETM, 1, tid_b, PartTwo, l1, 1'b0, 1'b0, '0), accepted);
+
+    take_data({name, " l0"}, 1, tid_a, l0, GRANT_M, seen);
+    take_data({name, " l1"}, 1, tid_b, l1, GRANT_M, seen);
+    if (!answered[0].exists(line_of(l1)) || (seen <= answered[0][line_of(l1)])) begin
+      fail($sformatf("%s: Data(M) L1 before agent 0 answered the recall", name));
+    end
+    if (seen - start > 4000) fail($sformatf("%s: L1 took %0d cycles", name, seen - start));
+    release_hold(0);
+    take_data({name, " z"}, 1, tid_z, z, GRANT_M, seen);
+    idle(20);
+    $display("[%0d] %s: done", cycle, name);
+  endtask
+
+  task automatic run_victim_stale_park();
+    auto_copy    = 1;
+    fast_answers = 1;
+    for (int unsigned gap = 0; gap <= 6; gap++) victim_stale_park_round(gap, gap);
+  endtask
+
   initial begin
     int unsigned latency;
     int unsigned hit_latency;
@@ -698,6 +1020,9 @@ module slice_tb;
     axi_err_events = 0;
     next_tid       = 8'h10;
     answers_sent   = 0;
+    fast_answers   = 0;
+    auto_copy      = 0;
+    foreach (hold_on[a]) hold_on[a] = 0;
     rst_n          = 1'b0;
     req_valid      = 1'b0;
     req_msg        = '0;
@@ -728,6 +1053,12 @@ module slice_tb;
       idle(50);
       if (axi_err_events != 1)
         fail($sformatf("%0d AXI read error events, expected 1", axi_err_events));
+    end else if (test_name == "slice_victim_replay") begin
+      run_victim_replay();
+    end else if (test_name == "slice_victim_stale_park") begin
+      run_victim_stale_park();
+    end else if (test_name == "slice_dma_mask") begin
+      run_dma_mask();
     end else begin
       run_directed();
     end
@@ -744,7 +1075,12 @@ module slice_tb;
     $display("pipeline stalled on output backpressure for %0d cycles", stall_cycles);
     if (stall_on && stall_cycles == 0) fail("backpressure never stalled the pipeline");
     $display("same-set writes merged into a younger op at T2: %0d", set_bypasses);
-    if (!axi_err_on && set_bypasses == 0) fail("the same-set burst never used the set bypass");
+    if (!axi_err_on && (test_name != "slice_victim_replay") &&
+        (test_name != "slice_victim_stale_park") && (test_name != "slice_dma_mask") &&
+        (set_bypasses == 0)) begin
+      fail("the same-set burst never used the set bypass");
+    end
+    if (held_q.size() != 0) fail($sformatf("%0d held answers never released", held_q.size()));
     if (trk_live != '0) fail($sformatf("%0d trackers still live", trk_live));
     if (wb_live != '0) fail($sformatf("%0d writeback entries still live", wb_live));
 

@@ -323,7 +323,8 @@ module eyd_trk_tb;
     o.trk       = TrkW'(t);
     o.trk_valid = 1'b1;
     if (m_wayv[t]) o.way = m_way[t];
-    if (m_st[t] == M_CQ) begin
+    // a completion that parked comes back as a completion
+    if ((m_st[t] == M_CQ) || m_cmpl_op[t]) begin
       o.kind = OPK_COMPLETE;
       o.rsp.timeout = |m_miss[t];
       o.rsp.missing = m_miss[t];
@@ -557,7 +558,7 @@ module eyd_trk_tb;
         if (trk.wake_op !== expect_op) begin
           fail($sformatf("wake op of tracker %0d: %h, model %h", t, trk.wake_op, expect_op));
         end
-        m_cmpl_op[t]  = (m_st[t] == M_CQ);
+        m_cmpl_op[t]  = m_cmpl_op[t] || (m_st[t] == M_CQ);
         m_st[t]       = M_RUN;
         m_seen_set[t] = prev_set_hit(t);
         m_seen_res[t] = p_res_ev;
@@ -634,7 +635,10 @@ module eyd_trk_tb;
       cov_vic++;
       if (chain[k].size() > 0) cov_vic_chain++;
       if (freed_line == k) cov_vic_head_free++;
-      chain[k].push_front(v);
+      // a set recall stands for its whole set and is never chained
+      if (!((p_vic_op.kind == OPK_MAINT) && (p_vic_op.maint_op == MNT_SET_RECALL))) begin
+        chain[k].push_front(v);
+      end
       m_st[v]     = M_WAIT;
       m_op[v]     = p_vic_op;
       m_li[v]     = k;
@@ -643,6 +647,7 @@ module eyd_trk_tb;
       m_tmo[v]    = 1'b0;
       m_maskk[v]  = 1'b1;
       m_pend[v]   = p_vic_pend;
+      m_cmpl_op[v] = 1'b0;
       m_miss[v]   = '0;
       m_ownv[v]   = p_vic_ownv;
       m_own[v]    = p_vic_own;
@@ -698,7 +703,8 @@ module eyd_trk_tb;
           end
         end
       end
-      exp_chained = chain[k].size() > 0;
+      exp_chained = (chain[k].size() > 0)
+                    && !((o.kind == OPK_MAINT) && (o.maint_op == MNT_SET_RECALL));
       if (trk.alloc_ready != exp_ready) begin
         fail($sformatf("alloc_ready %0b, model %0b", trk.alloc_ready, exp_ready));
       end
@@ -725,7 +731,7 @@ module eyd_trk_tb;
         if (p_vic_valid && exp_chained && chain[k].size() == 1 && chain[k][0] == p_vic_id) begin
           cov_alloc_behind_vic++;
         end
-        chain[k].push_back(id);
+        if (!((o.kind == OPK_MAINT) && (o.maint_op == MNT_SET_RECALL))) chain[k].push_back(id);
         m_st[id]       = exp_chained ? M_CHAIN : M_RUN;
         m_op[id]       = o;
         m_li[id]       = k;
@@ -811,6 +817,7 @@ module eyd_trk_tb;
       case (p_upd_action)
         TRK_WAIT_RSP: begin
           m_st[u]     = M_WAIT;
+          m_cmpl_op[u] = 1'b0;
           m_pend[u]   = p_upd_pend;
           m_miss[u]   = '0;
           m_ownv[u]   = p_upd_ownv;
@@ -1169,7 +1176,8 @@ module eyd_trk_tb;
         trk_action_e action;
         int          r;
         t    = pipe[j].id;
-        head = is_head(t) && !(p_vic_valid && line_index(p_vic_op.line) == m_li[t]);
+        head = is_recall(t)
+               || (is_head(t) && !(p_vic_valid && line_index(p_vic_op.line) == m_li[t]));
         r    = rnd(100);
         if (!head) action = TRK_PARK_HEAD;
         else if (drain) action = TRK_RETIRE;
@@ -1330,6 +1338,10 @@ module eyd_trk_tb;
     trk.upd_owner       = '0;
     trk.upd_set         = '0;
     trk.upd_way         = '0;
+    trk.upd_fill        = 1'b0;
+    trk.vic_query_line      = '0;
+    trk.vic_query_trk       = '0;
+    trk.vic_query_trk_valid = 1'b0;
     trk.vic_valid       = 1'b0;
     trk.vic_op          = '0;
     trk.vic_pending     = '0;
