@@ -234,6 +234,12 @@ module eyd_trk_formal
   assign trk.lb_rd_valid = 1'b0;
   assign trk.lb_rd_id  = '0;
 
+  // fill-op retires and the victim head lookup are not driven in the proof
+  assign trk.upd_fill            = 1'b0;
+  assign trk.vic_query_line      = '0;
+  assign trk.vic_query_trk       = '0;
+  assign trk.vic_query_trk_valid = 1'b0;
+
   assign trk.vic_valid       = 1'b0;
   assign trk.vic_op          = '0;
   assign trk.vic_pending     = '0;
