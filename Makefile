@@ -82,5 +82,5 @@ elab:
 	  top=$${b%%:*}; sets=$${b##*:}; \
 	  echo "yosys elab $$top Sets=$$sets"; \
 	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$$top-$$sets.log \
-	    -p "read_slang -f rtl/$$top.f --top $$top -G Sets=$$sets; script syn/elab.ys"; \
+	    -p "read_slang --keep-hierarchy -f rtl/$$top.f --top $$top -G Sets=$$sets; script syn/elab.ys"; \
 	done

@@ -61,4 +61,17 @@ interface eyd_mem_if
     output op_ready
   );
 
+  // stage P and stage W/D2 each drive only their own half of the pipe side
+  modport pipe_p (
+    output rd_valid, rd_trk, rd_line, rd_set, rd_way, rd_to_dma, rd_rsp, rd_dma_rsp,
+    output rd_needs_op,
+    input  rd_avail,
+    output fb_rd_valid, fb_rd_trk
+  );
+
+  modport pipe_wd (
+    input  fb_rd_data, fb_rd_poison,
+    output op_done_valid, op_done_trk
+  );
+
 endinterface

@@ -135,4 +135,17 @@ interface eyd_trk_if
 
   modport ctl (output fence, input fence_req, names_agent, live_count);
 
+  // stage P and stage W/D2 each drive only their own half of the pipe side
+  modport pipe_p (
+    output upd_valid, upd_id, upd_action, upd_resource, upd_pending, upd_owner_valid,
+    output upd_owner, upd_set, upd_way, upd_fill,
+    input  vic_avail, vic_id,
+    output vic_valid, vic_op, vic_pending, vic_owner_valid, vic_owner, vic_set, vic_way,
+    output vic_query_line, vic_query_trk, vic_query_trk_valid,
+    input  vic_query_hit,
+    output lb_rd_valid, lb_rd_id
+  );
+
+  modport pipe_wd (input lb_rd_data, lb_rd_parity, lb_rd_mask);
+
 endinterface

@@ -71,4 +71,13 @@ interface eyd_wb_if
     output aw_ready, w_ready, b_valid, b_resp
   );
 
+  // stage P and stage W/D2 each drive only their own half of the pipe side
+  modport pipe_p (
+    output alloc_valid, alloc_line,
+    input  alloc_avail, alloc_id,
+    input  any_pending, free_valid
+  );
+
+  modport pipe_wd (output data_valid, data_id, data, data_poison);
+
 endinterface

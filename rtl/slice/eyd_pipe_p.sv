@@ -40,9 +40,9 @@ module eyd_pipe_p
   output logic       [  NumWays-1:0]            prod_busy,
 
   // tracker file, memory reads and writeback entries
-  eyd_trk_if.pipe trk,
-  eyd_mem_if.pipe mem,
-  eyd_wb_if.pipe  wb,
+  eyd_trk_if.pipe_p trk,
+  eyd_mem_if.pipe_p mem,
+  eyd_wb_if.pipe_p  wb,
 
   // stage W register
   output logic                                w_valid,

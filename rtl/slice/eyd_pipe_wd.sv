@@ -18,10 +18,10 @@ module eyd_pipe_wd
   input pipe_ctl_t w_ctl,
 
   // line and fill buffer data, one cycle after the read in P
-  eyd_trk_if.pipe  trk,
-  eyd_mem_if.pipe  mem,
+  eyd_trk_if.pipe_wd  trk,
+  eyd_mem_if.pipe_wd  mem,
   eyd_data_if.pipe data,
-  eyd_wb_if.pipe   wb,
+  eyd_wb_if.pipe_wd   wb,
 
   // toward the output queues
   output logic          fwd_push,
