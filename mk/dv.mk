@@ -3,7 +3,7 @@
 # ============================================================================
 
 SEED       ?= 1
-DV_BUILD   := $(BUILD)/dv
+DV_BUILD   := $(BUILD)/dv2
 DV_RTL     ?= -f rtl/eyd_llc.f
 # a build against other RTL (DV_RTL=file) is kept apart from the block's own
 DV_OBJ     := $(DV_BUILD)/$(if $(filter -f rtl/eyd_llc.f,$(DV_RTL)),obj,obj_alt)
@@ -11,8 +11,6 @@ DV_BIN     := $(DV_OBJ)/Vtb_eyd_llc
 # the block's list brings the package and interfaces, and its bound checkers run too
 DV_BASE    := $(if $(filter -f,$(DV_RTL)),,rtl/pkg/eyd_pkg.sv $(wildcard rtl/if/*.sv))
 DV_CHECKS  := $(if $(filter -f,$(DV_RTL)),$(wildcard rtl/check/*.sv))
-# a module missing from the list is still found by its file name
-DV_LIBS    := $(if $(filter -f,$(DV_RTL)),-y rtl/slice -y rtl/top -y rtl/common)
 DV_TOP     := dv/top/tb_eyd_llc.sv
 DV_PKG     := dv/tb/eyd_tb_pkg.sv
 DV_REF     := dv/ref/eyd_ref.c
@@ -25,13 +23,21 @@ DV_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --timescale 1ns/1p
              --x-initial unique --x-assign unique \
              -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNOPTFLAT -Wno-CASEINCOMPLETE \
              +incdir+dv/tb +incdir+dv/tests \
-             -CFLAGS "-O1 -I$(CURDIR)/dv/ref" --top-module tb_eyd_llc
+             -CFLAGS "-I$(CURDIR)/dv/ref" --top-module tb_eyd_llc
+
+# the generated C++ is large, so only the per-cycle code is optimized
+DV_MAKEFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 DV_TESTS := smoke_reset mesi_random dma_modes reset_mid_traffic \
             putm_races_fwd_getm evict_m_with_putm_in_flight miss_all_ways_transient \
             dr05_write_slverr_reread dr07_inv_overtakes_data dr08_dirty_victim_reread \
             dr09_masked_dma_to_m dr15_duplicate_request dr16_forbidden_partition \
-            perf_hit_latency perf_hit_throughput perf_stream_miss perf_stream_warm
+            perf_hit_latency perf_hit_throughput perf_stream_miss perf_stream_warm \
+            rogue_agents dr01_two_forwards_silent_owner dr02_data_from_sharer \
+            dr03_masked_write_one_way_partition dr04_fence_release_first_access \
+            dr06_bypass_under_stall dr14_putm_and_owner_data_same_cycle \
+            dr17_full_load_no_timeout model_bypass_stall model_isdi_second_inv \
+            model_victim_replay model_victim_stale_park
 
 TESTS += ref_model_selftest $(DV_TESTS)
 
@@ -54,8 +60,8 @@ run-ref_model_selftest:
 
 $(DV_BIN): $(DV_SOURCES) $(wildcard $(filter-out -f,$(DV_RTL)))
 	@mkdir -p $(DV_BUILD)
-	@$(VERILATOR) $(DV_VFLAGS) --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
-	  $(DV_LIBS) $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
+	@$(VERILATOR) $(DV_VFLAGS) -MAKEFLAGS "$(DV_MAKEFLAGS)" --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
+	  $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
 	  > $(DV_BUILD)/build.txt 2>&1 \
 	  || { grep -E '%Error' $(DV_BUILD)/build.txt | head -n 30; exit 1; }
 

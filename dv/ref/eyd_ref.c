@@ -95,7 +95,7 @@ typedef struct {
   uint8_t  got_data;
   uint8_t  got_dirty;
   uint8_t  got_poison;
-  uint8_t  pad;
+  uint8_t  lost;        /* the awaited owner was fenced: its copy is lost */
   uint16_t need_ack;
   uint16_t pad2;
   txn_t    t;
@@ -125,6 +125,7 @@ typedef struct line_s {
   uint8_t        mem_poison;
   uint8_t        write_fails;
   uint8_t        lost;
+  uint8_t        ignored;  /* outcome left free by a fence, no longer checked */
 } line_t;
 
 typedef struct {
@@ -167,6 +168,9 @@ static int       g_dma_open[EYD_NUM_DMA] = {-1, -1, -1, -1};
 static uint32_t  g_next_id = 1;
 static uint8_t   g_parts[NUM_SOURCES];
 static uint16_t  g_fence;
+static uint16_t  g_rogue;
+static int       g_ack_any_tid;  /* triage only: Put-Ack matched by line, not by tag */
+static long      g_rogue_dropped;
 static char      g_err[4096];
 static long      g_requests;
 static long      g_checks;
@@ -211,6 +215,14 @@ static void line_bytes(const uint32_t *w, uint8_t *out) {
 static void line_words(const uint8_t *in, uint32_t *w) {
   for (int i = 0; i < 16; i++) w[i] = 0;
   for (int k = 0; k < EYD_LINE_BYTES; k++) w[k >> 2] |= (uint32_t)in[k] << (8 * (k & 3));
+}
+
+/* header bits 15:12, 31 and 255:101 are reserved */
+static int reserved_set(const uint32_t *w) {
+  if (bits(w, 12, 4) || bits(w, 31, 1) || bits(w, 101, 27)) return 1;
+  for (int i = 4; i < 8; i++)
+    if (w[i]) return 1;
+  return 0;
 }
 
 static int slice_of(uint64_t addr) {
@@ -286,11 +298,12 @@ static void pool_del(hyp_t *h, int i) {
 }
 
 static int pool_find(const hyp_t *h, int kind, int dest, int tid) {
+  if (kind == X_PUT_ACK && g_ack_any_tid) tid = -1;
   for (int i = 0; i < h->npool; i++) {
     const exp_t *x = &h->pool[i];
     if (x->kind != kind) continue;
     if ((kind == X_DATA_RSP || kind == X_ERR_RSP || kind == X_DMA_RDATA || kind == X_PUT_ACK) &&
-        (x->dest != dest || x->tid != tid))
+        (x->dest != dest || (tid >= 0 && x->tid != tid)))
       continue;
     if ((kind == X_FWD_GETS || kind == X_FWD_GETM || kind == X_INV || kind == X_WACK_LINE) &&
         x->dest != dest)
@@ -333,6 +346,11 @@ static int finish(hyp_t *h, line_t *l) {
   act_t *a = &h->act;
   txn_t *t = &a->t;
   int r = t->src;
+
+  if (a->lost) {
+    h->dirty = 1;
+    h->poison = 1;
+  }
 
   /* a fill replaces the line; owner data is written only when dirty */
   if (a->got_data && a->need_fill) {
@@ -413,6 +431,16 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
 
   memset(a, 0, sizeof *a);
   a->t = *t;
+
+  /* an owner fenced earlier is a lost copy when the line is next used */
+  int owner_fenced = owner_state && ((g_fence >> h->owner) & 1);
+  if (owner_fenced && h->owner != r &&
+      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT ||
+       ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
+    a->on = 1;
+    a->lost = 1;
+    return finish(h, l);
+  }
 
   switch (t->kind) {
   case K_GETS:
@@ -511,6 +539,7 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
       memset(a, 0, sizeof *a);
       return 1;
     }
+    if (s == EYD_DIR_S && !h->sharers) return finish(h, l);
     if (s == EYD_DIR_S) {
       a->on = 1;
       a->need_ack = h->sharers;
@@ -688,7 +717,8 @@ static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index,
         const exp_t *x = &n->pool[i];
         if (x->kind != o->kind) continue;
         if ((o->kind == X_DATA_RSP || o->kind == X_ERR_RSP || o->kind == X_DMA_RDATA ||
-             o->kind == X_PUT_ACK) && (x->dest != o->agent || x->tid != o->tid))
+             o->kind == X_PUT_ACK) &&
+            (x->dest != o->agent || (x->tid != o->tid && !(o->kind == X_PUT_ACK && g_ack_any_tid))))
           continue;
         if ((o->kind == X_FWD_GETS || o->kind == X_FWD_GETM || o->kind == X_INV) &&
             x->dest != o->agent)
@@ -795,6 +825,7 @@ static const char *obs_name(const obs_t *o) {
 
 static int observe(line_t *l, const obs_t *o) {
   hset_t out = {NULL, NULL, 0, 0};
+  if (l->ignored) return 0;
   g_checks++;
 
   for (int i = 0; i < l->nhyp; i++) {
@@ -810,6 +841,12 @@ static int observe(line_t *l, const obs_t *o) {
     free(h);
   }
 
+  /* a rogue agent's unexpected response is dropped by the home */
+  if (!out.n && o->input && o->kind != EYD_MEM_R + 0x100 && ((g_rogue >> o->agent) & 1)) {
+    g_rogue_dropped++;
+    hset_free(&out);
+    return 0;
+  }
   if (!out.n) {
     char d[160];
     char m[3000];
@@ -834,6 +871,7 @@ static int observe(line_t *l, const obs_t *o) {
  * ========================================================================== */
 
 static int add_pending(line_t *l, const txn_t *t) {
+  if (l->ignored) return 0;
   for (int i = 0; i < l->nhyp; i++) {
     hyp_t *h = &l->hyp[i];
     if (h->npend >= MAX_PEND) return fail("model limit: more than %d requests queued on one line",
@@ -846,6 +884,7 @@ static int add_pending(line_t *l, const txn_t *t) {
 /* a second live request of one agent to one line is answered with an error */
 static int add_agent_request(line_t *l, const txn_t *t) {
   hset_t out = {NULL, NULL, 0, 0};
+  if (l->ignored) return 0;
   for (int i = 0; i < l->nhyp; i++) {
     hyp_t h = l->hyp[i];
     int live = 0;
@@ -957,11 +996,14 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
     return 0;
   }
 
-  if (source != port) return 0;
-  if (!((g_parts[port] >> part) & 1)) return 0;
   if (opcode != EYD_OP_GETS && opcode != EYD_OP_GETM && opcode != EYD_OP_PUTS &&
       opcode != EYD_OP_PUTM)
-    return fail("agent %d request with opcode 0x%02x", port, opcode);
+    return 0;
+  if (reserved_set(hdr) || (addr & 63)) return 0;
+  if (source != port) return 0;
+  int fenced = (g_fence >> port) & 1;
+  int uses_part = opcode == EYD_OP_GETS || opcode == EYD_OP_GETM;
+  if (!fenced && uses_part && !((g_parts[port] >> part) & 1)) return 0;
 
   txn_t t;
   memset(&t, 0, sizeof t);
@@ -979,10 +1021,9 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
   line_t *l = find_line(addr >> 6, 1);
   g_req_line[port][tid] = addr >> 6;
   g_req_valid[port][tid] = 1;
-  if ((g_fence >> port) & 1) {
-    for (int i = 0; i < l->nhyp; i++)
-      if (t.kind == K_GETS || t.kind == K_GETM)
-        pool_add(&l->hyp[i], X_ERR_RSP, port, tid, 0, 0, 0, NULL, t.id);
+  if (fenced) {
+    if (!l->ignored)
+      for (int i = 0; i < l->nhyp; i++) pool_add(&l->hyp[i], X_ERR_RSP, port, tid, 0, 0, 0, NULL, t.id);
     return 0;
   }
   return add_agent_request(l, &t);
@@ -1072,16 +1113,28 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
 
   switch (plane) {
   case EYD_PLANE_RSP_IN:
-    if (source != port) return 0;
-    if (opcode != EYD_OP_INV_ACK && opcode != EYD_OP_DATA)
+    if (reserved_set(hdr) || (addr & 63)) return 0;
+    if (opcode != EYD_OP_INV_ACK && opcode != EYD_OP_DATA) {
+      if ((g_rogue >> port) & 1) return 0;
       return fail("agent %d response opcode 0x%02x not modelled", port, opcode);
+    }
+    if (source != port) return 0;
+    if ((g_fence >> port) & 1) return 0;
     o.input = 1;
     o.kind = opcode;
-    if (g_fwd_valid[o.tid][port]) ln = g_fwd_line[o.tid][port];
-    if ((g_fence >> port) & 1) return 0;
+    if (!g_fwd_valid[o.tid][port] || g_fwd_line[o.tid][port] != ln) {
+      if ((g_rogue >> port) & 1) {
+        g_rogue_dropped++;
+        return 0;
+      }
+      return fail("agent %d %s tid 0x%02x line 0x%010llx answers no forward sent to it", port,
+                  opcode == EYD_OP_DATA ? "Data" : "Inv-Ack", o.tid, (unsigned long long)addr);
+    }
     break;
 
   case EYD_PLANE_FWD_OUT:
+    /* a fenced agent's forward queue may still drain what it held */
+    if ((g_fence >> port) & 1) return 0;
     switch (opcode) {
     case EYD_OP_FWD_GETS: o.kind = X_FWD_GETS; break;
     case EYD_OP_FWD_GETM: o.kind = X_FWD_GETM; break;
@@ -1109,6 +1162,7 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
                   o.tid);
     ln = g_req_line[port][o.tid];
     if (o.kind == X_ERR_RSP) o.poison = 0;
+    if ((g_fence >> port) & 1 && find_line(ln, 1)->ignored) return 0;
     break;
 
   case EYD_PLANE_DMA_RSP:
@@ -1214,6 +1268,8 @@ void eyd_ref_init(int sets) {
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
   g_fence = 0;
+  g_rogue = 0;
+  g_rogue_dropped = 0;
   g_sets = sets;
   g_err[0] = 0;
   g_requests = g_checks = g_max_hyp = 0;
@@ -1229,6 +1285,7 @@ void eyd_ref_reset(void) {
       l->nhyp = 1;
       l->write_fails = 0;
       l->lost = 0;
+      l->ignored = 0;
     }
   for (int i = 0; i < MAX_BURSTS; i++) {
     free(g_burst[i].bytes);
@@ -1241,14 +1298,88 @@ void eyd_ref_reset(void) {
   g_fence = 0;
 }
 
+/* does any hypothesis hold a live request or an answer of agent a */
+static int agent_live(const line_t *l, int a) {
+  for (int i = 0; i < l->nhyp; i++) {
+    const hyp_t *h = &l->hyp[i];
+    for (int j = 0; j < h->npend; j++)
+      if (h->pend[j].src == a) return 1;
+    if (h->act.on && h->act.t.src == a && h->act.t.kind != K_EVICT) return 1;
+    for (int j = 0; j < h->npool; j++)
+      if ((h->pool[j].kind == X_DATA_RSP || h->pool[j].kind == X_PUT_ACK ||
+           h->pool[j].kind == X_ERR_RSP) && h->pool[j].dest == a)
+        return 1;
+  }
+  return 0;
+}
+
+/* Fencing an agent acts on every tracker waiting for it as its timeout
+ * would. A request of the agent still in flight may complete normally or
+ * with an error response, so its line leaves the check. */
+static int apply_fence(uint16_t added) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next) {
+      if (l->ignored) continue;
+      for (int a = 0; a < EYD_NUM_AGENTS; a++)
+        if (((added >> a) & 1) && agent_live(l, a)) l->ignored = 1;
+      if (l->ignored) continue;
+      for (int i = 0; i < l->nhyp; i++) {
+        hyp_t *h = &l->hyp[i];
+        act_t *a = &h->act;
+        h->sharers &= (uint16_t)~added;
+        for (int j = h->npool - 1; j >= 0; j--)
+          if ((h->pool[j].kind == X_FWD_GETS || h->pool[j].kind == X_FWD_GETM ||
+               h->pool[j].kind == X_INV) && ((added >> h->pool[j].dest) & 1))
+            pool_del(h, j);
+        if (!a->on) continue;
+        a->need_ack &= (uint16_t)~added;
+        if (a->data_from && ((added >> (a->data_from - 1)) & 1)) {
+          a->data_from = 0;
+          a->lost = 1;
+        }
+        if (!a->need_ack && !a->data_from && !a->need_fill)
+          if (!finish(h, l)) return fail("model: fence completion failed on line 0x%010llx",
+                                         (unsigned long long)(l->line << 6));
+      }
+    }
+  return 0;
+}
+
+/* the release sweep handles every line still owned by the agent as lost */
+static void apply_release(uint16_t released) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next)
+      for (int i = 0; i < l->nhyp; i++) {
+        hyp_t *h = &l->hyp[i];
+        h->sharers &= (uint16_t)~released;
+        if ((h->state == EYD_DIR_E || h->state == EYD_DIR_M) && ((released >> h->owner) & 1)) {
+          h->state = EYD_DIR_V;
+          h->dirty = 1;
+          h->poison = 1;
+        }
+        if (h->state == EYD_DIR_S && !h->sharers) h->state = EYD_DIR_V;
+      }
+}
+
 int eyd_ref_config(int item, int index, uint64_t value) {
   switch (item) {
   case EYD_CFG_SRC_PARTS:
     if (index < 0 || index >= 16) return fail("source %d out of range", index);
     g_parts[index] = (uint8_t)value;
     return 0;
-  case EYD_CFG_FENCE:
-    g_fence = (uint16_t)value;
+  case EYD_CFG_FENCE: {
+    uint16_t next = (uint16_t)value;
+    uint16_t added = (uint16_t)(next & ~g_fence);
+    uint16_t released = (uint16_t)(g_fence & ~next);
+    g_fence = next;
+    if (released) apply_release(released);
+    return added ? apply_fence(added) : 0;
+  }
+  case EYD_CFG_ROGUE:
+    g_rogue = (uint16_t)value;
+    return 0;
+  case EYD_CFG_ACK_TID:
+    g_ack_any_tid = value != 0;
     return 0;
   }
   return fail("unknown configuration item %d", item);
@@ -1258,7 +1389,7 @@ int eyd_ref_config(int item, int index, uint64_t value) {
 int eyd_ref_final(void) {
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
-      int clean = 0;
+      int clean = l->ignored;
       for (int i = 0; i < l->nhyp; i++) {
         const hyp_t *h = &l->hyp[i];
         if (h->act.on || h->npend) continue;
@@ -1310,6 +1441,10 @@ int eyd_ref_line(uint64_t addr, uint32_t *line) {
   const hyp_t *h = &l->hyp[0];
   line_words(h->state == EYD_DIR_I ? l->mem : h->data, line);
   return l->nhyp > 1;
+}
+
+long eyd_ref_rogue_dropped(void) {
+  return g_rogue_dropped;
 }
 
 int eyd_ref_hypotheses(uint64_t addr) {

@@ -39,7 +39,9 @@ enum eyd_mem_event {
 /* configuration items for eyd_ref_config */
 enum eyd_cfg_item {
   EYD_CFG_SRC_PARTS = 0,
-  EYD_CFG_FENCE     = 1
+  EYD_CFG_FENCE     = 1,
+  EYD_CFG_ROGUE     = 2,
+  EYD_CFG_ACK_TID   = 3
 };
 
 /* opcodes, as in eyd_pkg */
@@ -91,6 +93,7 @@ int         eyd_ref_final(void);
 int         eyd_ref_dir(uint64_t addr, int *state, int *owner, int *sharers, int *dirty, int *poison);
 int         eyd_ref_line(uint64_t addr, uint32_t *line);
 int         eyd_ref_hypotheses(uint64_t addr);
+long        eyd_ref_rogue_dropped(void);
 const char *eyd_ref_error(void);
 void        eyd_ref_stats(long *requests, long *checks, long *max_hyps, long *dropped);
 

@@ -21,8 +21,8 @@ class eyd_tb_dma;
   virtual eyd_beat_if   clk_vif;
   int                   part;
 
-  burst_t               live[$];
-  bit                   tid_busy[256];
+  burst_t               live          [  $];
+  bit                   tid_busy      [256];
   int                   tid_next;
   longint unsigned      bursts_done;
   longint unsigned      lines_read;
@@ -84,7 +84,7 @@ class eyd_tb_dma;
     m.hdr.part = PartW'(part);
 
     if (write) begin
-      base = addr & ~longint'(31);
+      base   = addr & ~longint'(31);
       nbeats = int'(((addr & 31) + longint'(length) + 31) / 32);
       for (int k = 0; k < nbeats; k++) begin
         bit [255:0] beat;
@@ -98,7 +98,7 @@ class eyd_tb_dma;
       end
     end
     for (longint unsigned l = addr >> 6; l <= (addr + longint'(length) - 1) >> 6; l++)
-      golden.unchecked[l] = 1;
+    golden.unchecked[l] = 1;
 
     b.tid = t;
     b.write = write;
@@ -131,32 +131,60 @@ class eyd_tb_dma;
       return;
     end
     if (int'(m.hdr.stream) != live[i].stream)
-      tb_error($sformatf("DMA port %0d %s names stream %0d, burst 0x%02x is on stream %0d", port,
-                         op_name(int'(m.hdr.opcode)), m.hdr.stream, live[i].tid, live[i].stream));
+      tb_error($sformatf(
+               "DMA port %0d %s names stream %0d, burst 0x%02x is on stream %0d",
+               port,
+               op_name(
+                   int'(m.hdr.opcode)
+               ),
+               m.hdr.stream,
+               live[i].tid,
+               live[i].stream
+               ));
     if (m.hdr.opcode != OP_DMA_RDATA && m.addr() != live[i].addr)
-      tb_error($sformatf("DMA port %0d %s carries address 0x%010h, burst header had 0x%010h",
-                         port, op_name(int'(m.hdr.opcode)), m.addr(), live[i].addr));
+      tb_error($sformatf(
+               "DMA port %0d %s carries address 0x%010h, burst header had 0x%010h",
+               port,
+               op_name(
+                   int'(m.hdr.opcode)
+               ),
+               m.addr(),
+               live[i].addr
+               ));
     case (m.hdr.opcode)
       OP_DMA_RDATA: begin
-        if (live[i].write) tb_error($sformatf("DMA port %0d read data for write burst 0x%02x",
-                                              port, live[i].tid));
+        if (live[i].write)
+          tb_error($sformatf("DMA port %0d read data for write burst 0x%02x", port, live[i].tid));
         if (has_older(i))
-          tb_error($sformatf("DMA port %0d stream %0d burst 0x%02x answered before an older one",
-                             port, live[i].stream, live[i].tid));
+          tb_error($sformatf(
+                   "DMA port %0d stream %0d burst 0x%02x answered before an older one",
+                   port,
+                   live[i].stream,
+                   live[i].tid
+                   ));
         if (m.addr() >> 6 != live[i].next_line)
-          tb_error($sformatf("DMA port %0d burst 0x%02x returned line 0x%010h, expected 0x%010h",
-                             port, live[i].tid, m.addr(), live[i].next_line << 6));
+          tb_error($sformatf(
+                   "DMA port %0d burst 0x%02x returned line 0x%010h, expected 0x%010h",
+                   port,
+                   live[i].tid,
+                   m.addr(),
+                   live[i].next_line << 6
+                   ));
         lines_read++;
         if (m.hdr.poison) poisoned++;
         if (live[i].next_line == live[i].last_line) retire(i);
         else live[i].next_line++;
       end
       OP_DMA_WACK: begin
-        if (!live[i].write) tb_error($sformatf("DMA port %0d write ack for read burst 0x%02x",
-                                               port, live[i].tid));
+        if (!live[i].write)
+          tb_error($sformatf("DMA port %0d write ack for read burst 0x%02x", port, live[i].tid));
         if (has_older(i))
-          tb_error($sformatf("DMA port %0d stream %0d write 0x%02x acknowledged before an older one",
-                             port, live[i].stream, live[i].tid));
+          tb_error($sformatf(
+                   "DMA port %0d stream %0d write 0x%02x acknowledged before an older one",
+                   port,
+                   live[i].stream,
+                   live[i].tid
+                   ));
         if (m.hdr.poison) poisoned++;
         retire(i);
       end
@@ -190,7 +218,8 @@ class eyd_tb_dma;
       waited++;
     end
     if (live.size() != 0)
-      tb_error($sformatf("DMA port %0d still has %0d bursts open after %0d cycles", port,
-                         live.size(), limit));
+      tb_error($sformatf(
+               "DMA port %0d still has %0d bursts open after %0d cycles", port, live.size(), limit
+               ));
   endtask
 endclass

@@ -16,47 +16,47 @@ class eyd_tb_mem;
     bit              error;
   } resp_t;
 
-  virtual eyd_axi_if vif;
-  int                slice;
-  eyd_tb_sb          sb;
+  virtual eyd_axi_if         vif;
+  int                        slice;
+  eyd_tb_sb                  sb;
 
   // contents and poison kept from WUSER, by line address
-  bit [511:0]        data[longint unsigned];
-  bit                poison[longint unsigned];
-  int                writes_open[longint unsigned];
+  bit                [511:0] data[longint unsigned];
+  bit                        poison[longint unsigned];
+  int                        writes_open[longint unsigned];
 
   // timing and faults
-  int                lat_min;
-  int                lat_max;
-  int                write_lat_min;
-  int                write_lat_max;
-  int                read_err_pct;
-  int                write_err_pct;
-  int                stall_pct;
-  int                force_read_err;   // next n reads answer SLVERR
-  int                force_write_err;  // next n writes answer SLVERR
+  int                        lat_min;
+  int                        lat_max;
+  int                        write_lat_min;
+  int                        write_lat_max;
+  int                        read_err_pct;
+  int                        write_err_pct;
+  int                        stall_pct;
+  int                        force_read_err;  // next n reads answer SLVERR
+  int                        force_write_err;  // next n writes answer SLVERR
 
   // channel state
-  read_t             reads[$];
-  int                r_index;
-  int                r_beat;
-  bit [1:0]          r_resp;
-  bit                r_user;
-  bit [511:0]        r_line;
-  longint unsigned   aw_addr[$];
-  int                aw_id[$];
-  bit [255:0]        w_beats[$];
-  bit                w_user[$];
-  longint unsigned   w_line_addr[$];
-  bit [511:0]        w_lines[$];
-  bit                w_poison[$];
-  resp_t             bq[$];
+  read_t                     reads                                           [$];
+  int                        r_index;
+  int                        r_beat;
+  bit                [  1:0] r_resp;
+  bit                        r_user;
+  bit                [511:0] r_line;
+  longint unsigned           aw_addr                                         [$];
+  int                        aw_id                                           [$];
+  bit                [255:0] w_beats                                         [$];
+  bit                        w_user                                          [$];
+  longint unsigned           w_line_addr                                     [$];
+  bit                [511:0] w_lines                                         [$];
+  bit                        w_poison                                        [$];
+  resp_t                     bq                                              [$];
 
   // statistics
-  longint unsigned   reads_done;
-  longint unsigned   writes_done;
-  int                reads_live;
-  int                reads_peak;
+  longint unsigned           reads_done;
+  longint unsigned           writes_done;
+  int                        reads_live;
+  int                        reads_peak;
 
   function new(virtual eyd_axi_if vif, int slice, eyd_tb_sb sb);
     this.vif = vif;
@@ -72,9 +72,9 @@ class eyd_tb_mem;
     force_read_err = 0;
     force_write_err = 0;
     reset_channels();
-    reads_done = 0;
+    reads_done  = 0;
     writes_done = 0;
-    reads_peak = 0;
+    reads_peak  = 0;
   endfunction
 
   function void fixed_latency(int cycles);
@@ -107,7 +107,7 @@ class eyd_tb_mem;
   // Handshakes seen at the rising edge
   // ==========================================================================
 
-  function void sample();
+  function void sample ();
     longint unsigned a;
     bit              p;
 
@@ -115,14 +115,15 @@ class eyd_tb_mem;
       read_t r;
       a = longint'(vif.araddr);
       if (vif.arlen != 8'(AxiLen) || vif.arsize != 3'd5 || vif.arburst != 2'b01)
-        tb_error($sformatf("slice %0d AR len %0d size %0d burst %0d", slice, vif.arlen,
-                           vif.arsize, vif.arburst));
+        tb_error(
+            $sformatf(
+            "slice %0d AR len %0d size %0d burst %0d", slice, vif.arlen, vif.arsize, vif.arburst));
       if (writes_open.exists(a >> 6) && writes_open[a>>6] != 0)
-        tb_error($sformatf("slice %0d read of line 0x%010h issued while its write is open",
-                           slice, a));
-      r.id = int'(vif.arid);
+        tb_error($sformatf("slice %0d read of line 0x%010h issued while its write is open", slice, a
+                 ));
+      r.id   = int'(vif.arid);
       r.addr = a;
-      r.due = cycle + longint'($urandom_range(lat_max, lat_min));
+      r.due  = cycle + longint'($urandom_range(lat_max, lat_min));
       reads.push_back(r);
       reads_live++;
       if (reads_live > reads_peak) reads_peak = reads_live;
@@ -135,7 +136,7 @@ class eyd_tb_mem;
         sb.memory(slice, MemR, reads[r_index].addr, int'(r_resp != 2'b00 || r_user), r_line);
         reads.delete(r_index);
         r_index = -1;
-        r_beat = 0;
+        r_beat  = 0;
         reads_live--;
         reads_done++;
       end else begin
@@ -145,9 +146,11 @@ class eyd_tb_mem;
 
     if (vif.awvalid && vif.awready) begin
       if (vif.awlen != 8'(AxiLen) || vif.awsize != 3'd5 || vif.awburst != 2'b01)
-        tb_error($sformatf("slice %0d AW len %0d size %0d burst %0d", slice, vif.awlen,
-                           vif.awsize, vif.awburst));
-      if (vif.awid != '0) tb_error($sformatf("slice %0d AWID %0d, writes use ID 0", slice, vif.awid));
+        tb_error(
+            $sformatf(
+            "slice %0d AW len %0d size %0d burst %0d", slice, vif.awlen, vif.awsize, vif.awburst));
+      if (vif.awid != '0)
+        tb_error($sformatf("slice %0d AWID %0d, writes use ID 0", slice, vif.awid));
       aw_addr.push_back(longint'(vif.awaddr));
       aw_id.push_back(int'(vif.awid));
     end
@@ -170,8 +173,8 @@ class eyd_tb_mem;
 
     // a write is complete once its address and both beats are in
     while (aw_addr.size() != 0 && w_lines.size() != 0) begin
-      resp_t        b;
-      bit [511:0]   line;
+      resp_t         b;
+      bit    [511:0] line;
       a = aw_addr.pop_front();
       line = w_lines.pop_front();
       p = w_poison.pop_front();
@@ -181,7 +184,7 @@ class eyd_tb_mem;
       b.error = (write_err_pct != 0 && $urandom_range(99) < write_err_pct) || force_write_err != 0;
       if (force_write_err != 0) force_write_err--;
       if (!b.error) begin
-        data[a>>6] = line;
+        data[a>>6]   = line;
         poison[a>>6] = p;
       end
       if (!writes_open.exists(a >> 6)) writes_open[a>>6] = 0;
@@ -218,11 +221,11 @@ class eyd_tb_mem;
         if (!older && reads[i].due <= cycle) candidates.push_back(i);
       end
       if (candidates.size() != 0) begin
-        r_index = candidates[$urandom_range(candidates.size() - 1)];
-        r_beat = 0;
-        r_line = read_line(reads[r_index].addr);
-        r_user = poison.exists(reads[r_index].addr >> 6) ? poison[reads[r_index].addr>>6] : 1'b0;
-        r_resp = 2'b00;
+        r_index = candidates[$urandom_range(candidates.size()-1)];
+        r_beat  = 0;
+        r_line  = read_line(reads[r_index].addr);
+        r_user  = poison.exists(reads[r_index].addr >> 6) ? poison[reads[r_index].addr>>6] : 1'b0;
+        r_resp  = 2'b00;
         if ((read_err_pct != 0 && $urandom_range(99) < read_err_pct) || force_read_err != 0)
           r_resp = 2'b10;
         if (force_read_err != 0) force_read_err--;
@@ -243,23 +246,23 @@ class eyd_tb_mem;
   task run();
     vif.arready = 1'b0;
     vif.awready = 1'b0;
-    vif.wready = 1'b0;
-    vif.rvalid = 1'b0;
-    vif.bvalid = 1'b0;
+    vif.wready  = 1'b0;
+    vif.rvalid  = 1'b0;
+    vif.bvalid  = 1'b0;
     forever begin
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         reset_channels();
       end else begin
-        sample();
+        sample ();
       end
       @(negedge vif.clk);
       if (!vif.rst_n) begin
-        vif.rvalid = 1'b0;
-        vif.bvalid = 1'b0;
+        vif.rvalid  = 1'b0;
+        vif.bvalid  = 1'b0;
         vif.arready = 1'b0;
         vif.awready = 1'b0;
-        vif.wready = 1'b0;
+        vif.wready  = 1'b0;
       end else begin
         drive();
       end

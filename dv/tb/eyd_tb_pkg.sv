@@ -12,55 +12,85 @@ package eyd_tb_pkg;
 
   import "DPI-C" function void eyd_ref_init(input int sets);
   import "DPI-C" function void eyd_ref_reset();
-  import "DPI-C" function int eyd_ref_request(input int port, input bit [255:0] hdr,
-                                              input bit [511:0] line);
-  import "DPI-C" function int eyd_ref_dma_beat(input int port, input bit [255:0] beat);
-  import "DPI-C" function int eyd_ref_response(input int plane, input int port,
-                                               input bit [255:0] hdr, input bit [511:0] line);
-  import "DPI-C" function int eyd_ref_memory(input int slice, input int event_kind,
-                                             input longint addr, input int flag,
-                                             input bit [511:0] line);
-  import "DPI-C" function int eyd_ref_config(input int item, input int index,
-                                             input longint value);
+  import "DPI-C" function int eyd_ref_request(
+    input int port,
+    input bit [255:0] hdr,
+    input bit [511:0] line
+  );
+  import "DPI-C" function int eyd_ref_dma_beat(
+    input int port,
+    input bit [255:0] beat
+  );
+  import "DPI-C" function int eyd_ref_response(
+    input int plane,
+    input int port,
+    input bit [255:0] hdr,
+    input bit [511:0] line
+  );
+  import "DPI-C" function int eyd_ref_memory(
+    input int slice,
+    input int event_kind,
+    input longint addr,
+    input int flag,
+    input bit [511:0] line
+  );
+  import "DPI-C" function int eyd_ref_config(
+    input int item,
+    input int index,
+    input longint value
+  );
   import "DPI-C" function int eyd_ref_final();
-  import "DPI-C" function int eyd_ref_dir(input longint addr, output int state,
-                                          output int owner, output int sharers,
-                                          output int dirty, output int poison);
+  import "DPI-C" function int eyd_ref_dir(
+    input longint addr,
+    output int state,
+    output int owner,
+    output int sharers,
+    output int dirty,
+    output int poison
+  );
   import "DPI-C" function int eyd_ref_hypotheses(input longint addr);
+  import "DPI-C" function longint eyd_ref_rogue_dropped();
   import "DPI-C" function string eyd_ref_error();
-  import "DPI-C" function void eyd_ref_stats(output longint requests, output longint checks,
-                                             output longint max_hyps, output longint dropped);
+  import "DPI-C" function void eyd_ref_stats(
+    output longint requests,
+    output longint checks,
+    output longint max_hyps,
+    output longint dropped
+  );
 
-  localparam int PlaneRspIn  = 0;
+  localparam int PlaneRspIn = 0;
   localparam int PlaneFwdOut = 1;
   localparam int PlaneRspOut = 2;
   localparam int PlaneDmaRsp = 3;
 
   localparam int MemAr = 0;
-  localparam int MemR  = 1;
-  localparam int MemW  = 2;
-  localparam int MemB  = 3;
+  localparam int MemR = 1;
+  localparam int MemW = 2;
+  localparam int MemB = 3;
 
   // planes as the testbench names them
-  localparam int PlReq    = 0;
-  localparam int PlRspIn  = 1;
-  localparam int PlFwd    = 2;
+  localparam int PlReq = 0;
+  localparam int PlRspIn = 1;
+  localparam int PlFwd = 2;
   localparam int PlRspOut = 3;
   localparam int PlDmaReq = 4;
   localparam int PlDmaRsp = 5;
 
   localparam int CfgSrcParts = 0;
-  localparam int CfgFence    = 1;
+  localparam int CfgFence = 1;
+  localparam int CfgRogue = 2;
 
   // ==========================================================================
   // Test status
   // ==========================================================================
 
   string test_name = "none";
-  int    errors    = 0;
+  int errors = 0;
   string first_error = "";
   string phase = "start";
   longint unsigned cycle = 0;
+  // triage only (+PUT_ACK_HOME_TID): accept a home tracker ID in Put-Ack
+  bit put_ack_home_tid = 0;
 
   function automatic void tb_error(string text);
     errors++;
@@ -145,17 +175,29 @@ package eyd_tb_pkg;
   // ==========================================================================
 
   class eyd_tb_msg;
-    hdr_t       hdr;
+    hdr_t hdr;
     bit [511:0] line;
     bit [255:0] payload[$];  // DMA write beats
-    int         port;
-    longint unsigned stamp;       // cycle of the header beat handshake
+    int port;
+    longint unsigned stamp;  // cycle of the header beat handshake
     longint unsigned data_stamp;  // cycle of the first data beat handshake
-    bit         bad_parity;
+    bit bad_parity;
+    int corrupt_beat;  // beat sent with one parity bit flipped, -1 for none
 
     function new();
       hdr = '0;
       line = '0;
+      corrupt_beat = -1;
+    endfunction
+
+    function eyd_tb_msg copy();
+      eyd_tb_msg m;
+      m = new();
+      m.hdr = hdr;
+      m.line = line;
+      m.payload = payload;
+      m.port = port;
+      return m;
     endfunction
 
     function automatic int beats();
@@ -175,13 +217,30 @@ package eyd_tb_pkg;
 
     function automatic string show();
       if (hdr.opcode == OP_DMA_READ || hdr.opcode == OP_DMA_WRITE)
-        return $sformatf("%s port %0d tid 0x%02x addr 0x%010h length %0d stream %0d %s",
-                         op_name(int'(hdr.opcode)), int'(hdr.source) - NumAgents, hdr.tid,
-                         hdr.addr, hdr.length, hdr.stream,
-                         hdr.dma_mode ? "coherent" : "LLC-coherent");
-      return $sformatf("%s src %0d tid 0x%02x addr 0x%010h grant %0d poison %0d dirty %0d",
-                       op_name(int'(hdr.opcode)), hdr.source, hdr.tid, hdr.addr, hdr.grant,
-                       hdr.poison, hdr.dirty);
+        return $sformatf(
+            "%s port %0d tid 0x%02x addr 0x%010h length %0d stream %0d %s",
+            op_name(
+                int'(hdr.opcode)
+            ),
+            int'(hdr.source) - NumAgents,
+            hdr.tid,
+            hdr.addr,
+            hdr.length,
+            hdr.stream,
+            hdr.dma_mode ? "coherent" : "LLC-coherent"
+        );
+      return $sformatf(
+          "%s src %0d tid 0x%02x addr 0x%010h grant %0d poison %0d dirty %0d",
+          op_name(
+              int'(hdr.opcode)
+          ),
+          hdr.source,
+          hdr.tid,
+          hdr.addr,
+          hdr.grant,
+          hdr.poison,
+          hdr.dirty
+      );
     endfunction
   endclass
 

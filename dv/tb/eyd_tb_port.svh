@@ -9,12 +9,12 @@ typedef class eyd_tb_sb;
 // ============================================================================
 
 class eyd_tb_tx;
-  virtual eyd_beat_if vif;
-  string              name;
+  virtual eyd_beat_if   vif;
+  string                name;
   mailbox #(eyd_tb_msg) box;
-  int                 gap_pct;     // chance of an idle cycle before a message
-  int                 corrupt_pct; // rogue: chance of flipping one parity bit
-  int                 pending;
+  int                   gap_pct;  // chance of an idle cycle before a message
+  int                   corrupt_pct;  // rogue: chance of flipping one parity bit
+  int                   pending;
 
   function new(virtual eyd_beat_if vif, string name);
     this.vif = vif;
@@ -36,11 +36,11 @@ class eyd_tb_tx;
   endfunction
 
   task run();
-    eyd_tb_msg  m;
+    eyd_tb_msg m;
     bit [255:0] b;
-    vif.valid = 1'b0;
-    vif.last = 1'b0;
-    vif.data = '0;
+    vif.valid  = 1'b0;
+    vif.last   = 1'b0;
+    vif.data   = '0;
     vif.parity = '0;
     forever begin
       if (!box.try_get(m)) begin
@@ -48,17 +48,19 @@ class eyd_tb_tx;
         vif.valid = 1'b0;
         box.get(m);
       end
-      while (gap_pct != 0 && $urandom_range(99) < gap_pct) begin
+      while (gap_pct != 0 && $urandom_range(
+          99
+      ) < gap_pct) begin
         @(negedge vif.clk);
         vif.valid = 1'b0;
       end
       for (int k = 0; k < m.beats(); k++) begin
         b = m.beat(k);
         @(negedge vif.clk);
-        vif.valid = vif.rst_n;
-        vif.data = b;
+        vif.valid  = vif.rst_n;
+        vif.data   = b;
         vif.parity = beat_parity(b);
-        if (corrupt_pct != 0 && $urandom_range(99) < corrupt_pct) begin
+        if (k == m.corrupt_beat || (corrupt_pct != 0 && $urandom_range(99) < corrupt_pct)) begin
           int unsigned flip;
           flip = $urandom_range(BeatParW - 1);
           vif.parity[flip] = ~vif.parity[flip];
@@ -84,9 +86,9 @@ endclass
 
 class eyd_tb_rx;
   virtual eyd_beat_if vif;
-  int                 stall_pct;   // chance of holding ready low in a cycle
-  int                 max_stall;   // longest run of low ready
-  int                 hold;        // test control: ready forced low
+  int                 stall_pct;  // chance of holding ready low in a cycle
+  int                 max_stall;  // longest run of low ready
+  int                 hold;  // test control: ready forced low
 
   function new(virtual eyd_beat_if vif);
     this.vif = vif;
@@ -98,7 +100,7 @@ class eyd_tb_rx;
   task run();
     int run_length;
     run_length = 0;
-    vif.ready = 1'b0;
+    vif.ready  = 1'b0;
     forever begin
       @(negedge vif.clk);
       if (hold != 0) begin
@@ -107,7 +109,7 @@ class eyd_tb_rx;
         vif.ready = 1'b0;
         run_length++;
       end else begin
-        vif.ready = 1'b1;
+        vif.ready  = 1'b1;
         run_length = 0;
       end
     end
@@ -121,16 +123,16 @@ endclass
 // Collects accepted beats into messages, checks parity, framing and the
 // hold rule, and hands every message to its consumers.
 class eyd_tb_mon;
-  virtual eyd_beat_if vif;
-  string              name;
-  int                 plane;
-  int                 port;
-  bit                 home_drives;  // valid and data come from the home
-  bit                 dma_request;  // DMA write carries a sized payload
-  mailbox #(eyd_tb_msg) out;         // to the agent or DMA model, when set
-  int                 messages;
-  longint unsigned    first_cycle;   // header handshake of the first message
-  longint unsigned    last_header;   // header handshake of the newest message
+  virtual eyd_beat_if   vif;
+  string                name;
+  int                   plane;
+  int                   port;
+  bit                   home_drives;  // valid and data come from the home
+  bit                   dma_request;  // DMA write carries a sized payload
+  mailbox #(eyd_tb_msg) out;  // to the agent or DMA model, when set
+  int                   messages;
+  longint unsigned      first_cycle;  // header handshake of the first message
+  longint unsigned      last_header;  // header handshake of the newest message
 
   function new(virtual eyd_beat_if vif, string name, int plane, int port);
     this.vif = vif;
@@ -153,12 +155,12 @@ class eyd_tb_mon;
   endfunction
 
   task run(eyd_tb_sb sb);
-    eyd_tb_msg  m;
-    int         got;
-    int         want;
-    bit         held;
-    bit [255:0] held_data;
-    bit         held_last;
+    eyd_tb_msg         m;
+    int                got;
+    int                want;
+    bit                held;
+    bit        [255:0] held_data;
+    bit                held_last;
     m = null;
     got = 0;
     want = 1;
@@ -174,8 +176,7 @@ class eyd_tb_mon;
 
       // valid must stay up with stable data until taken
       if (home_drives) begin
-        if (held && !vif.valid)
-          tb_error($sformatf("%s valid dropped before ready", name));
+        if (held && !vif.valid) tb_error($sformatf("%s valid dropped before ready", name));
         else if (held && (vif.data != held_data || vif.last != held_last))
           tb_error($sformatf("%s beat changed while waiting for ready", name));
         held = vif.valid && !vif.ready;
@@ -186,8 +187,8 @@ class eyd_tb_mon;
       if (!(vif.valid && vif.ready)) continue;
 
       if (home_drives && vif.parity != beat_parity(vif.data))
-        tb_error($sformatf("%s parity 0x%02h, data wants 0x%02h", name, vif.parity,
-                           beat_parity(vif.data)));
+        tb_error($sformatf(
+                 "%s parity 0x%02h, data wants 0x%02h", name, vif.parity, beat_parity(vif.data)));
 
       if (got == 0) begin
         m = new();
@@ -210,8 +211,10 @@ class eyd_tb_mon;
 
       if (vif.last != (got == want)) begin
         if (home_drives)
-          tb_error($sformatf("%s last on beat %0d of a %0d-beat %s", name, got, want,
-                             op_name(int'(m.hdr.opcode))));
+          tb_error(
+              $sformatf(
+              "%s last on beat %0d of a %0d-beat %s", name, got, want, op_name(int'(m.hdr.opcode))
+              ));
         if (vif.last) begin
           got = 0;
           continue;

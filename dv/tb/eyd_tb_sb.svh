@@ -7,7 +7,7 @@
 // depend on what it accepted in that cycle, so this order is always valid.
 class eyd_tb_sb;
   typedef struct {
-    int              plane;   // PlReq .. PlDmaRsp, or 16 + memory event
+    int              plane;  // PlReq .. PlDmaRsp, or 16 + memory event
     int              port;
     eyd_tb_msg       m;
     longint unsigned addr;
@@ -16,8 +16,8 @@ class eyd_tb_sb;
   } event_t;
 
   virtual eyd_beat_if clk_vif;
-  event_t             inputs[$];
-  event_t             outputs[$];
+  event_t             inputs   [        $];
+  event_t             outputs  [        $];
   bit                 enabled;
   longint unsigned    calls;
   longint unsigned    lines_out[NumSlices];  // coherent data responses per slice
@@ -41,8 +41,7 @@ class eyd_tb_sb;
     e.line = m.line;
     if (mon.home_drives) outputs.push_back(e);
     else inputs.push_back(e);
-    if (mon.plane == PlRspOut && m.hdr.opcode == OP_DATA_RSP)
-      lines_out[slice_index(e.addr)]++;
+    if (mon.plane == PlRspOut && m.hdr.opcode == OP_DATA_RSP) lines_out[slice_index(e.addr)]++;
   endfunction
 
   function void memory(int slice, int kind, longint unsigned addr, int flag, bit [511:0] line);
@@ -66,9 +65,17 @@ class eyd_tb_sb;
     int rc;
     rc = 0;
     calls++;
+    // the home drops a whole inbound message with a parity error
+    if (e.m != null && e.m.bad_parity && (e.plane == PlReq || e.plane == PlRspIn)) return 0;
     if (verbose)
-      tb_note($sformatf("sb plane %0d port %0d %s addr 0x%010h flag %0d", e.plane, e.port,
-                        e.m != null ? e.m.show() : "", e.addr, e.flag));
+      tb_note($sformatf(
+              "sb plane %0d port %0d %s addr 0x%010h flag %0d",
+              e.plane,
+              e.port,
+              e.m != null ? e.m.show() : "",
+              e.addr,
+              e.flag
+              ));
     case (e.plane)
       PlReq: rc = eyd_ref_request(e.port, e.m.hdr, e.m.line);
       PlDmaReq: begin

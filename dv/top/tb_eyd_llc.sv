@@ -34,77 +34,101 @@ module tb_eyd_llc;
   // Port interfaces
   // ==========================================================================
 
-  eyd_beat_if req_if     [NumAgents]   (.clk(clk), .rst_n(rst_n));
-  eyd_beat_if rsp_in_if  [NumAgents]   (.clk(clk), .rst_n(rst_n));
-  eyd_beat_if fwd_if     [NumAgents]   (.clk(clk), .rst_n(rst_n));
-  eyd_beat_if rsp_out_if [NumAgents]   (.clk(clk), .rst_n(rst_n));
-  eyd_beat_if dma_req_if [NumDmaPorts] (.clk(clk), .rst_n(rst_n));
-  eyd_beat_if dma_rsp_if [NumDmaPorts] (.clk(clk), .rst_n(rst_n));
-  eyd_axi_if  axi_if     [NumSlices]   (.clk(clk), .rst_n(rst_n));
-  eyd_apb_if  apb_if (.clk(clk), .rst_n(rst_n));
+  eyd_beat_if req_if[NumAgents] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  eyd_beat_if rsp_in_if[NumAgents] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  eyd_beat_if fwd_if[NumAgents] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  eyd_beat_if rsp_out_if[NumAgents] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  eyd_beat_if dma_req_if[NumDmaPorts] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  eyd_beat_if dma_rsp_if[NumDmaPorts] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  eyd_axi_if axi_if[NumSlices] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  eyd_apb_if apb_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
-  logic [NumAgents-1:0]                 req_valid;
-  logic [NumAgents-1:0]                 req_ready;
-  logic [NumAgents-1:0][BeatW-1:0]      req_data;
-  logic [NumAgents-1:0][BeatParW-1:0]   req_parity;
-  logic [NumAgents-1:0]                 req_last;
-  logic [NumAgents-1:0]                 rsp_in_valid;
-  logic [NumAgents-1:0]                 rsp_in_ready;
-  logic [NumAgents-1:0][BeatW-1:0]      rsp_in_data;
-  logic [NumAgents-1:0][BeatParW-1:0]   rsp_in_parity;
-  logic [NumAgents-1:0]                 rsp_in_last;
-  logic [NumAgents-1:0]                 fwd_valid;
-  logic [NumAgents-1:0]                 fwd_ready;
-  logic [NumAgents-1:0][BeatW-1:0]      fwd_data;
-  logic [NumAgents-1:0][BeatParW-1:0]   fwd_parity;
-  logic [NumAgents-1:0]                 fwd_last;
-  logic [NumAgents-1:0]                 rsp_out_valid;
-  logic [NumAgents-1:0]                 rsp_out_ready;
-  logic [NumAgents-1:0][BeatW-1:0]      rsp_out_data;
-  logic [NumAgents-1:0][BeatParW-1:0]   rsp_out_parity;
-  logic [NumAgents-1:0]                 rsp_out_last;
+  logic [  NumAgents-1:0]               req_valid;
+  logic [  NumAgents-1:0]               req_ready;
+  logic [  NumAgents-1:0][   BeatW-1:0] req_data;
+  logic [  NumAgents-1:0][BeatParW-1:0] req_parity;
+  logic [  NumAgents-1:0]               req_last;
+  logic [  NumAgents-1:0]               rsp_in_valid;
+  logic [  NumAgents-1:0]               rsp_in_ready;
+  logic [  NumAgents-1:0][   BeatW-1:0] rsp_in_data;
+  logic [  NumAgents-1:0][BeatParW-1:0] rsp_in_parity;
+  logic [  NumAgents-1:0]               rsp_in_last;
+  logic [  NumAgents-1:0]               fwd_valid;
+  logic [  NumAgents-1:0]               fwd_ready;
+  logic [  NumAgents-1:0][   BeatW-1:0] fwd_data;
+  logic [  NumAgents-1:0][BeatParW-1:0] fwd_parity;
+  logic [  NumAgents-1:0]               fwd_last;
+  logic [  NumAgents-1:0]               rsp_out_valid;
+  logic [  NumAgents-1:0]               rsp_out_ready;
+  logic [  NumAgents-1:0][   BeatW-1:0] rsp_out_data;
+  logic [  NumAgents-1:0][BeatParW-1:0] rsp_out_parity;
+  logic [  NumAgents-1:0]               rsp_out_last;
   logic [NumDmaPorts-1:0]               dma_req_valid;
   logic [NumDmaPorts-1:0]               dma_req_ready;
-  logic [NumDmaPorts-1:0][BeatW-1:0]    dma_req_data;
+  logic [NumDmaPorts-1:0][   BeatW-1:0] dma_req_data;
   logic [NumDmaPorts-1:0][BeatParW-1:0] dma_req_parity;
   logic [NumDmaPorts-1:0]               dma_req_last;
   logic [NumDmaPorts-1:0]               dma_rsp_valid;
   logic [NumDmaPorts-1:0]               dma_rsp_ready;
-  logic [NumDmaPorts-1:0][BeatW-1:0]    dma_rsp_data;
+  logic [NumDmaPorts-1:0][   BeatW-1:0] dma_rsp_data;
   logic [NumDmaPorts-1:0][BeatParW-1:0] dma_rsp_parity;
   logic [NumDmaPorts-1:0]               dma_rsp_last;
 
-  logic [NumSlices-1:0]                 m_axi_arvalid;
-  logic [NumSlices-1:0]                 m_axi_arready;
-  logic [NumSlices-1:0][AxiIdW-1:0]     m_axi_arid;
-  logic [NumSlices-1:0][AddrW-1:0]      m_axi_araddr;
-  logic [NumSlices-1:0][7:0]            m_axi_arlen;
-  logic [NumSlices-1:0][2:0]            m_axi_arsize;
-  logic [NumSlices-1:0][1:0]            m_axi_arburst;
-  logic [NumSlices-1:0]                 m_axi_rvalid;
-  logic [NumSlices-1:0]                 m_axi_rready;
-  logic [NumSlices-1:0][AxiIdW-1:0]     m_axi_rid;
-  logic [NumSlices-1:0][AxiDataW-1:0]   m_axi_rdata;
-  logic [NumSlices-1:0][1:0]            m_axi_rresp;
-  logic [NumSlices-1:0]                 m_axi_rlast;
-  logic [NumSlices-1:0]                 m_axi_ruser;
-  logic [NumSlices-1:0]                 m_axi_awvalid;
-  logic [NumSlices-1:0]                 m_axi_awready;
-  logic [NumSlices-1:0][AxiIdW-1:0]     m_axi_awid;
-  logic [NumSlices-1:0][AddrW-1:0]      m_axi_awaddr;
-  logic [NumSlices-1:0][7:0]            m_axi_awlen;
-  logic [NumSlices-1:0][2:0]            m_axi_awsize;
-  logic [NumSlices-1:0][1:0]            m_axi_awburst;
-  logic [NumSlices-1:0]                 m_axi_wvalid;
-  logic [NumSlices-1:0]                 m_axi_wready;
-  logic [NumSlices-1:0][AxiDataW-1:0]   m_axi_wdata;
-  logic [NumSlices-1:0][AxiStrbW-1:0]   m_axi_wstrb;
-  logic [NumSlices-1:0]                 m_axi_wlast;
-  logic [NumSlices-1:0]                 m_axi_wuser;
-  logic [NumSlices-1:0]                 m_axi_bvalid;
-  logic [NumSlices-1:0]                 m_axi_bready;
-  logic [NumSlices-1:0][AxiIdW-1:0]     m_axi_bid;
-  logic [NumSlices-1:0][1:0]            m_axi_bresp;
+  logic [  NumSlices-1:0]               m_axi_arvalid;
+  logic [  NumSlices-1:0]               m_axi_arready;
+  logic [  NumSlices-1:0][  AxiIdW-1:0] m_axi_arid;
+  logic [  NumSlices-1:0][   AddrW-1:0] m_axi_araddr;
+  logic [  NumSlices-1:0][         7:0] m_axi_arlen;
+  logic [  NumSlices-1:0][         2:0] m_axi_arsize;
+  logic [  NumSlices-1:0][         1:0] m_axi_arburst;
+  logic [  NumSlices-1:0]               m_axi_rvalid;
+  logic [  NumSlices-1:0]               m_axi_rready;
+  logic [  NumSlices-1:0][  AxiIdW-1:0] m_axi_rid;
+  logic [  NumSlices-1:0][AxiDataW-1:0] m_axi_rdata;
+  logic [  NumSlices-1:0][         1:0] m_axi_rresp;
+  logic [  NumSlices-1:0]               m_axi_rlast;
+  logic [  NumSlices-1:0]               m_axi_ruser;
+  logic [  NumSlices-1:0]               m_axi_awvalid;
+  logic [  NumSlices-1:0]               m_axi_awready;
+  logic [  NumSlices-1:0][  AxiIdW-1:0] m_axi_awid;
+  logic [  NumSlices-1:0][   AddrW-1:0] m_axi_awaddr;
+  logic [  NumSlices-1:0][         7:0] m_axi_awlen;
+  logic [  NumSlices-1:0][         2:0] m_axi_awsize;
+  logic [  NumSlices-1:0][         1:0] m_axi_awburst;
+  logic [  NumSlices-1:0]               m_axi_wvalid;
+  logic [  NumSlices-1:0]               m_axi_wready;
+  logic [  NumSlices-1:0][AxiDataW-1:0] m_axi_wdata;
+  logic [  NumSlices-1:0][AxiStrbW-1:0] m_axi_wstrb;
+  logic [  NumSlices-1:0]               m_axi_wlast;
+  logic [  NumSlices-1:0]               m_axi_wuser;
+  logic [  NumSlices-1:0]               m_axi_bvalid;
+  logic [  NumSlices-1:0]               m_axi_bready;
+  logic [  NumSlices-1:0][  AxiIdW-1:0] m_axi_bid;
+  logic [  NumSlices-1:0][         1:0] m_axi_bresp;
   logic                                 irq;
 
   // ==========================================================================
@@ -206,82 +230,82 @@ module tb_eyd_llc;
   // ==========================================================================
 
   eyd_llc #(
-    .Sets(TbSets)
+      .Sets(TbSets)
   ) u_dut (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .req_valid     (req_valid),
-    .req_ready     (req_ready),
-    .req_data      (req_data),
-    .req_parity    (req_parity),
-    .req_last      (req_last),
-    .rsp_in_valid  (rsp_in_valid),
-    .rsp_in_ready  (rsp_in_ready),
-    .rsp_in_data   (rsp_in_data),
-    .rsp_in_parity (rsp_in_parity),
-    .rsp_in_last   (rsp_in_last),
-    .fwd_valid     (fwd_valid),
-    .fwd_ready     (fwd_ready),
-    .fwd_data      (fwd_data),
-    .fwd_parity    (fwd_parity),
-    .fwd_last      (fwd_last),
-    .rsp_out_valid (rsp_out_valid),
-    .rsp_out_ready (rsp_out_ready),
-    .rsp_out_data  (rsp_out_data),
-    .rsp_out_parity(rsp_out_parity),
-    .rsp_out_last  (rsp_out_last),
-    .dma_req_valid (dma_req_valid),
-    .dma_req_ready (dma_req_ready),
-    .dma_req_data  (dma_req_data),
-    .dma_req_parity(dma_req_parity),
-    .dma_req_last  (dma_req_last),
-    .dma_rsp_valid (dma_rsp_valid),
-    .dma_rsp_ready (dma_rsp_ready),
-    .dma_rsp_data  (dma_rsp_data),
-    .dma_rsp_parity(dma_rsp_parity),
-    .dma_rsp_last  (dma_rsp_last),
-    .m_axi_arvalid (m_axi_arvalid),
-    .m_axi_arready (m_axi_arready),
-    .m_axi_arid    (m_axi_arid),
-    .m_axi_araddr  (m_axi_araddr),
-    .m_axi_arlen   (m_axi_arlen),
-    .m_axi_arsize  (m_axi_arsize),
-    .m_axi_arburst (m_axi_arburst),
-    .m_axi_rvalid  (m_axi_rvalid),
-    .m_axi_rready  (m_axi_rready),
-    .m_axi_rid     (m_axi_rid),
-    .m_axi_rdata   (m_axi_rdata),
-    .m_axi_rresp   (m_axi_rresp),
-    .m_axi_rlast   (m_axi_rlast),
-    .m_axi_ruser   (m_axi_ruser),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_awid    (m_axi_awid),
-    .m_axi_awaddr  (m_axi_awaddr),
-    .m_axi_awlen   (m_axi_awlen),
-    .m_axi_awsize  (m_axi_awsize),
-    .m_axi_awburst (m_axi_awburst),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_wdata   (m_axi_wdata),
-    .m_axi_wstrb   (m_axi_wstrb),
-    .m_axi_wlast   (m_axi_wlast),
-    .m_axi_wuser   (m_axi_wuser),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .m_axi_bid     (m_axi_bid),
-    .m_axi_bresp   (m_axi_bresp),
-    .psel          (apb_if.psel),
-    .penable       (apb_if.penable),
-    .pwrite        (apb_if.pwrite),
-    .paddr         (apb_if.paddr),
-    .pwdata        (apb_if.pwdata),
-    .pstrb         (apb_if.pstrb),
-    .pprot         (apb_if.pprot),
-    .pready        (apb_if.pready),
-    .prdata        (apb_if.prdata),
-    .pslverr       (apb_if.pslverr),
-    .irq           (irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (req_valid),
+      .req_ready     (req_ready),
+      .req_data      (req_data),
+      .req_parity    (req_parity),
+      .req_last      (req_last),
+      .rsp_in_valid  (rsp_in_valid),
+      .rsp_in_ready  (rsp_in_ready),
+      .rsp_in_data   (rsp_in_data),
+      .rsp_in_parity (rsp_in_parity),
+      .rsp_in_last   (rsp_in_last),
+      .fwd_valid     (fwd_valid),
+      .fwd_ready     (fwd_ready),
+      .fwd_data      (fwd_data),
+      .fwd_parity    (fwd_parity),
+      .fwd_last      (fwd_last),
+      .rsp_out_valid (rsp_out_valid),
+      .rsp_out_ready (rsp_out_ready),
+      .rsp_out_data  (rsp_out_data),
+      .rsp_out_parity(rsp_out_parity),
+      .rsp_out_last  (rsp_out_last),
+      .dma_req_valid (dma_req_valid),
+      .dma_req_ready (dma_req_ready),
+      .dma_req_data  (dma_req_data),
+      .dma_req_parity(dma_req_parity),
+      .dma_req_last  (dma_req_last),
+      .dma_rsp_valid (dma_rsp_valid),
+      .dma_rsp_ready (dma_rsp_ready),
+      .dma_rsp_data  (dma_rsp_data),
+      .dma_rsp_parity(dma_rsp_parity),
+      .dma_rsp_last  (dma_rsp_last),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axi_ruser   (m_axi_ruser),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wuser   (m_axi_wuser),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .psel          (apb_if.psel),
+      .penable       (apb_if.penable),
+      .pwrite        (apb_if.pwrite),
+      .paddr         (apb_if.paddr),
+      .pwdata        (apb_if.pwdata),
+      .pstrb         (apb_if.pstrb),
+      .pprot         (apb_if.pprot),
+      .pready        (apb_if.pready),
+      .prdata        (apb_if.prdata),
+      .pslverr       (apb_if.pslverr),
+      .irq           (irq)
   );
 
   // ==========================================================================
@@ -301,12 +325,17 @@ module tb_eyd_llc;
 
   always @(posedge clk) begin
     if (!rst_n && (|req_ready || |rsp_in_ready || |dma_req_ready))
-      tb_error($sformatf("port ready while rst_n is low: req 0x%03h rsp_in 0x%03h dma 0x%01h",
-                         req_ready, rsp_in_ready, dma_req_ready));
+      tb_error($sformatf(
+               "port ready while rst_n is low: req 0x%03h rsp_in 0x%03h dma 0x%01h",
+               req_ready,
+               rsp_in_ready,
+               dma_req_ready
+               ));
     if (!rst_n && !rst_n_q && eyd_tb_pkg::cycle > 1 && (|fwd_valid || |rsp_out_valid || |dma_rsp_valid || |m_axi_arvalid ||
                    |m_axi_awvalid || |m_axi_wvalid || |m_axi_rready || |m_axi_bready))
       tb_error("valid or AXI ready output high while rst_n is low");
-    if (!rst_n && !rst_n_q && eyd_tb_pkg::cycle > 1 && (apb_if.pready || irq)) tb_error("pready or irq high while rst_n is low");
+    if (!rst_n && !rst_n_q && eyd_tb_pkg::cycle > 1 && (apb_if.pready || irq))
+      tb_error("pready or irq high while rst_n is low");
   end
 
   // ==========================================================================
@@ -321,7 +350,7 @@ module tb_eyd_llc;
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke_reset";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("TIMEOUT=%d", timeout_cycles)) timeout_cycles = 400000;
+    if (!$value$plusargs("TIMEOUT=%d", timeout_cycles)) timeout_cycles = 150000;
     eyd_tb_pkg::test_name = name;
     eyd_tb_pkg::sets = TbSets;
     void'($urandom(seed));
