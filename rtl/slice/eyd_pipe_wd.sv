@@ -261,6 +261,9 @@ module eyd_pipe_wd
     fwd_msg.opcode    = d2_ctl.fwd_opcode;
     fwd_msg.dest      = d2_ctl.fwd_dest;
     fwd_msg.tid       = {SliceId, d2_ctl.fwd_victim ? d2_ctl.vic_trk : d2_ctl.op.trk};
+
+    // a Put-Ack answers the agent's own request, so it echoes the agent's tag
+    if (d2_ctl.fwd_opcode == OP_PUT_ACK) fwd_msg.tid = d2_ctl.op.tid;
     fwd_msg.addr      = {d2_ctl.fwd_victim ? d2_ctl.vic_line : d2_ctl.op.line, LineOffW'(0)};
     fwd_msg.inv_slice = SliceId;
     fwd_msg.inv_set   = d2_ctl.set;
