@@ -5,8 +5,8 @@
 MUT_BUILD    := $(BUILD)/mut
 FORMAL_BUILD := $(MUT_BUILD)/formal
 
-# run-mutants stays out of TESTS until every enabled row is killed or
-# waived.
+# the mutants of every unit whose own tests pass run with the tests
+TESTS += mutants
 
 .PHONY: run-mutants formal formal-bmc formal-cover formal-sva
 
