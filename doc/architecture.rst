@@ -158,8 +158,11 @@ with its address at P, and its data follows from the W read. A victim with
 private copies also gets a reserved tracker, placed at the head of the victim
 line's chain and holding the victim's transient state, because its way now
 belongs to the new line. An operation on the victim line that is already
-between A and P finds the victim tag in the bypass, sees that it is no longer
-the head, and parks.
+between A and P asks the tracker file at P whether a live victim tracker
+(or the one taken in the cycle before) now holds its line. If one does, the
+op is no longer the head and parks, and the victim tracker wakes it when it
+retires. The pipeline model found that a check made only from victim tags in
+the bypass misses a replay that arrives after the tag write has landed.
 
 Responses
 ---------

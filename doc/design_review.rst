@@ -11,7 +11,8 @@ The microarchitecture was reviewed before design work by reviewers who had
 only the requirements and the plan. Each finding below was shown with a
 concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
-for them. The specification that results is
+for them, and rows DR-24 and DR-25 two faults that the pipeline model found
+in the plan. The specification that results is
 ``doc/interface.rst``, and the microarchitecture is ``doc/architecture.rst``.
 
 The last column names the test or run meant to cover each case. A name marked
@@ -43,8 +44,7 @@ The following table lists the findings.
        own timeout would. A line the fenced agent owns in E or M is completed
        from the LLC copy and poisoned, at once or when it is next used.
      - ``proto_table`` (fenced-owner cells), ``trk_unit``,
-       ``dr01_two_forwards_silent_owner`` (not yet written),
-       ``rogue_agents`` (not yet written)
+       ``dr01_two_forwards_silent_owner``, ``rogue_agents``
    * - DR-02
      - A coherent DMA write invalidates sharers 0 and 9. Rogue agent 9
        answers with Data carrying the right tracker ID, the pending mask takes
@@ -54,8 +54,7 @@ The following table lists the findings.
      - Each tracker names the one agent allowed to send Data. Sharers may
        only send Inv-Ack. Any other response is unexpected, dropped and
        logged.
-     - ``trk_unit``, ``dr02_data_from_sharer`` (not yet written),
-       ``rogue_agents`` (not yet written)
+     - ``trk_unit``, ``dr02_data_from_sharer``, ``rogue_agents``
    * - DR-03
      - A byte-masked DMA write hits way 3 and reads it. In the next slot a
        miss in the same set, whose partition allows only way 3, takes way 3
@@ -65,8 +64,8 @@ The following table lists the findings.
      - high
      - A merge write takes three slots: the read, an empty slot, the write.
      - ``proto_table`` (merge-write cells),
-       ``dr03_masked_write_one_way_partition`` (not yet written), pipeline
-       model (not yet written)
+       ``dr03_masked_write_one_way_partition``, ``slice_dma_mask``,
+       pipeline model (``make model``)
    * - DR-04
      - Agent 9 is fenced while it holds X in S. Core 0 takes X in M and
        writes it. Software releases agent 9, which still holds stale X. A
@@ -77,7 +76,6 @@ The following table lists the findings.
        waits until no tracker names the agent. A fenced requester is left out
        of the directory and gets an error response.
      - ``proto_table`` (release cells), ``dr04_fence_release_first_access``
-       (not yet written)
    * - DR-05
      - A dirty victim's write gets SLVERR and its entry is freed. A later miss
        reads the old line from memory with OKAY and serves it unpoisoned.
@@ -94,8 +92,9 @@ The following table lists the findings.
      - high
      - Every directory and RRIP write is merged into each op that read the
        same set before it landed, whatever the op's stage or stall.
-     - pipeline model (not yet written), ``dr06_bypass_under_stall`` (not yet
-       written)
+     - pipeline model (``make model``, with a cycle-counting variant that
+       must fail), ``dr06_bypass_under_stall``, ``model_bypass_stall``,
+       ``slice_stall``
    * - DR-07
      - B's GetS hits in S and its data leaves on the response plane. D's GetM
        sends Inv to B on the forward plane, which overtakes the data. B acks,
@@ -143,8 +142,9 @@ The following table lists the findings.
        back-to-back same-set issue.
      - high
      - P only decides. Encode and array writes move to W, which the bypass
-       covers. Younger ops check the victim tags in the bypass themselves.
-     - synthesis (``make synth``, not yet written)
+       covers. A younger op learns at P from the tracker file whether a
+       victim tracker now heads its line (see DR-24).
+     - synthesis (``make synth``, no result obtained yet)
    * - DR-13
      - A data array write sourced from a buffer read in the same stage has
        no data at the write edge, so every buffer-sourced write hides a
@@ -152,14 +152,14 @@ The following table lists the findings.
      - high
      - The line buffer is read in P. The merge write follows two slots
        behind its read.
-     - synthesis (``make synth``, not yet written), pipeline model (not yet
-       written)
+     - synthesis (``make synth``, no result obtained yet), pipeline model
+       (``make model``)
    * - DR-14
      - A PutM in stage A and an owner Data response in the same cycle both
        need the one write port of the line buffer.
      - medium
      - The response wins and A holds for a cycle.
-     - ``dr14_putm_and_data_same_cycle`` (not yet written)
+     - ``dr14_putm_and_owner_data_same_cycle``
    * - DR-15
      - Two slow rogue agents each keep many requests chained on one line and
        answer each forward just before the timeout, so a conforming request
@@ -168,7 +168,7 @@ The following table lists the findings.
      - One live request per source and line. A second gets an error response
        and ERR_DUPLICATE.
      - ``proto_table`` (duplicate cells), ``dr15_duplicate_request``,
-       ``rogue_agents`` (not yet written)
+       ``rogue_agents``
    * - DR-16
      - The partition ID is taken unchecked from the header, so a rogue agent
        can evict lines from any partition's ways.
@@ -184,7 +184,7 @@ The following table lists the findings.
      - Forward timeout of 1,024 cycles and egress timeout of 512 after reset,
        with the rule that a conforming agent answers within the forward
        timeout.
-     - ``mesi_random`` at full load with no timeout
+     - ``dr17_full_load_no_timeout``, ``mesi_random``
    * - DR-18
      - A core still listed as a stale sharer of X sends GetS and acks at once
        an Inv of an older eviction that arrives first (IS_D_I). Its GetS is
@@ -209,7 +209,8 @@ The following table lists the findings.
        leaves V, dirty if the data was dirty), leaves the requester out and
        sends it an error response.
      - ``proto_table`` (requester-fenced cells),
-       ``dr19_fenced_requester_owner_data`` (not yet written)
+       ``mem_fence``, ``dr19_fenced_requester_owner_data`` (not yet
+       written)
    * - DR-20
      - An E or M copy is lost to a timeout, fence, victim recall or release
        sweep while the LLC copy is clean. Only the poison bit is set, so the
@@ -219,7 +220,7 @@ The following table lists the findings.
      - A lost copy sets the dirty bit together with the poison bit, so the
        eviction writes the line with ``wuser`` poison.
      - ``proto_table`` (timeout and release cells), ``proto_corner``,
-       ``dr20_lost_copy_evict_reread`` (not yet written)
+       ``mem_loss``, ``dr20_lost_copy_evict_reread`` (not yet written)
    * - DR-21
      - Memory answers both a write and its poisoned repeat with SLVERR. Under
        the rule of DR-05 the entry waits for OKAY forever. After 48 such
@@ -230,7 +231,8 @@ The following table lists the findings.
        poisoned. A full table merges the new line into the record with the
        nearest base, widened to the smallest aligned power-of-two block
        covering both. LOST_CLEAR empties the table.
-     - ``dr21_write_fails_twice`` (not yet written)
+     - ``mem_retry``, ``mem_lost``, ``mem_wb_order``,
+       ``dr21_write_fails_twice`` (not yet written)
    * - DR-22
      - An agent takes one beat just before each egress timeout expires. It
        never stays idle for a whole timeout, yet holds its queue full almost
@@ -240,8 +242,8 @@ The following table lists the findings.
        is full and its head beat is refused, -16 for each beat taken, floor
        0. The agent is fenced when the counter reaches EGRESS_TIMEOUT. A
        conforming agent takes a beat at least every 16 cycles.
-     - ``dr22_slow_drain`` (not yet written), ``rogue_agents`` (not yet
-       written)
+     - ``top_egress`` (drain counter against a model),
+       ``dr22_slow_drain`` (not yet written)
    * - DR-23
      - A double-bit tag error hits a way holding a dirty line. The set recall
        rewrites the set as invalid, the dirty data is lost, and a later miss
@@ -251,4 +253,28 @@ The following table lists the findings.
        While it is set, memory fills for the set are poisoned. LOSS_CLEAR
        clears it.
      - ``proto_corner`` (dirty victim tag error cells), ``proto_table``
-       (loss clear cell), ``dr23_tag_error_dirty_reread`` (not yet written)
+       (loss clear cell), ``mem_loss``, ``dr23_tag_error_dirty_reread``
+       (not yet written)
+   * - DR-24
+     - Found by the pipeline model. A woken replay enters stage A one cycle
+       after a miss in P chose its line as victim. Replays do no same-line
+       lookup, and the victim tag has left the bypass once its tag write
+       lands, so the replay misses and installs a second copy while the
+       recall is still open.
+     - high
+     - Whether a victim tracker heads the op's line is looked up in the
+       tracker file at P (live victim trackers, and the one taken in the
+       cycle before), not taken from victim tags in the bypass.
+     - pipeline model (``make model``, with a bypass-only head check that
+       must fail), ``slice_victim_replay``, ``model_victim_replay``
+   * - DR-25
+     - Found by the pipeline model. An op picks up a victim tag from the
+       bypass, the owner answers the recall at once, and the victim tracker
+       retires before the op reaches P. The op parks behind a tracker that
+       no longer exists and is never woken.
+     - high
+     - The head check of DR-24 sees only live victim trackers. A retiring
+       victim tracker wakes the head of its line, which may already be in
+       the pipeline and then proceeds.
+     - pipeline model (``make model``), ``slice_victim_stale_park``,
+       ``model_victim_stale_park``
