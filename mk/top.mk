@@ -2,9 +2,9 @@
 # top.mk : top-level port unit tests
 # ============================================================================
 
-TESTS += top_ingress top_egress top_dma top_regs top_llc
+TESTS += top_ingress top_egress top_dma top_regs top_xbar top_llc top_llc_traffic
 
-TOP_DIR := $(BUILD)/top
+TOP_DIR := $(BUILD)/topfix
 
 # shared sources of every top unit test, checkers bound in
 TOP_BASE := rtl/pkg/eyd_pkg.sv \
@@ -19,6 +19,7 @@ TOP_SRC_egress  := rtl/top/eyd_fwd_fanout.sv rtl/top/eyd_egress.sv \
 TOP_SRC_dma     := rtl/top/eyd_dma_port.sv rtl/check/eyd_dma_port_chk.sv
 TOP_SRC_regs    := rtl/top/eyd_err_agg.sv rtl/top/eyd_regs.sv \
   rtl/check/eyd_err_agg_chk.sv rtl/check/eyd_regs_chk.sv
+TOP_SRC_xbar    := rtl/top/eyd_xbar.sv rtl/check/eyd_xbar_chk.sv
 
 # testbenches assign their models blocking and leave some DUT outputs open
 TOP_WAIVE := -Wno-fatal -Wno-lint -Wno-style
@@ -51,7 +52,7 @@ run-top_$(1):
 	  exit 1
 endef
 
-$(foreach u,ingress egress dma regs,$(eval $(call top_test,$(u))))
+$(foreach u,ingress egress dma regs xbar,$(eval $(call top_test,$(u))))
 
 # ============================================================================
 # Block smoke test through the top-level ports, layout set count
@@ -83,5 +84,22 @@ run-top_llc:
 	  case "$$result" in \
 	    "TEST FAILED top_llc"*) echo "$$result" ;; \
 	    *) echo "TEST FAILED top_llc: no result line (exit $$status)" ;; \
+	  esac; \
+	  exit 1
+
+# same build, with every agent and DMA port running at once
+run-top_llc_traffic:
+	@$(MAKE) --no-print-directory $(TOP_DIR)/llc/sim || { echo "TEST FAILED top_llc_traffic: build error"; exit 1; }
+	@$(TOP_DIR)/llc/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) +traffic \
+	  > $(TOP_DIR)/llc/traffic.txt 2>&1; \
+	  status=$$?; \
+	  grep -v '^TEST ' $(TOP_DIR)/llc/traffic.txt | grep -v '^- ' ; \
+	  result=$$(grep '^TEST ' $(TOP_DIR)/llc/traffic.txt | tail -n 1); \
+	  if [ $$status -eq 0 ] && [ "$$result" = "TEST PASSED top_llc_traffic" ]; then \
+	    echo "$$result"; exit 0; \
+	  fi; \
+	  case "$$result" in \
+	    "TEST FAILED top_llc_traffic"*) echo "$$result" ;; \
+	    *) echo "TEST FAILED top_llc_traffic: no result line (exit $$status)" ;; \
 	  esac; \
 	  exit 1

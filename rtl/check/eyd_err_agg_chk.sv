@@ -29,6 +29,11 @@ module eyd_err_agg_chk
   end
 
   for (genvar i = 0; i < NumSrc; i++) begin : g_src
+    a_ev_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ev_valid[i]));
+    a_ev_class :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ev_valid[i] |-> 32'(ev[i].cls) < NumErrClasses);
     a_ev_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
                      ev_valid[i] && !ev_ready[i] |=> ev_valid[i] && $stable(

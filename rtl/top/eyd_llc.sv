@@ -92,7 +92,7 @@ module eyd_llc
     output logic                                 irq
 );
 
-  localparam int unsigned NumErrSrc = 3 * NumAgents + NumDmaPorts + 2 * NumAgents + NumSlices;
+  localparam int unsigned NumErrSrc = 4 * NumAgents + NumDmaPorts + NumSlices;
 
   // ==========================================================================
   // Registers and error log
@@ -224,6 +224,11 @@ module eyd_llc
   localparam int unsigned EvFwdOut = EvDmaIn + NumDmaPorts;
   localparam int unsigned EvRspOut = EvFwdOut + NumAgents;
   localparam int unsigned EvSlice = EvRspOut + NumAgents;
+
+  // every merge input must have a driver
+  if (EvSlice + NumSlices != NumErrSrc) begin : g_err_src_count
+    $error("error source count does not match the sources wired");
+  end
 
   // ==========================================================================
   // Ingress

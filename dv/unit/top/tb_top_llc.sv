@@ -15,6 +15,7 @@ module tb_top_llc;
 
   int errors = 0;
   int cycle = 0;
+  string test_name = "top_llc";
 
   task automatic fail(input string what);
     errors++;
@@ -23,8 +24,8 @@ module tb_top_llc;
 
   always @(posedge clk) begin
     cycle++;
-    if (cycle > 20000) begin
-      $display("TEST FAILED top_llc: watchdog");
+    if (cycle > (test_name == "top_llc" ? 20000 : 100000)) begin
+      $display("TEST FAILED %s: watchdog", test_name);
       $fatal(1);
     end
   end
@@ -197,6 +198,14 @@ module tb_top_llc;
     return l;
   endfunction
 
+  // lines written back over AXI
+  logic [511:0] axi_mem[logic [33:0]];
+
+  function automatic logic [511:0] axi_line(input logic [39:0] addr);
+    if (axi_mem.exists(addr[39:6])) return axi_mem[addr[39:6]];
+    return mem_line(addr);
+  endfunction
+
   typedef struct {
     logic [5:0]  id;
     logic [39:0] addr;
@@ -206,6 +215,10 @@ module tb_top_llc;
   rd_t rd_q[NumSlices][$];
   int rd_beat[NumSlices];
   int writes = 0;
+  logic [39:0] aw_q[NumSlices][$];
+  logic [511:0] w_q[NumSlices][$];
+  logic [511:0] w_line[NumSlices];
+  int w_beat[NumSlices];
 
   always @(negedge clk) begin
     m_axi_arready = '1;
@@ -216,7 +229,7 @@ module tb_top_llc;
         m_axi_rvalid[s] = 1'b0;
         if (rd_q[s].size() > 0 && rd_q[s][0].due <= cycle) begin
           logic [511:0] l;
-          l               = mem_line(rd_q[s][0].addr);
+          l               = axi_line(rd_q[s][0].addr);
           m_axi_rvalid[s] = 1'b1;
           m_axi_rid[s]    = rd_q[s][0].id;
           m_axi_rdata[s]  = l[256*rd_beat[s]+:256];
@@ -245,15 +258,29 @@ module tb_top_llc;
           rd_beat[s] = 1;
         end
       end
-      if (rst_n && m_axi_wvalid[s] && m_axi_wready[s] && m_axi_wlast[s]) writes++;
+      if (rst_n && m_axi_awvalid[s] && m_axi_awready[s]) aw_q[s].push_back(m_axi_awaddr[s]);
+      if (rst_n && m_axi_wvalid[s] && m_axi_wready[s]) begin
+        w_line[s][256*w_beat[s]+:256] = m_axi_wdata[s];
+        if (m_axi_wlast[s]) begin
+          writes++;
+          w_q[s].push_back(w_line[s]);
+          w_beat[s] = 0;
+        end else begin
+          w_beat[s] = 1;
+        end
+      end
+      while (aw_q[s].size() > 0 && w_q[s].size() > 0) begin
+        logic [39:0] a;
+        a = aw_q[s].pop_front();
+        axi_mem[a[39:6]] = w_q[s].pop_front();
+      end
     end
   end
 
-  // one write response per write, in order
+  // one write response per write, in order, counted at the clock edge
   int b_pending[NumSlices];
   always @(negedge clk) begin
     for (int s = 0; s < NumSlices; s++) begin
-      if (m_axi_bvalid[s] && m_axi_bready[s]) b_pending[s]--;
       m_axi_bvalid[s] = (b_pending[s] > 0);
       m_axi_bid[s]    = '0;
       m_axi_bresp[s]  = 2'b00;
@@ -261,6 +288,7 @@ module tb_top_llc;
   end
   always @(posedge clk) begin
     for (int s = 0; s < NumSlices; s++) begin
+      if (rst_n && m_axi_bvalid[s] && m_axi_bready[s]) b_pending[s]--;
       if (rst_n && m_axi_awvalid[s] && m_axi_awready[s]) b_pending[s]++;
     end
   end
@@ -318,6 +346,290 @@ module tb_top_llc;
   endtask
 
   // ==========================================================================
+  // Traffic from every agent and DMA port
+  // ==========================================================================
+
+  typedef struct {
+    logic [255:0] hdr;
+    logic [511:0] line;
+  } got_t;
+
+  got_t got_rsp[NumAgents][$];
+  got_t got_fwd[NumAgents][$];
+  got_t got_dma[NumDmaPorts][$];
+  got_t part_rsp[NumAgents];
+  got_t part_dma[NumDmaPorts];
+  int beat_rsp[NumAgents];
+  int beat_dma[NumDmaPorts];
+  bit traffic_on = 1'b0;
+
+  // expected line contents, memory data until written
+  logic [511:0] image[logic [33:0]];
+
+  function automatic logic [511:0] image_line(input logic [39:0] addr);
+    if (image.exists(addr[39:6])) return image[addr[39:6]];
+    return mem_line(addr);
+  endfunction
+
+  // output monitors
+  always @(posedge clk) begin
+    if (rst_n && traffic_on) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        if (fwd_valid[a] && fwd_ready[a]) begin
+          got_t g;
+          if (fwd_parity[a] != tb_parity(fwd_data[a]))
+            fail($sformatf("agent %0d: forward parity", a));
+          g.hdr  = fwd_data[a];
+          g.line = '0;
+          got_fwd[a].push_back(g);
+        end
+        if (rsp_out_valid[a] && rsp_out_ready[a]) begin
+          if (rsp_out_parity[a] != tb_parity(rsp_out_data[a]))
+            fail($sformatf("agent %0d: response parity", a));
+          if (beat_rsp[a] == 0) part_rsp[a].hdr = rsp_out_data[a];
+          else part_rsp[a].line[256*(beat_rsp[a]-1)+:256] = rsp_out_data[a];
+          beat_rsp[a]++;
+          if (rsp_out_last[a]) begin
+            got_rsp[a].push_back(part_rsp[a]);
+            beat_rsp[a] = 0;
+          end
+        end
+      end
+      for (int p = 0; p < NumDmaPorts; p++) begin
+        if (dma_rsp_valid[p] && dma_rsp_ready[p]) begin
+          if (dma_rsp_parity[p] != tb_parity(dma_rsp_data[p]))
+            fail($sformatf("DMA port %0d: response parity", p));
+          if (beat_dma[p] == 0) part_dma[p].hdr = dma_rsp_data[p];
+          else part_dma[p].line[256*(beat_dma[p]-1)+:256] = dma_rsp_data[p];
+          beat_dma[p]++;
+          if (dma_rsp_last[p]) begin
+            got_dma[p].push_back(part_dma[p]);
+            beat_dma[p] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  // output backpressure, well inside the egress drain rule
+  always @(negedge clk) begin
+    if (traffic_on) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        fwd_ready[a]     = ($urandom_range(3) != 0);
+        rsp_out_ready[a] = ($urandom_range(3) != 0);
+      end
+      for (int p = 0; p < NumDmaPorts; p++) dma_rsp_ready[p] = ($urandom_range(3) != 0);
+    end
+  end
+
+  task automatic send_msg(input int a, input logic [255:0] hdr, input bit with_data,
+                          input logic [511:0] line);
+    int beats;
+    beats = with_data ? 3 : 1;
+    for (int b = 0; b < beats; b++) begin
+      @(negedge clk);
+      req_valid[a]  = 1'b1;
+      req_data[a]   = (b == 0) ? hdr : line[256*(b-1)+:256];
+      req_parity[a] = tb_parity(req_data[a]);
+      req_last[a]   = (b == beats - 1);
+      do @(posedge clk); while (!req_ready[a]);
+    end
+    @(negedge clk);
+    req_valid[a] = 1'b0;
+  endtask
+
+  // kind 0: responses, 1: forwards, 2: DMA responses
+  task automatic wait_got(input int kind, input int index, input string who, output bit ok,
+                          output got_t g);
+    int start;
+    int size;
+    start = cycle;
+    forever begin
+      size = (kind == 0) ? got_rsp[index].size() :
+             (kind == 1) ? got_fwd[index].size() : got_dma[index].size();
+      if (size != 0 || cycle - start >= 4000) break;
+      @(posedge clk);
+    end
+    ok = (size != 0);
+    if (!ok) begin
+      fail($sformatf("%s: no answer within 4000 cycles", who));
+      return;
+    end
+    if (kind == 0) g = got_rsp[index].pop_front();
+    else if (kind == 1) g = got_fwd[index].pop_front();
+    else g = got_dma[index].pop_front();
+  endtask
+
+  // GetM, PutM with new data, then GetS reading it back, on lines of its own
+  task automatic agent_run(input int a);
+    for (int k = 0; k < 6; k++) begin
+      logic [ 39:0] addr;
+      logic [511:0] line;
+      logic [  7:0] tid;
+      got_t         g;
+      bit           ok;
+      addr = 40'h10_0000_0000 + 40'(a) * 40'h1_0000 + 40'(k) * 40'h140;
+      tid  = 8'(16 * k);
+
+      send_msg(a, tb_hdr(OP_GETM, 4'(a), tid, 3'd0, addr), 1'b0, '0);
+      wait_got(0, a, $sformatf("agent %0d GetM %h", a, addr), ok, g);
+      if (!ok) return;
+      if (g.hdr[7:0] != OP_DATA_RSP || g.hdr[23:16] != tid || g.hdr[71:32] != addr ||
+          g.hdr[30:29] != GRANT_M || g.hdr[27])
+        fail($sformatf("agent %0d GetM: response header %h", a, g.hdr[71:0]));
+      if (g.line != image_line(addr)) fail($sformatf("agent %0d GetM %h: data", a, addr));
+
+      for (int w = 0; w < 16; w++) line[32*w+:32] = $urandom;
+      send_msg(a, tb_hdr(OP_PUTM, 4'(a), tid + 8'd1, 3'd0, addr, 0, 0, 0, 0, 1), 1'b1, line);
+      wait_got(1, a, $sformatf("agent %0d PutM %h", a, addr), ok, g);
+      if (!ok) return;
+      if (g.hdr[7:0] != OP_PUT_ACK || g.hdr[23:16] != tid + 8'd1 || g.hdr[71:32] != addr)
+        fail($sformatf("agent %0d PutM: forward %h, expected Put-Ack", a, g.hdr[71:0]));
+      image[addr[39:6]] = line;
+
+      send_msg(a, tb_hdr(OP_GETS, 4'(a), tid + 8'd2, 3'd0, addr), 1'b0, '0);
+      wait_got(0, a, $sformatf("agent %0d GetS %h", a, addr), ok, g);
+      if (!ok) return;
+      if (g.hdr[7:0] != OP_DATA_RSP || g.hdr[23:16] != tid + 8'd2 || g.hdr[71:32] != addr ||
+          !(g.hdr[30:29] inside {GRANT_S, GRANT_E}) || g.hdr[27])
+        fail($sformatf("agent %0d GetS: response header %h", a, g.hdr[71:0]));
+      if (g.line != line) fail($sformatf("agent %0d GetS %h: data not the PutM data", a, addr));
+
+      send_msg(a, tb_hdr(OP_PUTS, 4'(a), tid + 8'd3, 3'd0, addr), 1'b0, '0);
+      wait_got(1, a, $sformatf("agent %0d PutS %h", a, addr), ok, g);
+      if (!ok) return;
+      if (g.hdr[7:0] != OP_PUT_ACK || g.hdr[23:16] != tid + 8'd3)
+        fail($sformatf("agent %0d PutS: forward %h, expected Put-Ack", a, g.hdr[71:0]));
+    end
+  endtask
+
+  task automatic dma_send(input int p, input logic [255:0] hdr, input logic [39:0] addr,
+                          input int len, input bit write);
+    int beats;
+    beats = write ? 1 + (int'(addr[4:0]) + len + 31) / 32 : 1;
+    for (int b = 0; b < beats; b++) begin
+      @(negedge clk);
+      dma_req_valid[p] = 1'b1;
+      if (b == 0) begin
+        dma_req_data[p] = hdr;
+      end else begin
+        // beat b-1 covers the 32-byte block at (addr & ~31) + 32(b-1)
+        logic [ 39:0] block;
+        logic [511:0] l;
+        block = {addr[39:5], 5'd0} + 40'(32 * (b - 1));
+        l = image_line(block);
+        dma_req_data[p] = l[256*block[5]+:256];
+      end
+      dma_req_parity[p] = tb_parity(dma_req_data[p]);
+      dma_req_last[p]   = (b == beats - 1);
+      do @(posedge clk); while (!dma_req_ready[p]);
+    end
+    @(negedge clk);
+    dma_req_valid[p] = 1'b0;
+  endtask
+
+  // write bursts then read bursts, alternating the mode
+  task automatic dma_run(input int p);
+    for (int b = 0; b < 6; b++) begin
+      logic [39:0] addr;
+      logic [39:0] line_addr;
+      int          len;
+      bit          mode;
+      logic [ 7:0] tid;
+      got_t        g;
+      bit          ok;
+      addr = 40'h20_0000_0000 + 40'(p) * 40'h1_0000 + 40'($urandom_range(2047));
+      len  = $urandom_range(1, 300);
+      mode = b[0];
+      tid  = 8'(2 * b);
+
+      // new bytes land in the image first, so the beats are cut from it
+      for (int i = 0; i < len; i++) begin
+        logic [ 39:0] x;
+        logic [511:0] l;
+        x = addr + 40'(i);
+        l = image_line(x);
+        l[8*x[5:0]+:8] = 8'($urandom);
+        image[x[39:6]] = l;
+      end
+      dma_send(p, tb_hdr(OP_DMA_WRITE, 4'(12 + p), tid, 3'd0, addr, 13'(len), 2'(p), mode), addr,
+               len, 1'b1);
+      wait_got(2, p, $sformatf("DMA port %0d write %h", p, addr), ok, g);
+      if (!ok) return;
+      if (g.hdr[7:0] != OP_DMA_WACK || g.hdr[23:16] != tid || g.hdr[27] || g.hdr[86:85] != 2'(p))
+        fail($sformatf("DMA port %0d write: response %h", p, g.hdr[87:0]));
+
+      dma_send(p, tb_hdr(OP_DMA_READ, 4'(12 + p), tid + 8'd1, 3'd0, addr, 13'(len), 2'(p), mode),
+               addr, len, 1'b0);
+      line_addr = {addr[39:6], 6'd0};
+      while (line_addr < addr + 40'(len)) begin
+        wait_got(2, p, $sformatf("DMA port %0d read %h", p, line_addr), ok, g);
+        if (!ok) return;
+        if (g.hdr[7:0] != OP_DMA_RDATA || g.hdr[23:16] != tid + 8'd1 || g.hdr[27] ||
+            g.hdr[71:38] != line_addr[39:6])
+          fail($sformatf("DMA port %0d read: response %h for line %h", p, g.hdr[87:0], line_addr));
+        if (g.line != image_line(line_addr)) begin
+          logic [511:0] want;
+          int first;
+          int count;
+          want  = image_line(line_addr);
+          first = -1;
+          count = 0;
+          for (int x = 0; x < 64; x++) begin
+            if (g.line[8*x+:8] != want[8*x+:8]) begin
+              if (first < 0) first = x;
+              count++;
+            end
+          end
+          fail($sformatf(
+               "DMA port %0d read (mode %0d): line %h, %0d bytes differ from byte %0d (burst %h+%0d)",
+               p,
+               mode,
+               line_addr,
+               count,
+               first,
+               addr,
+               len
+               ));
+        end
+        line_addr += 40'd64;
+      end
+    end
+  endtask
+
+  task automatic run_traffic();
+    for (int a = 0; a < NumAgents; a++) beat_rsp[a] = 0;
+    for (int p = 0; p < NumDmaPorts; p++) beat_dma[p] = 0;
+    traffic_on = 1'b1;
+    for (int a = 0; a < NumAgents; a++) begin
+      automatic int agent = a;
+      fork
+        agent_run(agent);
+      join_none
+    end
+    for (int p = 0; p < NumDmaPorts; p++) begin
+      automatic int port = p;
+      fork
+        dma_run(port);
+      join_none
+    end
+    wait fork;
+    repeat (50) @(negedge clk);
+    traffic_on    = 1'b0;
+    fwd_ready     = '1;
+    rsp_out_ready = '1;
+    dma_rsp_ready = '1;
+    for (int a = 0; a < NumAgents; a++) begin
+      if (got_rsp[a].size() != 0) fail($sformatf("agent %0d: unexpected response", a));
+      if (got_fwd[a].size() != 0) fail($sformatf("agent %0d: unexpected forward", a));
+    end
+    for (int p = 0; p < NumDmaPorts; p++) begin
+      if (got_dma[p].size() != 0) fail($sformatf("DMA port %0d: unexpected response", p));
+    end
+    $display("traffic: %0d AXI writes by cycle %0d", writes, cycle);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -357,10 +669,27 @@ module tb_top_llc;
     for (int s = 0; s < NumSlices; s++) begin
       rd_beat[s]   = 0;
       b_pending[s] = 0;
+      w_beat[s]    = 0;
     end
-    m_axi_rvalid = '0;
-    m_axi_bvalid = '0;
-    rst_n        = 1'b0;
+    m_axi_arready  = '0;
+    m_axi_awready  = '0;
+    m_axi_wready   = '0;
+    m_axi_rvalid   = '0;
+    m_axi_rid      = '0;
+    m_axi_rdata    = '0;
+    m_axi_rresp    = '0;
+    m_axi_rlast    = '0;
+    m_axi_ruser    = '0;
+    m_axi_bvalid   = '0;
+    m_axi_bid      = '0;
+    m_axi_bresp    = '0;
+    req_data       = '0;
+    req_parity     = '0;
+    rsp_in_data    = '0;
+    rsp_in_parity  = '0;
+    dma_req_data   = '0;
+    dma_req_parity = '0;
+    rst_n          = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -389,20 +718,35 @@ module tb_top_llc;
     $display("hit: first data beat %0d cycles after the header", latency);
     if (latency < 0 || latency > 12) fail($sformatf("hit latency %0d above 12", latency));
 
+    // The hit check above can return with the last beat still on the port, so
+    // let it leave before the traffic monitors start.
+    if ($test$plusargs("traffic")) begin
+      repeat (20) @(negedge clk);
+      test_name = "top_llc_traffic";
+      run_traffic();
+    end
+
+    // no traffic above may raise an error event
     repeat (50) @(negedge clk);
     begin
       logic [31:0] v;
       apb_read(REG_ERR_STATUS, v);
-      $display("ERR_STATUS %h", v);
+      if (v != '0) fail($sformatf("ERR_STATUS %h, expected 0", v));
       apb_read(REG_ERR_FIRST_INFO, v);
-      $display("ERR_FIRST_INFO %h", v);
-      apb_read(REG_ERR_FIRST_SYND, v);
-      $display("ERR_FIRST_SYND %h", v);
+      if (v != '0) begin
+        logic [31:0] synd;
+        apb_read(REG_ERR_FIRST_SYND, synd);
+        fail($sformatf("ERR_FIRST_INFO %h (syndrome %h), expected no event", v, synd));
+      end
       apb_read(REG_ERR_LOG_STATUS, v);
-      $display("ERR_LOG_STATUS %h", v);
+      if (v != '0) fail($sformatf("ERR_LOG_STATUS %h, expected an empty log", v));
+      for (int c = 0; c < NumErrClasses; c++) begin
+        apb_read(REG_ERR_COUNT + 16'(4 * c), v);
+        if (v != '0) fail($sformatf("ERR_COUNT[%0d] %0d, expected 0", c, v));
+      end
     end
-    if (errors == 0) $display("TEST PASSED top_llc");
-    else $display("TEST FAILED top_llc: %0d mismatches", errors);
+    if (errors == 0) $display("TEST PASSED %s", test_name);
+    else $display("TEST FAILED %s: %0d mismatches", test_name, errors);
     if (errors != 0) $fatal(1);
     $finish;
   end
