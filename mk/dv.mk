@@ -3,7 +3,7 @@
 # ============================================================================
 
 SEED       ?= 1
-DV_BUILD   := $(BUILD)/dv2
+DV_BUILD   := $(BUILD)/dv
 DV_RTL     ?= -f rtl/eyd_llc.f
 # a build against other RTL (DV_RTL=file) is kept apart from the block's own
 DV_OBJ     := $(DV_BUILD)/$(if $(filter -f rtl/eyd_llc.f,$(DV_RTL)),obj,obj_alt)

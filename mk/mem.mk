@@ -2,7 +2,7 @@
 # mem.mk : data array, writeback buffer and AXI master unit tests
 # ============================================================================
 
-MEM_BUILD   := build/slicefix/mem
+MEM_BUILD   := $(BUILD)/mem
 MEM_SEED    ?= $(if $(SEED),$(SEED),1)
 MEM_VFLAGS  := --binary --timing --assert -j 4 --x-initial unique --x-assign unique \
                -Wno-fatal -Wno-lint -Wno-style

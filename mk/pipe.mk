@@ -2,10 +2,11 @@
 # pipe.mk : slice pipeline tests
 # ============================================================================
 
-TESTS += slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay \
-         slice_victim_stale_park slice_dma_mask
+TESTS += slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay slice_victim_recall_wb \
+         slice_victim_stale_park slice_dma_mask \
+         slice_dma_shared slice_dma_evict
 
-SLICE_TB_DIR := build/slicefix/slice_tb
+SLICE_TB_DIR := $(BUILD)/slice/slice_tb
 SLICE_TB_BIN := $(SLICE_TB_DIR)/Vslice_tb
 
 # the package files first, then interfaces, primitives, units and checkers
@@ -67,3 +68,13 @@ $(eval $(call slice_tb_run,slice_victim_stale_park,))
 
 # coherent byte-masked DMA writes over an M copy and into a one-way partition
 $(eval $(call slice_tb_run,slice_dma_mask,))
+
+# a coherent masked DMA write to a line shared by two agents
+$(eval $(call slice_tb_run,slice_dma_shared,))
+
+# a masked DMA write at offset 16, evicted from a one-way partition 4 cycles later
+$(eval $(call slice_tb_run,slice_dma_evict,))
+
+# a dirty victim held in M by its owner is written once, after the recall.
+# Not in TESTS: the slice still writes the LLC copy at the evicting op.
+$(eval $(call slice_tb_run,slice_victim_recall_wb,))

@@ -4,7 +4,7 @@
 
 TESTS += proto_table proto_corner proto_maint
 
-PROTO_DIR := build/slicefix/proto
+PROTO_DIR := $(BUILD)/proto
 
 PROTO_RTL := rtl/pkg/eyd_pkg.sv rtl/slice/eyd_proto_pkg.sv rtl/slice/eyd_proto_req.sv \
              rtl/slice/eyd_proto_cpl.sv rtl/slice/eyd_proto_mnt.sv rtl/slice/eyd_proto.sv \

@@ -4,7 +4,7 @@
 
 TESTS += top_ingress top_egress top_dma top_regs top_xbar top_llc top_llc_traffic
 
-TOP_DIR := $(BUILD)/topfix
+TOP_DIR := $(BUILD)/top
 
 # shared sources of every top unit test, checkers bound in
 TOP_BASE := rtl/pkg/eyd_pkg.sv \

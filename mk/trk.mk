@@ -2,7 +2,7 @@
 # trk.mk : tracker file unit test and lint
 # ============================================================================
 
-TRK_BUILD := build/slicefix/trk
+TRK_BUILD := $(BUILD)/trk
 TRK_SEED  ?= $(if $(SEED),$(SEED),7)
 TRK_CYCLES ?= 60000
 

@@ -301,6 +301,8 @@ module eyd_pipe_p
   assign trk.vic_set = p_set;
   assign trk.vic_way = vic_way;
 
+  // The read half of a masked DMA merge takes the line buffer bytes and mask
+  // into D2 beside the array line.
   assign lb_read = p_op.trk_valid && (uses_lbuf(
       pout.rsp_dsrc
   ) || uses_lbuf(
@@ -309,7 +311,7 @@ module eyd_pipe_p
       pout.wb_dsrc
   ) || uses_lbuf(
       pout.array_dsrc
-  ));
+  ) || (pout.merge_pending && p_op.dma_write));
   assign fb_read = p_op.trk_valid && (uses_fill(
       pout.rsp_dsrc
   ) || uses_fill(

@@ -293,7 +293,7 @@ module slice_tb;
       end
 
       if (dma_rsp_valid && dma_rsp_ready) begin
-        if (test_name == "slice_dma_mask") dma_rsp_q.push_back(dma_rsp_msg);
+        if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict"}) dma_rsp_q.push_back(dma_rsp_msg);
         else fail("unexpected DMA response");
       end
 
@@ -764,14 +764,14 @@ module slice_tb;
 
   task automatic dma_write(input string what, input logic [PartW-1:0] part,
                            input logic [AddrW-1:0] addr, input logic [LineBytes-1:0] mask,
-                           input int unsigned stamp);
+                           input int unsigned stamp, input bit coherent = 1'b1);
     dma_line_t        msg;
     logic [LineW-1:0] data;
     int unsigned      waited;
     data         = agent_line(addr[AddrW-1:LineOffW], stamp) ^ {LineW / 32{32'h0f0f_f0f0}};
     msg          = '0;
     msg.write    = 1'b1;
-    msg.coherent = 1'b1;
+    msg.coherent = coherent;
     msg.port     = 2'd1;
     msg.slot     = DmaSlotW'(stamp);
     msg.part     = part;
@@ -829,6 +829,99 @@ module slice_tb;
     if (u_mem.peek(LineDmaMiss[AddrW-1:LineOffW]) != expected(LineDmaMiss))
       fail("masked DMA line not written back with its merged bytes");
     get("dma_miss_back", 3, OP_GETS, 3'd1, LineDmaMiss, GRANT_E, latency);
+  endtask
+
+  // A coherent masked DMA write to a line two agents share in S
+  localparam logic [AddrW-1:0] LineDmaShared = AddrW'({26'd43, 8'd80, 6'd0});
+
+  task automatic run_dma_shared();
+    int unsigned latency;
+    auto_copy = 1;
+    get("shared_gets_owner", 0, OP_GETS, '0, LineDmaShared, GRANT_E, latency);
+    get("shared_gets_fwd", 9, OP_GETS, '0, LineDmaShared, GRANT_S, latency);
+    dma_write("dma_over_s", '0, LineDmaShared, 64'h0000_0000_00ff_ff00, 5);
+    get("shared_read_back", 1, OP_GETS, '0, LineDmaShared, GRANT_E, latency);
+    put_s("shared_puts", 1, LineDmaShared);
+    dma_write("dma_over_v", '0, LineDmaShared, 64'h00ff_0000_0000_00f0, 6);
+    get("shared_read_v", 2, OP_GETS, '0, LineDmaShared, GRANT_E, latency);
+  endtask
+
+  // A masked DMA write at offset 16 of a V line, then a miss in its one-way
+  // partition evicts the line four cycles after the write is accepted
+  localparam logic [AddrW-1:0] LineDmaEvict = AddrW'({26'd44, 8'd82, 6'd0});
+  localparam logic [AddrW-1:0] LineDmaEvictOther = AddrW'({26'd45, 8'd82, 6'd0});
+
+  task automatic run_dma_evict();
+    int unsigned      latency;
+    int unsigned      waited;
+    logic [TagIdW-1:0] tid;
+    longint unsigned  accepted;
+    longint unsigned  seen;
+    auto_copy = 1;
+    get("evict_fill", 0, OP_GETS, 3'd1, LineDmaEvict, GRANT_E, latency);
+    put_s("evict_puts", 0, LineDmaEvict);
+    tid      = next_tid;
+    next_tid = next_tid + 1;
+    fork
+      dma_write("dma_offset16", 3'd1, LineDmaEvict, 64'h0000_0000_0fff_0000, 7, 1'b0);
+      begin
+        idle(5);
+        send(make_msg(OP_GETS, 1, tid, 3'd1, LineDmaEvictOther, 1'b0, 1'b0, '0), accepted);
+      end
+    join
+    begin
+      rsp_t rsp;
+      wait_rsp(1, tid, rsp, seen);
+      check_data("evict_miss", rsp, GRANT_E, expected(LineDmaEvictOther));
+    end
+    waited = 0;
+    while (u_mem.write_count(line_of(LineDmaEvict)) == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (u_mem.write_count(line_of(LineDmaEvict)) != 1)
+      fail($sformatf("%0d writes of the evicted DMA line", u_mem.write_count(line_of(LineDmaEvict))));
+    if (u_mem.peek(line_of(LineDmaEvict)) != expected(LineDmaEvict))
+      fail("evicted DMA line not written with the bytes at offset 16");
+  endtask
+
+  // An owner holds a dirty victim in M. The line goes to memory once, after
+  // the owner answers the recall, with the LLC copy because the owner's copy
+  // is clean.
+  localparam logic [AddrW-1:0] LineRecall = AddrW'({26'd46, 8'd84, 6'd0});
+  localparam logic [AddrW-1:0] LineRecallOther = AddrW'({26'd47, 8'd84, 6'd0});
+
+  task automatic run_victim_recall_wb();
+    int unsigned      latency;
+    logic [TagIdW-1:0] tid;
+    longint unsigned  accepted;
+    longint unsigned  seen;
+    auto_copy = 1;
+    get("recall_getm", 2, OP_GETM, 3'd1, LineRecall, GRANT_M, latency);
+    put_m("recall_putm", 2, 3'd1, LineRecall, 11);
+    get("recall_getm_again", 2, OP_GETM, 3'd1, LineRecall, GRANT_M, latency);
+
+    hold_on[2]   = 1;
+    hold_line[2] = line_of(LineRecall);
+    tid          = next_tid;
+    next_tid     = next_tid + 1;
+    send(make_msg(OP_GETS, 1, tid, 3'd1, LineRecallOther, 1'b0, 1'b0, '0), accepted);
+    wait_held(2, 1, "recall_fwd");
+    idle(40);
+    if (u_mem.write_count(line_of(LineRecall)) != 0)
+      fail("victim written before the owner answered its recall");
+    release_hold(2);
+    begin
+      rsp_t rsp;
+      wait_rsp(1, tid, rsp, seen);
+      check_data("recall_miss", rsp, GRANT_E, expected(LineRecallOther));
+    end
+    idle(100);
+    if (u_mem.write_count(line_of(LineRecall)) != 1)
+      fail($sformatf("%0d writes of the recalled victim, expected 1",
+                     u_mem.write_count(line_of(LineRecall))));
+    else if (u_mem.peek(line_of(LineRecall)) != expected(LineRecall))
+      fail("recalled victim not written with the LLC copy");
   endtask
 
   // ==========================================================================
@@ -1059,6 +1152,12 @@ module slice_tb;
       run_victim_stale_park();
     end else if (test_name == "slice_dma_mask") begin
       run_dma_mask();
+    end else if (test_name == "slice_dma_shared") begin
+      run_dma_shared();
+    end else if (test_name == "slice_dma_evict") begin
+      run_dma_evict();
+    end else if (test_name == "slice_victim_recall_wb") begin
+      run_victim_recall_wb();
     end else begin
       run_directed();
     end
@@ -1077,6 +1176,8 @@ module slice_tb;
     $display("same-set writes merged into a younger op at T2: %0d", set_bypasses);
     if (!axi_err_on && (test_name != "slice_victim_replay") &&
         (test_name != "slice_victim_stale_park") && (test_name != "slice_dma_mask") &&
+        (test_name != "slice_dma_shared") && (test_name != "slice_dma_evict") &&
+        (test_name != "slice_victim_recall_wb") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end
