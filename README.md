@@ -1,0 +1,183 @@
+# Eurydome-LLC
+
+`eyd_llc` is the coherent home node of an edge-inference SoC memory tile: an
+8 MiB, 16-way, four-slice inclusive last-level cache and directory for twelve
+coherent agents (cores 0 to 7, accelerators 8 to 11) and four DMA ports. Each
+slice has 64 trackers, 48 outstanding memory reads, SECDED on tags and data
+and an AXI4 master toward one DDR channel. One APB4 port serves the registers.
+The home contains agents that send malformed, stale or unexpected messages or
+stop answering.
+
+The design is specified in `doc/interface.rst` (ports, messages, protocol
+tables, ordering, DMA, errors, reset, performance) and `doc/registers.rst`
+(APB map). `doc/architecture.rst` describes the microarchitecture,
+`doc/design_review.rst` the review findings and the tests that cover them,
+and `doc/protocol_model.rst` the protocol and pipeline model checks.
+
+## Block diagram
+
+```
+ agents 0..11                                                DMA ports 0..3
+ req / rsp_in        fwd / rsp_out                           req      rsp
+    |                    ^                                    |        ^
+    v                    |                                    v        |
+ +----------+      +------------+                       +-------------------+
+ | ingress  |      |  egress    |<----------------------|  DMA port (x4)    |
+ | parity,  |      |  multicast,|                       |  burst split, ROB,|
+ | format,  |      |  parity,   |                       |  stream order     |
+ | source,  |      |  drain     |                       +-------------------+
+ | fence,   |      |  counter   |                             |        ^
+ | partition|      +------------+                             |        |
+ +----------+            ^                                    v        |
+      |                  |      +----------------------------------------+
+      +----------------->+----->|  crossbar: slice = XOR fold of address |
+                                +----------------------------------------+
+                                   |          |          |          |
+                                   v          v          v          v
+  +---------------------------------------------------------------------+
+  | eyd_slice (x4)                                                      |
+  |  A: arbiter, tracker allocation   -> tracker file (64, chains,      |
+  |  T1/T2: tag + RRIP arrays, SECDED,    pending masks, timeouts,      |
+  |         whole-set bypass              line buffer)                  |
+  |  P: protocol engine, victim choice -> AXI master + fill buffer ---->| AXI4
+  |  W/D2: tag write, data array (2 banks, SECDED per 64 bits)          |
+  |  O: fwd / rsp / DMA rsp outputs   <- writeback buffer (48) -------->|
+  |  maintenance sequencer, patrol scrub                                |
+  +---------------------------------------------------------------------+
+       ^
+       |  cfg, fences, maintenance, directory read, status, error events
+  +-----------------------------+
+  | registers + error log, APB4 |---> irq
+  +-----------------------------+
+```
+
+## Layout of the repository
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/pkg`, `rtl/if`, `rtl/common` | shared package, unit interfaces with modports, FIFO, SECDED, RAM wrappers |
+| `rtl/slice` | one slice (`eyd_slice`, also the layout top) |
+| `rtl/top` | ingress, crossbar, egress, DMA ports, registers, `eyd_llc` |
+| `rtl/check` | bound assertion checkers |
+| `rtl/*.f` | file lists of the shipped builds |
+| `sw/eyd_llc_regs.h` | register header for software |
+| `dv/ref` | C reference model (DPI-C) |
+| `dv/tb`, `dv/top`, `dv/tests` | top-level testbench and tests |
+| `dv/unit` | unit testbenches |
+| `dv/murphi` | rumur models |
+| `dv/formal` | SymbiYosys proof of the tracker file |
+| `dv/mutants` | mutant draw, table of deliberate test bugs and run script |
+| `syn` | elaboration checks and synthesis setup |
+
+## Use
+
+The test command, also run by CI:
+
+```
+make test
+```
+
+It runs Verilator `-Wall` and slang lint on every shipped build (`eyd_llc`
+and `eyd_slice` at 2,048 and 256 sets), the Yosys elaboration check (no
+latch, combinational loop, undriven or multiply driven net) and every
+registered unit and top-level test, and ends with a line `N passed, N failed`.
+Tests listed in `dv/known_failures.txt` still run and are reported as known
+failures, not counted in that line. Single runs:
+
+| Command | Purpose |
+| --- | --- |
+| `make lint` | Verilator and slang lint of the shipped builds |
+| `make elab` | Yosys elaboration check |
+| `make test TEST=mesi_random SEED=7` | one test with one seed |
+| `make model` | rumur protocol and pipeline models (outside CI) |
+| `make formal` | SymbiYosys tracker proof (outside CI) |
+| `make run-mutants` | the mutants of the enabled units |
+| `make synth` | synthesis of one slice on ASAP7 (outside CI) |
+
+The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
+0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
+OpenROAD-flow-scripts with the ASAP7 platform.
+
+## Features
+
+The following table lists each unit and what its own tests show. A unit test
+checks the unit alone against expected values computed in its testbench.
+
+| Unit | State | Shown by |
+| --- | --- | --- |
+| Shared package, interfaces, register header | complete | `regs_header` |
+| Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner` |
+| Maintenance sequencer and patrol scrub | built | `proto_maint` |
+| Tracker file and line buffer | built | `trk_unit`, `make formal` |
+| Data array, writeback buffer, lost-line table, AXI master, fill path | built | `mem_*` |
+| Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` |
+| Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
+| Whole block `eyd_llc` | elaborates, runs directed and random traffic | `top_llc`, `top_llc_traffic`, the tests of `dv/tests` |
+| Reference model, L2 agent, DMA master, AXI memory model | built | `ref_model_selftest` |
+| Rogue agent modes of the L2 agent model | built | `rogue_agents` |
+
+## Measured results
+
+Each figure below names the make target that measured it, with SEED=1 and
+256 sets per slice. Targets are the requirements' figures.
+
+| Measurement | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Unloaded GetS hit, header to first data beat at the ports | 12 cycles | 10 cycles | `make test TEST=perf_hit_latency` |
+| Unloaded GetS hit inside one slice, stage A to O | 7 cycles (slice share) | 7 cycles | `make test TEST=slice_smoke` |
+| Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.957 | `make test TEST=perf_hit_throughput` |
+| Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
+| Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
+| Two rogue agents, longest conforming request | 4,000 cycles | 1,071 cycles (test fails on another cause, see below) | `make test TEST=rogue_agents SEED=1` |
+| Slice timing at 333 MHz, ASAP7 slow corner | no negative slack | not obtained | `make synth` |
+| Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
+| Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
+
+## Known issues
+
+Every line is a test that fails, a target not yet met or a feature not yet
+built. Failing tests are also listed in `dv/known_failures.txt`.
+
+- Victim writeback order: a dirty victim that has a private owner is written
+  to memory at eviction and again after the owner's Data, and a dirty S victim
+  is written before its Inv-Acks arrive. The specification writes once, after
+  the answers. Memory ends with the right data because the victim tracker
+  keeps the line serialized, but the extra write is visible on AXI. Shown by
+  `slice_victim_recall_wb` and by `mesi_random`, `dr17_full_load_no_timeout`,
+  `model_victim_replay` and `rogue_agents`, which fail on it.
+- `dma_modes` and `reset_mid_traffic` fail: Data and DMA read data of a line
+  written by DMA differ from the reference model. The cause has not been
+  found.
+- Mutants: five of the 28 rows run survive (m06, m26 against `slice_smoke`;
+  m10, m18, m30 against `mem_axi`, which killed them before an edit moved
+  their lines). The first draw was run once, within a minute, before the
+  table was committed. m13 (`eyd_xbar`) is not run because its test,
+  `mesi_random`, fails.
+- `make synth` has produced no result: the flow was still mapping the
+  Sets=256 slice (about 359,000 generic gates) after 24 minutes, so no slack,
+  area or worst-stage figure exists. The line buffer is built from flops
+  (36,864 bits), which inflates it. `make pnr`, coverage and formal in CI are
+  not built.
+- Set recall data returned by agents (`OP_INV_SET_DATA`) is dropped, so a
+  dirty line held by an agent is lost in a set recall.
+- A double-bit error on a dirty victim cannot be tested from the ports,
+  because no port injects array errors; it is covered only by `proto_corner`.
+- Error events are dropped, with a sticky overflow bit where one exists, when
+  the small queues of the tracker file (4), the AXI read events (4) or the
+  slice merge (4) are full.
+- Deviations from the specification taken in the protocol engine: a
+  full-mask DMA write miss over a dirty victim reads memory and merges; the
+  release sweep removes every fenced agent, not only the released ones; a
+  fence that arrives after a fill has left the fill buffer still lets its
+  Data go out.
+- `make formal` is a bounded check of depth 15 in a restricted environment
+  (no stalls, victims, fences or timeouts driven). It is not in CI.
+- `slice_victim_replay` and `slice_victim_stale_park` also pass on the design
+  without the fix for the faults they are named after, so they do not show
+  those faults. The pipeline model does.
+- The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
+  and release are not modelled (see `doc/protocol_model.rst`).
+- A whole-cache maintenance op over 2,048 sets takes about 400,000 cycles,
+  and lines installed in a set after the op has read it are not covered.
+- Both streaming figures are exactly 0.500 lines per cycle; what bounds them
+  was not analysed.
