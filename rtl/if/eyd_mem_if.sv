@@ -47,14 +47,6 @@ interface eyd_mem_if
     input  op_done_valid, op_done_trk
   );
 
-  modport pipe (
-    output rd_valid, rd_trk, rd_line, rd_set, rd_way, rd_to_dma, rd_rsp, rd_dma_rsp,
-    output rd_needs_op,
-    input  rd_avail,
-    output fb_rd_valid, fb_rd_trk,
-    input  fb_rd_data, fb_rd_poison,
-    output op_done_valid, op_done_trk
-  );
 
   modport arb (
     input  op_valid, op,

@@ -116,18 +116,6 @@ interface eyd_trk_if
     output wake_ready
   );
 
-  modport pipe (
-    output busy_set,
-    input  busy_ways,
-    output upd_valid, upd_id, upd_action, upd_resource, upd_pending, upd_owner_valid,
-    output upd_owner, upd_set, upd_way, upd_fill,
-    input  vic_avail, vic_id,
-    output vic_valid, vic_op, vic_pending, vic_owner_valid, vic_owner, vic_set, vic_way,
-    output vic_query_line, vic_query_trk, vic_query_trk_valid,
-    input  vic_query_hit,
-    output lb_rd_valid, lb_rd_id,
-    input  lb_rd_data, lb_rd_parity, lb_rd_mask
-  );
 
   modport rsp (output rsp_valid, rsp_msg);
 

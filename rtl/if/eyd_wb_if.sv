@@ -56,12 +56,6 @@ interface eyd_wb_if
     input  aw_ready, w_ready, b_valid, b_resp
   );
 
-  modport pipe (
-    output alloc_valid, alloc_line,
-    input  alloc_avail, alloc_id,
-    output data_valid, data_id, data, data_poison,
-    input  any_pending, free_valid
-  );
 
   modport axi (
     output check_line,
