@@ -39,6 +39,9 @@ DV_TESTS := smoke_reset mesi_random dma_modes reset_mid_traffic \
             dr17_full_load_no_timeout model_bypass_stall model_isdi_second_inv \
             model_victim_replay model_victim_stale_park
 
+# each test group lists its tests in a fragment of its own
+-include mk/dv/*.mk
+
 TESTS += ref_model_selftest $(DV_TESTS)
 
 .PHONY: dv-build run-ref_model_selftest $(addprefix run-,$(DV_TESTS))

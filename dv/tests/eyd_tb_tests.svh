@@ -193,7 +193,15 @@ class eyd_tb_tests;
       "model_isdi_second_inv":               model_isdi_second_inv();
       "model_victim_replay":                 model_victim_replay();
       "model_victim_stale_park":             model_victim_stale_park();
-      default:                               tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        found = 0;
+        if (!found) run_containment(found);
+        if (!found) run_ecc_maint(found);
+        if (!found) run_dma(found);
+        if (!found) run_slice_cases(found);
+        if (!found) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 
@@ -1563,4 +1571,12 @@ class eyd_tb_tests;
     check_no_errors("stale victim park");
     finish(5000);
   endtask
+  // ==========================================================================
+  // Test groups
+  // ==========================================================================
+
+  `include "eyd_tb_tests_containment.svh"
+  `include "eyd_tb_tests_ecc_maint.svh"
+  `include "eyd_tb_tests_dma.svh"
+  `include "eyd_tb_tests_slice_cases.svh"
 endclass
