@@ -197,7 +197,8 @@ class eyd_tb_tests;
         bit found;
         found = 0;
         if (!found) run_containment(found);
-        if (!found) run_ecc_maint(found);
+        if (!found) run_ecc(found);
+        if (!found) run_maint_regs(found);
         if (!found) run_dma(found);
         if (!found) run_slice_cases(found);
         if (!found) tb_error($sformatf("unknown test %s", name));
@@ -1576,7 +1577,8 @@ class eyd_tb_tests;
   // ==========================================================================
 
   `include "eyd_tb_tests_containment.svh"
-  `include "eyd_tb_tests_ecc_maint.svh"
+  `include "eyd_tb_tests_ecc.svh"
+  `include "eyd_tb_tests_maint_regs.svh"
   `include "eyd_tb_tests_dma.svh"
   `include "eyd_tb_tests_slice_cases.svh"
 endclass

@@ -1,5 +1,5 @@
 # ============================================================================
-# ecc_maint.mk : top-level tests of the ecc maint group
+# maint_regs.mk : top-level tests of the maintenance and register group
 # ============================================================================
 
 DV_TESTS +=

@@ -1,8 +1,8 @@
 // ============================================================================
-// eyd_tb_tests_ecc_maint.svh : array errors, scrubbing, maintenance and registers
+// eyd_tb_tests_maint_regs.svh : maintenance, registers and reset
 // ============================================================================
 
-  task run_ecc_maint(output bit found);
+  task run_maint_regs(output bit found);
     found = 1;
     case (name)
       default: found = 0;
