@@ -196,8 +196,7 @@ The following table lists the findings.
      - Data granting E in IS_D_I serves one load. The agent then sends a
        clean PutS as owner and keeps the data to answer forwards until the
        Put-Ack (EI_A). Data granting S still ends in I.
-     - protocol model, ``dr18_early_inv_then_e_grant`` (not yet written),
-       ``mesi_random``
+     - protocol model, ``dr18_early_inv_then_e_grant``, ``mesi_random``
    * - DR-19
      - The requester of a GetM is fenced while its tracker waits in MD. The
        conforming owner returns dirty Data. Under the rule of DR-04 the
@@ -209,8 +208,7 @@ The following table lists the findings.
        leaves V, dirty if the data was dirty), leaves the requester out and
        sends it an error response.
      - ``proto_table`` (requester-fenced cells),
-       ``mem_fence``, ``dr19_fenced_requester_owner_data`` (not yet
-       written)
+       ``mem_fence``, ``dr19_fenced_requester_owner_data``
    * - DR-20
      - An E or M copy is lost to a timeout, fence, victim recall or release
        sweep while the LLC copy is clean. Only the poison bit is set, so the
@@ -220,7 +218,7 @@ The following table lists the findings.
      - A lost copy sets the dirty bit together with the poison bit, so the
        eviction writes the line with ``wuser`` poison.
      - ``proto_table`` (timeout and release cells), ``proto_corner``,
-       ``mem_loss``, ``dr20_lost_copy_evict_reread`` (not yet written)
+       ``mem_loss``, ``dr20_lost_copy_evict_reread``
    * - DR-21
      - Memory answers both a write and its poisoned repeat with SLVERR. Under
        the rule of DR-05 the entry waits for OKAY forever. After 48 such
@@ -232,7 +230,7 @@ The following table lists the findings.
        nearest base, widened to the smallest aligned power-of-two block
        covering both. LOST_CLEAR empties the table.
      - ``mem_retry``, ``mem_lost``, ``mem_wb_order``,
-       ``dr21_write_fails_twice`` (not yet written)
+       ``dr21_write_fails_twice``
    * - DR-22
      - An agent takes one beat just before each egress timeout expires. It
        never stays idle for a whole timeout, yet holds its queue full almost
@@ -243,7 +241,8 @@ The following table lists the findings.
        0. The agent is fenced when the counter reaches EGRESS_TIMEOUT. A
        conforming agent takes a beat at least every 16 cycles.
      - ``top_egress`` (drain counter against a model),
-       ``dr22_slow_drain`` (not yet written)
+       ``dr22_slow_drain``, ``egress_drain_within_limit``,
+       ``egress_timeout_programmed``
    * - DR-23
      - A double-bit tag error hits a way holding a dirty line. The set recall
        rewrites the set as invalid, the dirty data is lost, and a later miss

@@ -165,6 +165,8 @@ static int       g_sets = 2048;
 static line_t   *g_hash[HASH_SIZE];
 static burst_t   g_burst[MAX_BURSTS];
 static int       g_dma_open[EYD_NUM_DMA] = {-1, -1, -1, -1};
+static uint8_t   g_dma_refused[EYD_NUM_DMA];  /* data beats of a refused burst follow */
+static uint8_t   g_dma_err[EYD_NUM_DMA][256];  /* DMA errors owed, by port and tag */
 static uint32_t  g_next_id = 1;
 static uint8_t   g_parts[NUM_SOURCES];
 static uint16_t  g_fence;
@@ -963,10 +965,27 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
 
   if (port >= EYD_NUM_AGENTS) {
     int dport = port - EYD_NUM_AGENTS;
-    if (opcode != EYD_OP_DMA_READ && opcode != EYD_OP_DMA_WRITE)
-      return fail("DMA port %d request with opcode 0x%02x", dport, opcode);
+    g_dma_refused[dport] = 0;
+
+    /* a header that fails the opcode or source check is dropped unanswered */
+    if (opcode != EYD_OP_DMA_READ && opcode != EYD_OP_DMA_WRITE) {
+      g_dma_refused[dport] = 1;
+      return 0;
+    }
+    if (source != port) {
+      g_dma_refused[dport] = 1;
+      return 0;
+    }
+
+    /* later checks refuse the burst with a DMA error */
     int len = (int)bits(hdr, 72, 13);
-    if (len < 1 || len > 4096) return fail("DMA port %d length %d", dport, len);
+    if (reserved_set(hdr) || len < 1 || len > 4096 || addr + (uint64_t)len > (1ull << 40) ||
+        !((g_parts[port] >> part) & 1)) {
+      g_dma_refused[dport] = 1;
+      if (g_dma_err[dport][tid] == 255) return fail("model limit: DMA errors owed on one tag");
+      g_dma_err[dport][tid]++;
+      return 0;
+    }
     if (find_burst(dport, tid)) return fail("DMA port %d burst tag 0x%02x reused while live", dport, tid);
     int slot = -1;
     for (int i = 0; i < MAX_BURSTS; i++)
@@ -985,10 +1004,6 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
     b->coherent = (uint8_t)bits(hdr, 87, 1);
     b->addr = addr;
     b->length = (uint32_t)len;
-    if (!((g_parts[EYD_NUM_AGENTS + dport] >> part) & 1)) {
-      b->used = 0;
-      return 0;
-    }
     if (!b->write) return issue_burst_lines(b);
     b->beats_needed = (uint32_t)(((addr & 31) + (uint64_t)len + 31) / 32);
     b->bytes = (uint8_t *)calloc(b->beats_needed, 32);
@@ -1032,6 +1047,7 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
 int eyd_ref_dma_beat(int port, const uint32_t *beat) {
   int slot = port >= EYD_NUM_AGENTS ? g_dma_open[port - EYD_NUM_AGENTS] : g_dma_open[port];
   if (port >= EYD_NUM_AGENTS) port -= EYD_NUM_AGENTS;
+  if (slot < 0 && g_dma_refused[port]) return 0;
   if (slot < 0) return fail("DMA port %d data beat without an open write burst", port);
   burst_t *b = &g_burst[slot];
   for (int k = 0; k < 32; k++) b->bytes[b->beats_got * 32 + k] = (uint8_t)(beat[k >> 2] >> (8 * (k & 3)));
@@ -1167,6 +1183,13 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
 
   case EYD_PLANE_DMA_RSP:
     if (opcode == EYD_OP_DMA_WACK) return dma_write_ack(port, o.tid, o.poison);
+    if (opcode == EYD_OP_DMA_ERR) {
+      if (!g_dma_err[port][o.tid])
+        return fail("DMA error on port %d tag 0x%02x for a burst that passed every check", port,
+                    o.tid);
+      g_dma_err[port][o.tid]--;
+      return 0;
+    }
     if (opcode != EYD_OP_DMA_RDATA)
       return fail("DMA port %d response opcode 0x%02x", port, opcode);
     {
@@ -1264,6 +1287,8 @@ void eyd_ref_init(int sets) {
     memset(&g_burst[i], 0, sizeof g_burst[i]);
   }
   for (int p = 0; p < EYD_NUM_DMA; p++) g_dma_open[p] = -1;
+  memset(g_dma_refused, 0, sizeof g_dma_refused);
+  memset(g_dma_err, 0, sizeof g_dma_err);
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
@@ -1292,6 +1317,8 @@ void eyd_ref_reset(void) {
     memset(&g_burst[i], 0, sizeof g_burst[i]);
   }
   for (int p = 0; p < EYD_NUM_DMA; p++) g_dma_open[p] = -1;
+  memset(g_dma_refused, 0, sizeof g_dma_refused);
+  memset(g_dma_err, 0, sizeof g_dma_err);
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
@@ -1408,6 +1435,10 @@ int eyd_ref_final(void) {
     if (g_burst[i].used)
       return fail("DMA burst on port %d tag 0x%02x never completed", g_burst[i].port,
                   g_burst[i].tid);
+  for (int p = 0; p < EYD_NUM_DMA; p++)
+    for (int t = 0; t < 256; t++)
+      if (g_dma_err[p][t])
+        return fail("refused DMA burst on port %d tag 0x%02x never got its DMA error", p, t);
   return 0;
 }
 

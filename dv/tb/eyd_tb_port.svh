@@ -89,22 +89,32 @@ class eyd_tb_rx;
   int                 stall_pct;  // chance of holding ready low in a cycle
   int                 max_stall;  // longest run of low ready
   int                 hold;  // test control: ready forced low
+  int                 pace;  // test control: one beat taken per pace cycles
 
   function new(virtual eyd_beat_if vif);
     this.vif = vif;
     stall_pct = 0;
     max_stall = 8;
     hold = 0;
+    pace = 0;
   endfunction
 
   task run();
     int run_length;
+    int since;
+    bit took;
     run_length = 0;
+    since      = 0;
     vif.ready  = 1'b0;
     forever begin
+      @(posedge vif.clk);
+      took = vif.valid && vif.ready;
       @(negedge vif.clk);
+      since = took ? 0 : since + 1;
       if (hold != 0) begin
         vif.ready = 1'b0;
+      end else if (pace != 0) begin
+        vif.ready = since >= pace - 1;
       end else if (stall_pct != 0 && run_length < max_stall && $urandom_range(99) < stall_pct) begin
         vif.ready = 1'b0;
         run_length++;

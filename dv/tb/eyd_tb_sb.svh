@@ -22,12 +22,15 @@ class eyd_tb_sb;
   longint unsigned    calls;
   longint unsigned    lines_out[NumSlices];  // coherent data responses per slice
   bit                 verbose;
+  // agents a test drives into a fence: their error responses are left to the test
+  bit [NumAgents-1:0] fence_expected;
 
   function new(virtual eyd_beat_if clk_vif);
     this.clk_vif = clk_vif;
     enabled = 1;
     calls = 0;
     verbose = 0;
+    fence_expected = '0;
     foreach (lines_out[s]) lines_out[s] = 0;
   endfunction
 
@@ -65,8 +68,12 @@ class eyd_tb_sb;
     int rc;
     rc = 0;
     calls++;
-    // the home drops a whole inbound message with a parity error
-    if (e.m != null && e.m.bad_parity && (e.plane == PlReq || e.plane == PlRspIn)) return 0;
+    // the home drops a whole inbound message with a parity error (for DMA,
+    // tests corrupt only single-beat headers)
+    if (e.m != null && e.m.bad_parity && (e.plane == PlReq || e.plane == PlRspIn ||
+                                          e.plane == PlDmaReq))
+      return 0;
+    if (e.plane == PlRspOut && e.m.hdr.opcode == OP_ERR_RSP && fence_expected[e.port]) return 0;
     if (verbose)
       tb_note($sformatf(
               "sb plane %0d port %0d %s addr 0x%010h flag %0d",
