@@ -91,8 +91,11 @@ module eyd_axi_master_chk
   assert property (rsp_valid && !rsp_ready |=> rsp_valid && $stable(rsp_msg));
   a_dma_hold :
   assert property (dma_valid && !dma_ready |=> dma_valid && $stable(dma_msg));
-  a_err_hold :
-  assert property (err_valid && !err_ready |=> err_valid && $stable(err_ev));
+  // read error events are pulses, and the sink takes every one
+  a_err_taken :
+  assert property (err_valid |-> err_ready);
+  a_err_class :
+  assert property (err_valid |-> err_ev.cls == ERR_AXI_READ);
   // R is open from the first cycle after reset
   a_r_always_ready :
   assert property ($past(rst_n) |-> rready);

@@ -40,7 +40,7 @@ module eyd_slice_chk
   input logic                     rsp_push_ready,
   input logic                     dma_push,
   input logic                     dma_push_ready,
-  input logic                     err_overflow
+  input logic                     err_lost
 );
 
   default clocking cb @(posedge clk);
@@ -96,8 +96,8 @@ module eyd_slice_chk
       dir_way
   ) + 1'b1));
 
-  c_err_overflow :
-  cover property ($rose(err_overflow));
+  c_err_lost :
+  cover property (err_lost);
   c_out_stall :
   cover property (!pipe_adv && !sweep_busy);
 
@@ -136,5 +136,5 @@ bind eyd_slice eyd_slice_chk u_slice_chk (
   .rsp_push_ready(u_out.rsp_in_ready),
   .dma_push      (dma_push),
   .dma_push_ready(u_out.dma_in_ready),
-  .err_overflow  (err_overflow)
+  .err_lost      (err_lost)
 );

@@ -446,6 +446,12 @@ package eyd_pkg;
     logic [15:0]        syndrome;
   } err_event_t;
 
+  // Events of each class in one cycle, from one slice. The widest case is
+  // every tracker of a slice timing out on every agent in one cycle.
+  localparam int unsigned ErrIncW = 10;
+
+  typedef logic [NumErrClasses-1:0][ErrIncW-1:0] err_inc_t;
+
   // ==========================================================================
   // Protocol engine decision, stage P
   // ==========================================================================

@@ -465,8 +465,8 @@ module eyd_axi_master
   // Read error events
   // ==========================================================================
 
-  // R cannot be held, so an event that finds the queue full is dropped.
-  // The line is still poisoned.
+  // R cannot be held, so the event leaves as a one-cycle pulse that the
+  // slice error merge always takes. The line is poisoned either way.
   err_event_t ev_in;
   logic       ev_push;
 
@@ -484,20 +484,14 @@ module eyd_axi_master
   // one event per line, on its last beat
   assign ev_push = r_done && (r_bad || fb_poison[r_id]);
 
-  eyd_fifo #(
-      .Width($bits(err_event_t)),
-      .Depth(4)
-  ) u_ev_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ev_push),
-      .in_ready (),
-      .in_data  (ev_in),
-      .out_valid(err.valid),
-      .out_ready(err.ready),
-      .out_data (err.ev),
-      .count    ()
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) err.valid <= 1'b0;
+    else err.valid <= ev_push;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ev_push) err.ev <= ev_in;
+  end
 
   // ==========================================================================
   // Fill dispatch

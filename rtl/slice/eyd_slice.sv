@@ -89,10 +89,12 @@ module eyd_slice
   output logic          [       WbIdW:0] wb_live,
   output logic          [        TrkW:0] reads_live,
   output logic          [          31:0] scrub_count,
-  // error events
+  // error records and counts
   output logic                           err_valid,
   input  logic                           err_ready,
-  output err_event_t                     err_ev
+  output err_event_t                     err_ev,
+  output err_inc_t                       err_count,
+  output logic                           err_lost
 );
 
   // ==========================================================================
@@ -208,13 +210,12 @@ module eyd_slice
 
   logic          [NumAgents-1:0]            pipe_fence_req;
 
-  localparam int unsigned NumErrSrc = 8;
+  localparam int unsigned NumErrSrc = 7;
 
   logic       [NumErrSrc-1:0] err_src_valid;
   err_event_t [NumErrSrc-1:0] err_src_ev;
-  /* verilator lint_off UNUSEDSIGNAL */  // no slice port carries it, the bound checker reads it
-  logic                       err_overflow;
-  /* verilator lint_on UNUSEDSIGNAL */
+  err_inc_t                   trk_err_count;
+  logic                       trk_err_lost;
 
   // ==========================================================================
   // Stage A
@@ -337,8 +338,8 @@ module eyd_slice
     .tag_err_ev     (err_src_ev[0]),
     .proto_err_valid(err_src_valid[1]),
     .proto_err_ev   (err_src_ev[1]),
-    .loss_err_valid (err_src_valid[7]),
-    .loss_err_ev    (err_src_ev[7]),
+    .loss_err_valid (err_src_valid[4]),
+    .loss_err_ev    (err_src_ev[4]),
     .fence_req      (pipe_fence_req)
   );
 
@@ -414,8 +415,10 @@ module eyd_slice
     .clk  (clk),
     .rst_n(rst_n),
     .cfg  (cfg),
-    .trk  (u_trk_if.trk),
-    .err  (u_trk_err.src)
+    .trk      (u_trk_if.trk),
+    .err      (u_trk_err.src),
+    .err_count(trk_err_count),
+    .err_lost (trk_err_lost)
   );
 
   // ==========================================================================
@@ -567,12 +570,11 @@ module eyd_slice
 
   assign fence_req        = u_trk_if.fence_req | pipe_fence_req;
 
-  assign u_trk_err.ready  = 1'b1;
+  // The AXI read and writeback event streams are pulses, one cycle per
+  // event, and are never held.
   assign u_axi_err.ready  = 1'b1;
   assign u_wb_err.ready   = 1'b1;
 
-  assign err_src_valid[4] = u_trk_err.valid;
-  assign err_src_ev[4]    = u_trk_err.ev;
   assign err_src_valid[5] = u_axi_err.valid;
   assign err_src_ev[5]    = u_axi_err.ev;
   assign err_src_valid[6] = u_wb_err.valid;
@@ -586,10 +588,16 @@ module eyd_slice
     .rst_n    (rst_n),
     .in_valid (err_src_valid),
     .in_ev    (err_src_ev),
+    .rec_valid(u_trk_err.valid),
+    .rec_ready(u_trk_err.ready),
+    .rec_ev   (u_trk_err.ev),
+    .rec_count(trk_err_count),
+    .rec_lost (trk_err_lost),
     .err_valid(err_valid),
     .err_ready(err_ready),
     .err_ev   (err_ev),
-    .overflow (err_overflow)
+    .err_count(err_count),
+    .err_lost (err_lost)
   );
 
 endmodule

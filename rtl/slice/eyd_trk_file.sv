@@ -14,7 +14,9 @@ module eyd_trk_file
     input cfg_t          cfg,
     /* verilator lint_on UNUSEDSIGNAL */
           eyd_trk_if.trk trk,
-          eyd_err_if.src err
+          eyd_err_if.src err,
+    output err_inc_t      err_count,
+    output logic          err_lost
 );
 
   typedef enum logic [2:0] {
@@ -59,6 +61,7 @@ module eyd_trk_file
   logic        [NumTrackers-1:0][          3:0] seen_res_q;
   logic        [NumTrackers-1:0]                tmo_err_q;
   logic        [NumTrackers-1:0][NumAgents-1:0] tmo_agents_q;
+  logic        [NumTrackers-1:0]                tmo_fire_q;
 
   logic        [NumTrackers-1:0]                valid_d;
   trk_state_e  [NumTrackers-1:0]                state_d;
@@ -74,9 +77,12 @@ module eyd_trk_file
   logic        [NumTrackers-1:0][          3:0] seen_res_d;
   logic        [NumTrackers-1:0]                tmo_err_d;
   logic        [NumTrackers-1:0][NumAgents-1:0] tmo_agents_d;
+  logic        [NumTrackers-1:0]                tmo_fire_d;
+  logic        [NumTrackers-1:0]                tmo_reuse;
 
   logic                                         err_tmo_take;
   logic        [       TrkW-1:0]                err_tmo_id;
+  logic        [  NumAgents-1:0]                err_tmo_agent;
 
   logic        [ NumSources-1:0][       TrkW:0] src_count_q;
   logic        [ NumSources-1:0][       TrkW:0] src_count_d;
@@ -476,6 +482,8 @@ module eyd_trk_file
     seen_res_d   = seen_res_q;
     tmo_err_d    = tmo_err_q;
     tmo_agents_d = tmo_agents_q;
+    tmo_fire_d   = '0;
+    tmo_reuse    = '0;
     fence_req_d  = '0;
 
     for (int i = 0; i < NumTrackers; i++) begin
@@ -526,6 +534,7 @@ module eyd_trk_file
           missing_d[i]    = missing_d[i] | still;
           pending_d[i]    = '0;
           tmo_err_d[i]    = 1'b1;
+          tmo_fire_d[i]   = 1'b1;
           tmo_agents_d[i] = still;
           fence_req_d     = fence_req_d | still;
           state_d[i]      = TS_CMPL_Q;
@@ -580,6 +589,7 @@ module eyd_trk_file
         missing_d[i]    = '0;
         timer_d[i]      = (cfg.fwd_timeout == '0) ? TimeoutW'(1) : cfg.fwd_timeout;
         tmo_err_d[i]    = 1'b0;
+        tmo_reuse[i]    = 1'b1;
       end
 
       // new tracker at stage A
@@ -595,12 +605,17 @@ module eyd_trk_file
         seen_set_d[i]   = alloc_set_event;
         seen_res_d[i]   = res_event;
         tmo_err_d[i]    = 1'b0;
+        tmo_reuse[i]    = 1'b1;
       end
 
       if (freeing[i]) valid_d[i] = 1'b0;
     end
 
-    if (err_tmo_take) tmo_err_d[err_tmo_id] = 1'b0;
+    // timeout records leave one agent at a time
+    if (err_tmo_take && !tmo_reuse[err_tmo_id]) begin
+      tmo_agents_d[err_tmo_id] = tmo_agents_q[err_tmo_id] & ~err_tmo_agent;
+      if (tmo_agents_d[err_tmo_id] == '0) tmo_err_d[err_tmo_id] = 1'b0;
+    end
   end
 
   // ==========================================================================
@@ -622,6 +637,7 @@ module eyd_trk_file
       seen_set_q   <= '0;
       seen_res_q   <= '0;
       tmo_err_q    <= '0;
+      tmo_fire_q   <= '0;
       fence_req_q  <= '0;
     end else begin
       valid_q      <= valid_d;
@@ -634,6 +650,7 @@ module eyd_trk_file
       seen_set_q   <= seen_set_d;
       seen_res_q   <= seen_res_d;
       tmo_err_q    <= tmo_err_d;
+      tmo_fire_q   <= tmo_fire_d;
       fence_req_q  <= fence_req_d;
 
       for (int i = 0; i < NumTrackers; i++) begin
@@ -774,16 +791,21 @@ module eyd_trk_file
   eyd_trk_err #(
       .SliceId(SliceId)
   ) u_err (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .unexpected   (rsp_unexpected),
-      .unexpected_ev(rsp_ev),
-      .tmo_pending  (tmo_err_q),
-      .tmo_agents   (tmo_agents_q),
-      .trk_line     (line),
-      .tmo_take     (err_tmo_take),
-      .tmo_take_id  (err_tmo_id),
-      .err          (err)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .unexpected    (rsp_unexpected),
+      .unexpected_ev (rsp_ev),
+      .tmo_fire      (tmo_fire_q),
+      .tmo_pending   (tmo_err_q),
+      .tmo_agents    (tmo_agents_q),
+      .tmo_reuse     (tmo_reuse),
+      .trk_line      (line),
+      .tmo_take      (err_tmo_take),
+      .tmo_take_id   (err_tmo_id),
+      .tmo_take_agent(err_tmo_agent),
+      .count         (err_count),
+      .lost          (err_lost),
+      .err           (err)
   );
 
 endmodule

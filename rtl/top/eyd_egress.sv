@@ -31,10 +31,12 @@ module eyd_egress
     input  logic                fenced,
     output logic                drain_fence,
 
-    // error event
+    // error record, count pulse and lost record
     output logic       err_valid,
     input  logic       err_ready,
-    output err_event_t err_ev
+    output err_event_t err_ev,
+    output logic       err_fire,
+    output logic       err_lost
 );
 
   localparam int unsigned QueueDepth = 2;
@@ -187,14 +189,27 @@ module eyd_egress
 
   assign drain_fence = trip;
 
+  logic err_free;
+  logic err_load;
+
+  assign err_free = !err_valid || err_ready;
+  assign err_load = trip && err_free;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) err_valid <= 1'b0;
-    else if (trip) err_valid <= 1'b1;
-    else if (err_ready) err_valid <= 1'b0;
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+      err_fire  <= 1'b0;
+      err_lost  <= 1'b0;
+    end else begin
+      if (err_load) err_valid <= 1'b1;
+      else if (err_ready) err_valid <= 1'b0;
+      err_fire <= trip;
+      err_lost <= trip && !err_free;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (trip) begin
+    if (err_load) begin
       err_ev.cls          <= ERR_EGRESS_TIMEOUT;
       err_ev.source       <= SourceW'(Port);
       err_ev.source_valid <= 1'b1;

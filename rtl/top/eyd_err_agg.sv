@@ -5,15 +5,23 @@
 module eyd_err_agg
   import eyd_pkg::*;
 #(
-    parameter int unsigned NumSrc = 8
+    parameter int unsigned NumSrc   = 8,
+    parameter int unsigned NumPulse = 4,
+    parameter int unsigned NumInc   = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    // events from every unit
+    // records toward the log
     input  logic       [NumSrc-1:0] ev_valid,
     output logic       [NumSrc-1:0] ev_ready,
     input  err_event_t              ev      [NumSrc],
+    input  logic       [NumSrc-1:0] ev_lost,
+
+    // counts: one event per pulse source, a count per class per slice
+    input logic       [NumPulse-1:0] fire,
+    input err_class_e                fire_cls[NumPulse],
+    input err_inc_t                  inc     [  NumInc],
 
     // software controls, one-cycle pulses
     input logic [NumErrClasses-1:0] status_clear,
@@ -37,7 +45,7 @@ module eyd_err_agg
   localparam int unsigned LogPtrW = 4;
 
   // ==========================================================================
-  // Merge, one event per cycle
+  // Record merge, one per cycle
   // ==========================================================================
 
   logic       [NumSrc-1:0] grant;
@@ -64,9 +72,17 @@ module eyd_err_agg
     end
   end
 
+  // a record lost before it reached the merge
+  logic lost_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) take_q <= 1'b0;
-    else take_q <= (grant != '0);
+    if (!rst_n) begin
+      take_q <= 1'b0;
+      lost_q <= 1'b0;
+    end else begin
+      take_q <= (grant != '0);
+      lost_q <= (ev_lost != '0);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -77,11 +93,46 @@ module eyd_err_agg
   // Status and counters
   // ==========================================================================
 
-  logic [NumErrClasses-1:0] hit;
+  // Counting does not use the records. Every event reaches its counter
+  // through the registered pulses and counts, three cycles after it enters.
+  localparam int unsigned SumW = $clog2(NumPulse + NumInc * ((1 << ErrIncW) - 1) + 1);
+  localparam int unsigned CountW = 32;
 
-  always_comb begin
-    hit = '0;
-    if (take_q) hit[take_ev_q.cls] = 1'b1;
+  logic       [NumPulse-1:0]                fire_q;
+  err_class_e                               fire_cls_q[NumPulse];
+  err_inc_t                                 inc_q     [  NumInc];
+  logic       [NumErrClasses-1:0][SumW-1:0] sum_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fire_q <= '0;
+      for (int i = 0; i < NumInc; i++) inc_q[i] <= '0;
+    end else begin
+      fire_q <= fire;
+      for (int i = 0; i < NumInc; i++) inc_q[i] <= inc[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumPulse; i++) begin
+      if (fire[i]) fire_cls_q[i] <= fire_cls[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_q <= '0;
+    end else begin
+      for (int c = 0; c < NumErrClasses; c++) begin
+        logic [SumW-1:0] sum;
+        sum = '0;
+        for (int i = 0; i < NumPulse; i++) begin
+          if (fire_q[i] && (32'(fire_cls_q[i]) == c)) sum += 1'b1;
+        end
+        for (int i = 0; i < NumInc; i++) sum += SumW'(inc_q[i][c]);
+        sum_q[c] <= sum;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -89,10 +140,13 @@ module eyd_err_agg
       status <= '0;
       count  <= '0;
     end else begin
-      status <= (status & ~status_clear) | hit;
-      for (int unsigned c = 0; c < NumErrClasses; c++) begin
+      for (int c = 0; c < NumErrClasses; c++) begin
+        logic [CountW:0] next;
+        next = {1'b0, count[c]} + (CountW + 1)'(sum_q[c]);
+        status[c] <= (status[c] && !status_clear[c]) || (sum_q[c] != '0);
         if (count_clear[c]) count[c] <= '0;
-        else if (hit[c] && count[c] != '1) count[c] <= count[c] + 1'b1;
+        else if (next[CountW]) count[c] <= '1;
+        else count[c] <= next[CountW-1:0];
       end
     end
   end
@@ -138,7 +192,7 @@ module eyd_err_agg
       if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
       if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
       log_count <= log_count + 5'(push) - 5'(pop);
-      if (take_q && !push) log_overflow <= 1'b1;
+      if ((take_q && !push) || lost_q) log_overflow <= 1'b1;
       else if (overflow_clear) log_overflow <= 1'b0;
     end
   end

@@ -44,10 +44,13 @@ module eyd_ingress
     input  logic     ersp_ready,
     output out_msg_t ersp,
 
-    // error event
+    // error record, count pulse and lost record
     output logic       err_valid,
     input  logic       err_ready,
-    output err_event_t err_ev
+    output err_event_t err_ev,
+    output logic       err_fire,
+    output err_class_e err_fire_cls,
+    output logic       err_lost
 );
 
   localparam logic [SourceW-1:0] PortSource =
@@ -281,23 +284,36 @@ module eyd_ingress
 
   logic ersp_push;
   logic space;
+  logic err_free;
+  logic err_load;
 
   assign ersp_push = (Plane == PLANE_REQ) && msg_good && fenced_now;
+
+  // Every event is counted through err_fire. Its record waits in err_ev, and
+  // a record that finds the register still full is lost and reported, so the
+  // port never waits for the error log.
+  assign err_free  = !err_valid || err_ready;
+  assign err_load  = raise && err_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_valid  <= 1'b0;
+      err_fire   <= 1'b0;
+      err_lost   <= 1'b0;
       ersp_valid <= 1'b0;
     end else begin
-      if (raise) err_valid <= 1'b1;
+      if (err_load) err_valid <= 1'b1;
       else if (err_ready) err_valid <= 1'b0;
+      err_fire <= raise;
+      err_lost <= raise && !err_free;
       if (ersp_push) ersp_valid <= 1'b1;
       else if (ersp_ready) ersp_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (raise) begin
+    if (raise) err_fire_cls <= raise_cls;
+    if (err_load) begin
       err_ev.cls          <= raise_cls;
       err_ev.source       <= PortSource;
       err_ev.source_valid <= 1'b1;
@@ -402,7 +418,7 @@ module eyd_ingress
     assign dma       = '0;
   end
 
-  assign space    = push_ready && !err_valid && !ersp_valid;
+  assign space    = push_ready && !ersp_valid;
   assign in_ready = rst_n && !hold && space;
 
 endmodule

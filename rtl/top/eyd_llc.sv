@@ -93,6 +93,7 @@ module eyd_llc
 );
 
   localparam int unsigned NumErrSrc = 4 * NumAgents + NumDmaPorts + NumSlices;
+  localparam int unsigned NumErrPulse = NumErrSrc - NumSlices;
 
   // ==========================================================================
   // Registers and error log
@@ -139,6 +140,10 @@ module eyd_llc
   logic       [    NumErrSrc-1:0]                ev_valid;
   logic       [    NumErrSrc-1:0]                ev_ready;
   err_event_t                                    ev                 [NumErrSrc];
+  logic       [    NumErrSrc-1:0]                ev_lost;
+  logic       [ NumErrPulse-1:0]                 ev_fire;
+  err_class_e                                    ev_fire_cls        [NumErrPulse];
+  err_inc_t                                      ev_inc             [NumSlices];
 
   eyd_regs #(
       .Sets(Sets)
@@ -194,10 +199,16 @@ module eyd_llc
   );
 
   eyd_err_agg #(
-      .NumSrc(NumErrSrc)
+      .NumSrc  (NumErrSrc),
+      .NumPulse(NumErrPulse),
+      .NumInc  (NumSlices)
   ) u_err_agg (
       .clk           (clk),
       .rst_n         (rst_n),
+      .ev_lost       (ev_lost),
+      .fire          (ev_fire),
+      .fire_cls      (ev_fire_cls),
+      .inc           (ev_inc),
       .ev_valid      (ev_valid),
       .ev_ready      (ev_ready),
       .ev            (ev),
@@ -275,9 +286,12 @@ module eyd_llc
         .ersp_valid(ersp_valid[a]),
         .ersp_ready(ersp_ready[a]),
         .ersp      (ersp[a]),
-        .err_valid (ev_valid[EvReqIn+a]),
-        .err_ready (ev_ready[EvReqIn+a]),
-        .err_ev    (ev[EvReqIn+a])
+        .err_valid   (ev_valid[EvReqIn+a]),
+        .err_ready   (ev_ready[EvReqIn+a]),
+        .err_ev      (ev[EvReqIn+a]),
+        .err_fire    (ev_fire[EvReqIn+a]),
+        .err_fire_cls(ev_fire_cls[EvReqIn+a]),
+        .err_lost    (ev_lost[EvReqIn+a])
     );
 
     logic    unused_rsp_dma_valid;
@@ -305,9 +319,12 @@ module eyd_llc
         .ersp_valid(unused_rsp_ersp_valid),
         .ersp_ready(1'b0),
         .ersp      (unused_rsp_ersp),
-        .err_valid (ev_valid[EvRspIn+a]),
-        .err_ready (ev_ready[EvRspIn+a]),
-        .err_ev    (ev[EvRspIn+a])
+        .err_valid   (ev_valid[EvRspIn+a]),
+        .err_ready   (ev_ready[EvRspIn+a]),
+        .err_ev      (ev[EvRspIn+a]),
+        .err_fire    (ev_fire[EvRspIn+a]),
+        .err_fire_cls(ev_fire_cls[EvRspIn+a]),
+        .err_lost    (ev_lost[EvRspIn+a])
     );
   end
 
@@ -339,9 +356,12 @@ module eyd_llc
         .ersp_valid(unused_ersp_valid),
         .ersp_ready(1'b0),
         .ersp      (unused_ersp),
-        .err_valid (ev_valid[EvDmaIn+p]),
-        .err_ready (ev_ready[EvDmaIn+p]),
-        .err_ev    (ev[EvDmaIn+p])
+        .err_valid   (ev_valid[EvDmaIn+p]),
+        .err_ready   (ev_ready[EvDmaIn+p]),
+        .err_ev      (ev[EvDmaIn+p]),
+        .err_fire    (ev_fire[EvDmaIn+p]),
+        .err_fire_cls(ev_fire_cls[EvDmaIn+p]),
+        .err_lost    (ev_lost[EvDmaIn+p])
     );
   end
 
@@ -521,7 +541,9 @@ module eyd_llc
         .scrub_count  (scrub_count[s]),
         .err_valid    (ev_valid[EvSlice+s]),
         .err_ready    (ev_ready[EvSlice+s]),
-        .err_ev       (ev[EvSlice+s])
+        .err_ev       (ev[EvSlice+s]),
+        .err_count    (ev_inc[s]),
+        .err_lost     (ev_lost[EvSlice+s])
     );
   end
 
@@ -597,8 +619,12 @@ module eyd_llc
         .drain_fence(fwd_drain),
         .err_valid  (ev_valid[EvFwdOut+a]),
         .err_ready  (ev_ready[EvFwdOut+a]),
-        .err_ev     (ev[EvFwdOut+a])
+        .err_ev     (ev[EvFwdOut+a]),
+        .err_fire   (ev_fire[EvFwdOut+a]),
+        .err_lost   (ev_lost[EvFwdOut+a])
     );
+
+    assign ev_fire_cls[EvFwdOut+a] = ERR_EGRESS_TIMEOUT;
 
     eyd_egress #(
         .NumIn(RspIn),
@@ -621,8 +647,12 @@ module eyd_llc
         .drain_fence(rsp_drain),
         .err_valid  (ev_valid[EvRspOut+a]),
         .err_ready  (ev_ready[EvRspOut+a]),
-        .err_ev     (ev[EvRspOut+a])
+        .err_ev     (ev[EvRspOut+a]),
+        .err_fire   (ev_fire[EvRspOut+a]),
+        .err_lost   (ev_lost[EvRspOut+a])
     );
+
+    assign ev_fire_cls[EvRspOut+a] = ERR_EGRESS_TIMEOUT;
 
     assign drain_fence[a] = fwd_drain || rsp_drain;
   end
@@ -638,6 +668,8 @@ module eyd_llc
     logic       unused_drain;
     logic       unused_err_valid;
     err_event_t unused_err_ev;
+    logic       unused_err_fire;
+    logic       unused_err_lost;
 
     assign in_msg[0] = dma_out_msg[p];
 
@@ -662,7 +694,9 @@ module eyd_llc
         .drain_fence(unused_drain),
         .err_valid  (unused_err_valid),
         .err_ready  (1'b1),
-        .err_ev     (unused_err_ev)
+        .err_ev     (unused_err_ev),
+        .err_fire   (unused_err_fire),
+        .err_lost   (unused_err_lost)
     );
   end
 

@@ -491,7 +491,7 @@ module tb_mem_axi;
   always @(negedge clk) begin
     rsp_ready     = ($urandom_range(99) < rsp_ready_pct);
     dma_rsp_ready = ($urandom_range(99) < rsp_ready_pct);
-    rd_err_ready  = ($urandom_range(99) < 90);
+    rd_err_ready  = 1'b1;  // read error events are pulses and are never held
     wr_err_ready  = ($urandom_range(99) < 90);
   end
 
