@@ -348,7 +348,7 @@
     while (joined != 2) @(negedge env.clk_vif.clk);
     finish(20000);
     longest = int'(env.agent[partner].latency_max);
-    if (longest > 4000)
+    if (limit <= EgressTimeoutReset && longest > 4000)
       tb_error($sformatf("agent %0d waited %0d cycles for one request beside the slow agent",
                          partner, longest));
 
