@@ -157,7 +157,14 @@ once in P and issues its memory read. A dirty victim gets a writeback entry
 with its address at P, and its data follows from the W read. A victim with
 private copies also gets a reserved tracker, placed at the head of the victim
 line's chain and holding the victim's transient state, because its way now
-belongs to the new line. An operation on the victim line that is already
+belongs to the new line. Such a victim always takes a writeback entry, which
+holds the LLC copy (or nothing, when the copy is clean) and stays out of the
+write queue. The entry number travels in the victim tracker's op. Its
+completion releases the entry on the writeback data port: dirty owner data
+replaces the held copy, a lost owner poisons it, and a clean answer queues
+the held copy if it is dirty or frees the entry. Held entries are at most
+the four reserved trackers, and they keep reads of the line waiting like any
+other entry. An operation on the victim line that is already
 between A and P asks the tracker file at P whether a live victim tracker
 (or the one taken in the cycle before) now holds its line. If one does, the
 op is no longer the head and parks, and the victim tracker wakes it when it

@@ -415,6 +415,34 @@ the following table. "Write memory" writes the line with ``wuser`` equal to
 A victim's own transient state is kept by its victim tracker, because its
 way already holds the new line.
 
+Victim Writeback
+----------------
+
+An eviction writes memory at most once. A victim whose line no unfenced agent
+holds (V, S whose sharers are all fenced, or E and M whose owner is fenced)
+is written when it is chosen, if d is set or its owner is fenced. A victim
+with live holders is recalled first, and its write, if any, is issued after
+the recall completes, that is after the last Inv-Ack or Data of the recall is
+taken on ``rsp_in`` or the forward timeout has fenced the missing holders.
+No write for that eviction is issued before. The following table gives the
+write of a recalled victim.
+
+=========== ================================ ==================================
+Victim      Answers                          Write to memory
+=========== ================================ ==================================
+E, M        o's Data with ``dirty`` = 1      o's data, ``wuser`` = Data poison
+E, M        o's clean Data or Inv-Ack, d = 1 the LLC copy, ``wuser`` = p
+E, M        o's clean Data or Inv-Ack, d = 0 none
+E, M        timeout or fence of o            the LLC copy, ``wuser`` = 1
+S           every Inv-Ack or timeout, d = 1  the LLC copy, ``wuser`` = p
+S           every Inv-Ack or timeout, d = 0  none
+=========== ================================ ==================================
+
+The data beats of a write with ``wuser`` = 1 are undefined. A memory read of
+the victim line, by any operation ordered after the eviction, is issued only
+after the write has its OKAY response or has been recorded as lost, or,
+where no write is made, after the recall has completed.
+
 Responses and Transient States
 ------------------------------
 

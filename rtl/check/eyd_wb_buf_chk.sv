@@ -12,6 +12,9 @@ module eyd_wb_buf_chk
     input logic       [       WbIdW-1:0]                alloc_id,
     input logic                                         data_valid,
     input logic       [       WbIdW-1:0]                data_id,
+    input logic                                         data_hold,
+    input logic                                         data_release,
+    input logic                                         free_release,
     input logic       [NumWbEntries-1:0]                valid,
     input logic       [NumWbEntries-1:0][LineAddrW-1:0] line,
     input logic                                         issue,
@@ -125,15 +128,21 @@ module eyd_wb_buf_chk
   // ==========================================================================
 
   logic [NumWbEntries-1:0] has_data;
+  logic [NumWbEntries-1:0] held;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       has_data <= '0;
+      held     <= '0;
     end else begin
-      if (data_valid) has_data[data_id] <= 1'b1;
+      if (data_valid) begin
+        has_data[data_id] <= 1'b1;
+        held[data_id]     <= !data_release && data_hold;
+      end
       if (free_ok) has_data[free_ok_id] <= 1'b0;
       if (free_lost) has_data[free_lost_id] <= 1'b0;
       if (free_skip) has_data[free_skip_id] <= 1'b0;
+      if (free_release) has_data[data_id] <= 1'b0;
     end
   end
 
@@ -142,11 +151,18 @@ module eyd_wb_buf_chk
   a_alloc_free_entry :
   assert property (alloc_avail |-> !valid[alloc_id]);
   a_data_allocated :
-  assert property (data_valid |-> valid[data_id] && !has_data[data_id]);
+  assert property (data_valid && !data_release |-> valid[data_id] && !has_data[data_id]);
+  a_release_held :
+  assert property (data_valid && data_release |-> valid[data_id] && has_data[data_id]
+                   && held[data_id]);
+  a_free_release :
+  assert property (free_release |-> data_valid && data_release);
+  a_held_not_issued :
+  assert property (issue |-> !held[issue_id]);
   a_free_once :
   assert property ($onehot0({free_ok, free_lost, free_skip}));
   a_free_pulse :
-  assert property (free_valid == (free_ok || free_lost || free_skip));
+  assert property (free_valid == (free_ok || free_lost || free_skip || free_release));
   a_free_skip_live :
   assert property (free_skip |-> valid[free_skip_id] && has_data[free_skip_id]);
   a_free_ok_live :
@@ -202,6 +218,9 @@ bind eyd_wb_buf eyd_wb_buf_chk u_chk (
     .alloc_id    (wb.alloc_id),
     .data_valid  (wb.data_valid),
     .data_id     (wb.data_id),
+    .data_hold   (wb.data_hold),
+    .data_release(wb.data_release),
+    .free_release(free_release),
     .valid       (valid),
     .line        (line),
     .issue       (ram_re),

@@ -21,6 +21,13 @@ interface eyd_wb_if
   logic [LineW-1:0]     data;
   logic                 data_poison;
 
+  // A recalled victim's entry is held out of the write queue until the
+  // recall completes, then released on the data port.
+  logic                 data_hold;
+  logic                 data_dirty;
+  logic                 data_release;
+  logic                 data_keep;
+
   // same-line check for memory reads
   logic [LineAddrW-1:0] check_line;
   logic                 check_hit;
@@ -49,6 +56,7 @@ interface eyd_wb_if
     input  alloc_valid, alloc_line,
     output alloc_avail, alloc_id,
     input  data_valid, data_id, data, data_poison,
+    input  data_hold, data_dirty, data_release, data_keep,
     input  check_line,
     output check_hit, any_pending, free_valid,
     output check_lost,
@@ -72,6 +80,9 @@ interface eyd_wb_if
     input  any_pending, free_valid
   );
 
-  modport pipe_wd (output data_valid, data_id, data, data_poison);
+  modport pipe_wd (
+    output data_valid, data_id, data, data_poison,
+    output data_hold, data_dirty, data_release, data_keep
+  );
 
 endinterface

@@ -385,6 +385,7 @@ package eyd_pkg;
     logic [WayW-1:0]      way;
     rsp_sum_t             rsp;
     logic                 poison;         // PutM data carried the poison flag
+    logic [WbIdW-1:0]     wb_id;          // victim recall: its held writeback entry
   } op_t;
 
   // ==========================================================================
@@ -538,6 +539,11 @@ package eyd_pkg;
     logic                 set_invalidate; // rewrite the whole set as invalid
     logic                 maint_done;     // maintenance op finished
     logic                 maint_retry;    // maintenance op without a tracker must be reissued
+    // victim writeback held until the recall completes
+    logic                 wb_hold;        // new entry waits for its release
+    logic                 wb_dirty;       // held LLC copy differs from memory
+    logic                 wb_release;     // release the held entry of a victim op
+    logic                 wb_keep;        // release keeps the held LLC copy
   } proto_out_t;
 
   // ==========================================================================

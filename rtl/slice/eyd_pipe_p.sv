@@ -292,6 +292,7 @@ module eyd_pipe_p
     trk.vic_op.part      = p_op.part;
     trk.vic_op.line      = vic_line;
     trk.vic_op.way       = vic_way;
+    trk.vic_op.wb_id     = wb.alloc_id;
   end
 
   assign trk.vic_valid = fire && pout.vic_trk_alloc;
@@ -429,10 +430,14 @@ module eyd_pipe_p
     ctl.dma_rsp_poison = pout.dma_rsp_poison;
     ctl.dma_rsp_error  = pout.dma_rsp_error;
     ctl.dma_rsp_dsrc   = pout.dma_rsp_dsrc;
-    ctl.wb_data        = pout.wb_alloc;
-    ctl.wb_id          = wb.alloc_id;
+    ctl.wb_data        = pout.wb_alloc || pout.wb_release;
+    ctl.wb_id          = pout.wb_release ? p_op.wb_id : wb.alloc_id;
     ctl.wb_dsrc        = pout.wb_dsrc;
     ctl.wb_poison      = pout.wb_poison;
+    ctl.wb_hold        = pout.wb_hold;
+    ctl.wb_dirty       = pout.wb_dirty;
+    ctl.wb_release     = pout.wb_release;
+    ctl.wb_keep        = pout.wb_keep;
   end
 
   always_ff @(posedge clk) begin

@@ -41,6 +41,10 @@ package eyd_pipe_pkg;
     logic [WbIdW-1:0]     wb_id;
     data_src_e            wb_dsrc;
     logic                 wb_poison;
+    logic                 wb_hold;
+    logic                 wb_dirty;
+    logic                 wb_release;
+    logic                 wb_keep;
   } pipe_ctl_t;
 
 endpackage

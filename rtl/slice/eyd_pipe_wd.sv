@@ -299,6 +299,10 @@ module eyd_pipe_wd
 
   assign wb.data_valid = fire && d2_ctl.wb_data;
   assign wb.data_id = d2_ctl.wb_id;
+  assign wb.data_hold = d2_ctl.wb_hold;
+  assign wb.data_dirty = d2_ctl.wb_dirty;
+  assign wb.data_release = d2_ctl.wb_release;
+  assign wb.data_keep = d2_ctl.wb_keep;
   assign wb.data = wb_line;
   assign wb.data_poison = d2_ctl.wb_poison || poison_of(
       d2_ctl.wb_dsrc, array_double, lb_bad, d2_fb_poison

@@ -77,30 +77,27 @@ module eyd_proto_cpl
       // ----------------------------------------------------------------------
       // Victim recall finished, the line has already left the directory
       // ----------------------------------------------------------------------
-      // A parked victim completion replays as a completion with its answers.
-      // A victim replay without them cannot tell whether memory is current,
-      // so it writes the line buffer with poison, which is never stale.
+      // A victim replay has lost its answers and cannot tell whether memory
+      // is current, so its held copy is written poisoned.
       OPK_REPLAY: begin
         if (!victim_op) begin
           out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
-        end else if (!in_i.wb_avail) begin
-          out = with_park(out, TRK_PARK_RES, RES_WB_ENTRY);
         end else begin
-          out = with_wb(out, 1'b0, DSRC_LBUF, 1'b1);
+          out = with_wb_release(out, 1'b1, DSRC_NONE, 1'b1);
           out = with_retire(out, op.trk_valid);
         end
       end
 
       OPK_COMPLETE: begin
         if (victim_op) begin
+          // Dirty owner Data replaces the held copy. A silent owner leaves the
+          // held copy poisoned, and a clean answer writes it only if dirty.
           out = with_retire(out, op.trk_valid);
-          if ((op.opcode == OP_FWD_GETM) && (data_keep || (op.rsp.missing != '0))) begin
-            if (!in_i.wb_avail) begin
-              out = with_park(out, TRK_PARK_RES, RES_WB_ENTRY);
-            end else begin
-              // a silent owner leaves memory poisoned whatever the buffer holds
-              out = with_wb(out, 1'b0, DSRC_LBUF, data_keep ? op.rsp.data_poison : 1'b1);
-            end
+          if ((op.opcode == OP_FWD_GETM) && data_keep) begin
+            out = with_wb_release(out, 1'b0, DSRC_LBUF, op.rsp.data_poison);
+          end else begin
+            out = with_wb_release(out, 1'b1, DSRC_NONE,
+                                  (op.opcode == OP_FWD_GETM) && (op.rsp.missing != '0));
           end
 
         end else if (!in_i.hit) begin

@@ -114,6 +114,26 @@ package eyd_proto_pkg;
     return out;
   endfunction
 
+  // A recalled victim keeps its entry out of the write queue until the
+  // recall completes. Only a dirty LLC copy is read from the array.
+  function automatic proto_out_t with_wb_hold(proto_out_t out, logic dirty, logic poison);
+    out          = with_wb(out, 1'b1, dirty ? DSRC_ARRAY : DSRC_NONE, poison);
+    out.wb_hold  = 1'b1;
+    out.wb_dirty = dirty;
+    return out;
+  endfunction
+
+  // keep: write the held LLC copy if it is dirty or poison is set, else free
+  // the entry. Otherwise the entry is written with the new data and poison.
+  function automatic proto_out_t with_wb_release(proto_out_t out, logic keep, data_src_e dsrc,
+                                                 logic poison);
+    out.wb_release = 1'b1;
+    out.wb_keep    = keep;
+    out.wb_dsrc    = dsrc;
+    out.wb_poison  = poison;
+    return out;
+  endfunction
+
   function automatic proto_out_t with_array_write(proto_out_t out, data_src_e dsrc);
     out.array_write = 1'b1;
     out.array_dsrc  = dsrc;

@@ -77,6 +77,7 @@ module eyd_proto_req
   logic       [NumAgents-1:0] vic_owner_bit;
   logic       [NumAgents-1:0] vic_holders;
   logic                       need_vic_trk;
+  logic                       vic_copy;
   logic                       need_wb;
   logic                       full_write;
   logic                       need_read;
@@ -89,12 +90,13 @@ module eyd_proto_req
   assign vic_holders    = vic_owner_live ? vic_owner_bit
                         : (in_i.victim.state == DIR_S) ? (in_i.victim.sharers & ~in_i.fence) : '0;
   assign need_vic_trk = (vic_holders != '0);
-  assign need_wb = vic_valid && (in_i.victim.dirty || vic_lost);
+  assign vic_copy = vic_valid && (in_i.victim.dirty || vic_lost);
+  assign need_wb = vic_copy || need_vic_trk;
   assign full_write = is_dma && op.dma_write && op.dma_full_mask;
 
   // A full-line DMA write over a dirty victim still reads memory, because the
   // victim way cannot be read for the writeback and written in the same slot.
-  assign need_read = !full_write || need_wb;
+  assign need_read = !full_write || vic_copy;
 
   always_comb begin
     fresh         = '0;
@@ -260,8 +262,10 @@ module eyd_proto_req
       out            = with_dir(out, in_i.victim_way, fresh);
       out.rrip_touch = 1'b1;
 
-      // the victim leaves the directory now
-      if (need_wb) out = with_wb(out, 1'b1, DSRC_ARRAY, in_i.victim.poison || vic_lost);
+      // The victim leaves the directory now. A recalled victim is written
+      // once, after its holders have answered.
+      if (need_vic_trk) out = with_wb_hold(out, in_i.victim.dirty, in_i.victim.poison);
+      else if (need_wb) out = with_wb(out, 1'b1, DSRC_ARRAY, in_i.victim.poison || vic_lost);
       if (need_vic_trk) begin
         out.vic_trk_alloc   = 1'b1;
         out.vic_pending     = vic_holders;

@@ -29,10 +29,15 @@ module eyd_wb_buf
   logic [Entries-1:0]                retried;
   logic [Entries-1:0]                poison;
   logic [Entries-1:0]                stale;
+  logic [Entries-1:0]                held_dirty;
   logic [Entries-1:0][LineAddrW-1:0] line;
 
   logic                              alloc_take;
   logic                              data_take;
+  logic                              data_write;
+  logic                              release_write;
+  logic                              enqueue;
+  logic                              free_release;
   logic                              free_ok;
   logic                              free_lost;
   logic                              free_skip;
@@ -51,12 +56,20 @@ module eyd_wb_buf
   assign alloc_take = wb.alloc_valid && wb.alloc_avail;
   assign data_take  = wb.data_valid;
 
+  // A release that keeps the held copy writes it only when it is dirty or
+  // newly poisoned, and frees the entry otherwise.
+  assign data_write    = data_take && !(wb.data_release && wb.data_keep);
+  assign release_write = !wb.data_keep || held_dirty[wb.data_id] || wb.data_poison;
+  assign enqueue       = data_take && (wb.data_release ? release_write : !wb.data_hold);
+  assign free_release  = data_take && wb.data_release && !release_write;
+
   always_comb begin
     valid_next = valid;
     if (alloc_take) valid_next[wb.alloc_id] = 1'b1;
     if (free_ok) valid_next[free_ok_id] = 1'b0;
     if (free_lost) valid_next[free_lost_id] = 1'b0;
     if (free_skip) valid_next[free_skip_id] = 1'b0;
+    if (free_release) valid_next[wb.data_id] = 1'b0;
   end
 
   always_comb begin
@@ -82,13 +95,16 @@ module eyd_wb_buf
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid   <= '0;
-      retried <= '0;
-      poison  <= '0;
+      valid      <= '0;
+      retried    <= '0;
+      poison     <= '0;
+      held_dirty <= '0;
     end else begin
       valid <= valid_next;
       if (alloc_take) retried[wb.alloc_id] <= 1'b0;
-      if (data_take) poison[wb.data_id] <= wb.data_poison;
+      if (data_write) poison[wb.data_id] <= wb.data_poison;
+      else if (data_take) poison[wb.data_id] <= poison[wb.data_id] || wb.data_poison;
+      if (data_take) held_dirty[wb.data_id] <= !wb.data_release && wb.data_dirty;
       if (retry_set) begin
         retried[retry_id] <= 1'b1;
         poison[retry_id]  <= 1'b1;
@@ -100,22 +116,23 @@ module eyd_wb_buf
     if (alloc_take) line[wb.alloc_id] <= wb.alloc_line;
   end
 
-  // A second entry for a line makes the older one stale, and a stale entry
-  // is freed without a write when it is picked. Neither its first write nor
-  // its poisoned retry can then land after the newer data. The compare runs
-  // a cycle after the allocation, against the stored line. An older entry
-  // picked in that cycle is still written first, because the newer one
-  // reaches the issue queue only after its data.
-  logic             alloc_q;
-  logic [WbIdW-1:0] alloc_id_q;
+  // A second entry for a line makes the older one stale once the newer one
+  // is queued for its write, and a stale entry is freed without a write when
+  // it is picked. Neither its first write nor its poisoned retry can then
+  // land after the newer data. The compare runs a cycle after the queueing,
+  // against the stored line. An older entry picked in that cycle is still
+  // written first, because the newer one leaves the issue queue no earlier.
+  // A held entry that is freed at its release never makes an older one stale.
+  logic             enqueue_q;
+  logic [WbIdW-1:0] enqueue_id_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alloc_q    <= 1'b0;
-      alloc_id_q <= '0;
+      enqueue_q    <= 1'b0;
+      enqueue_id_q <= '0;
     end else begin
-      alloc_q    <= alloc_take;
-      alloc_id_q <= wb.alloc_id;
+      enqueue_q    <= enqueue;
+      enqueue_id_q <= wb.data_id;
     end
   end
 
@@ -124,7 +141,8 @@ module eyd_wb_buf
       stale <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
-        if (alloc_q && valid[e] && (WbIdW'(e) != alloc_id_q) && (line[e] == line[alloc_id_q]))
+        if (enqueue_q && valid[e] && (WbIdW'(e) != enqueue_id_q)
+            && (line[e] == line[enqueue_id_q]))
           stale[e] <= 1'b1;
       end
       if (alloc_take) stale[wb.alloc_id] <= 1'b0;
@@ -137,7 +155,7 @@ module eyd_wb_buf
   end
 
   assign wb.any_pending = (valid != '0);
-  assign wb.free_valid  = free_ok || free_lost || free_skip;
+  assign wb.free_valid  = free_ok || free_lost || free_skip || free_release;
 
   // same-line check for memory reads
   always_comb begin
@@ -163,7 +181,7 @@ module eyd_wb_buf
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata),
-      .we   (data_take),
+      .we   (data_write),
       .waddr(wb.data_id),
       .wdata(wb.data)
   );
@@ -172,8 +190,9 @@ module eyd_wb_buf
   // Issue queues
   // ==========================================================================
 
-  // Entries queue for issue when their data lands. A write answered with an
-  // error goes to the retry queue, which is served first.
+  // Entries queue for issue when their data lands, held entries when they
+  // are released. A write answered with an error goes to the retry queue,
+  // which is served first.
   logic             issue_valid;
   logic             issue_pop;
   logic [WbIdW-1:0] issue_id;
@@ -188,7 +207,7 @@ module eyd_wb_buf
   ) u_issue_q (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (data_take),
+      .in_valid (enqueue),
       .in_ready (),
       .in_data  (wb.data_id),
       .out_valid(issue_valid),

@@ -192,6 +192,10 @@ module eyd_mem_dut
   assign wb_if.data_id        = wb_data_id;
   assign wb_if.data           = wb_data;
   assign wb_if.data_poison    = wb_data_poison;
+  assign wb_if.data_hold      = 1'b0;
+  assign wb_if.data_dirty     = 1'b0;
+  assign wb_if.data_release   = 1'b0;
+  assign wb_if.data_keep      = 1'b0;
   assign wb_any_pending       = wb_if.any_pending;
   assign wb_free_valid        = wb_if.free_valid;
 

@@ -130,6 +130,7 @@ task automatic run_table();
   in.victim = ent(DIR_S, '0, oth_b | thr_b, 1'b0, 1'b0, LineB);
   o = e_dir(blank(), VicWay, ent(DIR_M, Req, '0, 1'b0, 1'b0));
   o = e_fwd(o, OP_INV, oth_b | thr_b, 1'b1);
+  o = e_wb_hold(o, 1'b0, 1'b0);
   o.vic_trk_alloc = 1'b1;
   o.vic_pending   = oth_b | thr_b;
   o.mem_read      = 1'b1;
@@ -269,6 +270,7 @@ task automatic run_table();
   in.victim = ent(DIR_M, Other, '0, 1'b0, 1'b0, LineB);
   o = e_dir(blank(), VicWay, ent(DIR_E, Req, '0, 1'b0, 1'b0));
   o = e_fwd(o, OP_FWD_GETM, oth_b, 1'b1);
+  o = e_wb_hold(o, 1'b0, 1'b0);
   o.vic_trk_alloc   = 1'b1;
   o.vic_pending     = oth_b;
   o.vic_owner_valid = 1'b1;
@@ -278,6 +280,24 @@ task automatic run_table();
   o.rrip_touch      = 1'b1;
   o.trk_action      = TRK_WAIT_FILL;
   check("miss_owned_victim", in, o);
+
+  // a dirty owned victim keeps the LLC copy in its held entry
+  in.victim = ent(DIR_M, Other, '0, 1'b1, 1'b1, LineB);
+  o = e_dir(blank(), VicWay, ent(DIR_E, Req, '0, 1'b0, 1'b0));
+  o = e_fwd(o, OP_FWD_GETM, oth_b, 1'b1);
+  o = e_wb_hold(o, 1'b1, 1'b1);
+  o.vic_trk_alloc   = 1'b1;
+  o.vic_pending     = oth_b;
+  o.vic_owner_valid = 1'b1;
+  o.vic_owner       = Other;
+  o.mem_read        = 1'b1;
+  o.rsp_grant       = GRANT_E;
+  o.rrip_touch      = 1'b1;
+  o.trk_action      = TRK_WAIT_FILL;
+  check("miss_owned_dirty_victim", in, o);
+
+  in.wb_avail = 1'b0;
+  check("miss_owned_victim_no_wb", in, e_trk(blank(), TRK_PARK_RES, RES_WB_ENTRY));
 
   in = agent_in(OP_GETS, invalid_entry());
   in.victim = ent(DIR_E, Gone, '0, 1'b0, 1'b0, LineB);
@@ -567,39 +587,48 @@ task automatic run_table();
 
   in = cpl_in(OP_FWD_GETM, SourceNone, invalid_entry(), 1'b1, 1'b1, '0);
   in.op.line = LineB;
-  o = e_wb(blank(), 1'b0, DSRC_LBUF, 1'b0);
+  o = e_wb_release(blank(), 1'b0, DSRC_LBUF, 1'b0);
   o.trk_action = TRK_RETIRE;
   check("victim_owner_dirty", in, o);
 
+  in.op.rsp.data_poison = 1'b1;
+  o = e_wb_release(blank(), 1'b0, DSRC_LBUF, 1'b1);
+  o.trk_action = TRK_RETIRE;
+  check("victim_owner_dirty_poisoned", in, o);
+
   in = cpl_in(OP_FWD_GETM, SourceNone, invalid_entry(), 1'b0, 1'b0, '0);
-  check("victim_owner_clean", in, e_trk(blank(), TRK_RETIRE));
+  o = e_wb_release(blank(), 1'b1, DSRC_NONE, 1'b0);
+  o.trk_action = TRK_RETIRE;
+  check("victim_owner_clean", in, o);
 
   in = cpl_in(OP_FWD_GETM, SourceNone, invalid_entry(), 1'b1, 1'b0, '0);
   in.op.rsp.data_poison = 1'b1;
-  check("victim_owner_clean_poisoned", in, e_trk(blank(), TRK_RETIRE));
+  check("victim_owner_clean_poisoned", in, o);
 
   in = cpl_in(OP_FWD_GETM, SourceNone, invalid_entry(), 1'b0, 1'b0, oth_b);
   in.fence = oth_b;
-  o = e_wb(blank(), 1'b0, DSRC_LBUF, 1'b1);
+  o = e_wb_release(blank(), 1'b1, DSRC_NONE, 1'b1);
   o.trk_action = TRK_RETIRE;
   check("victim_owner_timeout", in, o);
 
   in = cpl_in(OP_INV, SourceNone, invalid_entry(), 1'b0, 1'b0, thr_b);
   in.fence = thr_b;
-  check("victim_sharer_timeout", in, e_trk(blank(), TRK_RETIRE));
+  o = e_wb_release(blank(), 1'b1, DSRC_NONE, 1'b0);
+  o.trk_action = TRK_RETIRE;
+  check("victim_sharer_timeout", in, o);
 
+  // the release needs no free entry
   in = cpl_in(OP_FWD_GETM, SourceNone, invalid_entry(), 1'b1, 1'b1, '0);
   in.wb_avail = 1'b0;
-  check("victim_no_wb", in, e_trk(blank(), TRK_PARK_RES, RES_WB_ENTRY));
+  o = e_wb_release(blank(), 1'b0, DSRC_LBUF, 1'b0);
+  o.trk_action = TRK_RETIRE;
+  check("victim_no_free_wb", in, o);
 
-  // the parked victim comes back as a replay without its summary
+  // a victim replay has no summary and writes its held copy poisoned
   in = base_in(OPK_REPLAY, OP_FWD_GETM, SourceNone, LineB);
-  o = e_wb(blank(), 1'b0, DSRC_LBUF, 1'b1);
+  o = e_wb_release(blank(), 1'b1, DSRC_NONE, 1'b1);
   o.trk_action = TRK_RETIRE;
   check("victim_replay", in, o);
-
-  in.wb_avail = 1'b0;
-  check("victim_replay_no_wb", in, e_trk(blank(), TRK_PARK_RES, RES_WB_ENTRY));
 
   // ==========================================================================
   // Fill ops and merge writes

@@ -45,6 +45,7 @@ task automatic run_corner();
   in.victim = ent(DIR_M, Req, '0, 1'b0, 1'b0, LineB);
   o = e_dir(blank(), VicWay, ent(DIR_E, Other, '0, 1'b0, 1'b0));
   o = e_fwd(o, OP_FWD_GETM, req_b, 1'b1);
+  o = e_wb_hold(o, 1'b0, 1'b0);
   o.vic_trk_alloc   = 1'b1;
   o.vic_pending     = req_b;
   o.vic_owner_valid = 1'b1;
@@ -61,10 +62,11 @@ task automatic run_corner();
   in.head_lost = 1'b1;
   check("evict_putm_parks", in, e_trk(blank(), TRK_PARK_HEAD));
 
-  // Req answers the Fwd-GetM with its dirty copy, which goes to memory.
+  // Req answers the Fwd-GetM with its dirty copy, which replaces the held
+  // entry and goes to memory.
   in = cpl_in(OP_FWD_GETM, SourceNone, invalid_entry(), 1'b1, 1'b1, '0);
   in.op.line = LineB;
-  o = e_wb(blank(), 1'b0, DSRC_LBUF, 1'b0);
+  o = e_wb_release(blank(), 1'b0, DSRC_LBUF, 1'b0);
   o.trk_action = TRK_RETIRE;
   check("evict_putm_writeback", in, o);
 

@@ -130,6 +130,11 @@ module proto_tb;
     end
     if (!o.wb_alloc) begin
       o.wb_victim = 1'b0;
+      o.wb_hold   = 1'b0;
+      o.wb_dirty  = 1'b0;
+    end
+    if (!o.wb_release) o.wb_keep = 1'b0;
+    if (!o.wb_alloc && !o.wb_release) begin
       o.wb_dsrc   = DSRC_NONE;
       o.wb_poison = 1'b0;
     end
@@ -296,6 +301,22 @@ module proto_tb;
     return o;
   endfunction
 
+  function automatic proto_out_t e_wb_hold(proto_out_t o, logic dirty, logic poison);
+    o          = e_wb(o, 1'b1, dirty ? DSRC_ARRAY : DSRC_NONE, poison);
+    o.wb_hold  = 1'b1;
+    o.wb_dirty = dirty;
+    return o;
+  endfunction
+
+  function automatic proto_out_t e_wb_release(proto_out_t o, logic keep, data_src_e dsrc,
+                                              logic poison);
+    o.wb_release = 1'b1;
+    o.wb_keep    = keep;
+    o.wb_dsrc    = dsrc;
+    o.wb_poison  = poison;
+    return o;
+  endfunction
+
   function automatic proto_out_t e_awrite(proto_out_t o, data_src_e dsrc);
     o.array_write = 1'b1;
     o.array_dsrc  = dsrc;
@@ -393,6 +414,19 @@ module proto_tb;
           got.fill_merge,
           want.mem_read,
           want.fill_merge
+      );
+    if ({got.wb_hold, got.wb_dirty, got.wb_release, got.wb_keep}
+        != {want.wb_hold, want.wb_dirty, want.wb_release, want.wb_keep})
+      $display(
+          "  wb hold/release got h%0b d%0b r%0b k%0b want h%0b d%0b r%0b k%0b",
+          got.wb_hold,
+          got.wb_dirty,
+          got.wb_release,
+          got.wb_keep,
+          want.wb_hold,
+          want.wb_dirty,
+          want.wb_release,
+          want.wb_keep
       );
     if ({got.wb_alloc, got.wb_victim, got.wb_dsrc, got.wb_poison}
         != {want.wb_alloc, want.wb_victim, want.wb_dsrc, want.wb_poison})
