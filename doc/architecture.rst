@@ -244,7 +244,10 @@ A double-bit error in a directory entry starts a set recall. One reserved
 tracker heads every line of the set, the readable ways are evicted as usual,
 and an Inv-Set naming the slice and set goes to every unfenced agent. Each
 agent returns its dirty lines of that set, which are written to memory, and an
-ack. The set is then rewritten as invalid with fresh check bits and its loss
+ack. The tracker file passes each accepted Inv-Set data line to the writeback
+buffer, which takes it into one of 16 entries reserved when the broadcast
+was sent. The line is staged for a cycle and written while the pipeline is
+held for that cycle, because the buffer has one write port. The set is then rewritten as invalid with fresh check bits and its loss
 flag is set. The loss flag is kept beside the RRIP bits of the set.
 
 Top Level

@@ -1048,10 +1048,22 @@ so the home recalls the whole set. One reserved tracker takes the head of
 every line of the set, and requests to the set wait. The recall waits until
 every earlier transaction of the set has completed, evicts the readable ways
 as usual and then sends one Inv-Set naming the slice and set to every
-unfenced agent. Each agent answers as `Agent Obligations`_ states. Returned Inv-Set data
-is written to memory with its poison flag. When every ack has arrived, or the
-forward timeout has fenced the missing agents, the set is rewritten as
-invalid with fresh check bits.
+unfenced agent. Each agent answers as `Agent Obligations`_ states. When every
+ack has arrived, or the forward timeout has fenced the missing agents, the set
+is rewritten as invalid with fresh check bits.
+
+Inv-Set data is accepted from an agent whose ack has not yet arrived, for a
+line of the recalled set, and is written to memory with ``wuser`` equal to its
+poison flag (set also when its parity fails). The write is issued after any
+earlier write of the line, such as the writeback of a readable dirty way
+before the broadcast, and a memory read of the line waits for it as for any
+dirty writeback. Every Inv-Set data message is written, so the write of a
+line that an agent returned dirty leaves memory with that data. The broadcast
+is sent only when 16 writeback entries are free, and the recall keeps 16
+entries for its data until it completes, one for each way of the set. Inv-Set
+data beyond 16 lines in one recall, which conforming agents never send, is
+dropped and logged as ERR_UNEXPECTED. The data of an agent that times out is
+lost, which the set loss flag covers.
 
 The line of an unreadable way may have been dirty in the LLC, and its data is
 lost. Every set recall therefore sets the loss flag of its set and logs

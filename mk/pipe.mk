@@ -4,7 +4,7 @@
 
 TESTS += slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay slice_victim_recall_wb \
          slice_victim_stale_park slice_dma_mask \
-         slice_dma_shared slice_dma_evict
+         slice_dma_shared slice_dma_evict slice_set_recall_data
 
 SLICE_TB_DIR := $(BUILD)/slice/slice_tb
 SLICE_TB_BIN := $(SLICE_TB_DIR)/Vslice_tb
@@ -75,6 +75,8 @@ $(eval $(call slice_tb_run,slice_dma_shared,))
 # a masked DMA write at offset 16, evicted from a one-way partition 4 cycles later
 $(eval $(call slice_tb_run,slice_dma_evict,))
 
-# a dirty victim held in M by its owner is written once, after the recall.
-# Not in TESTS: the slice still writes the LLC copy at the evicting op.
+# a dirty victim held in M by its owner is written once, after the recall
 $(eval $(call slice_tb_run,slice_victim_recall_wb,))
+
+# Inv-Set data of an M line in a set with an unreadable way reaches memory
+$(eval $(call slice_tb_run,slice_set_recall_data,))

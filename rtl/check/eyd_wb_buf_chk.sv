@@ -15,6 +15,8 @@ module eyd_wb_buf_chk
     input logic                                         data_hold,
     input logic                                         data_release,
     input logic                                         free_release,
+    input logic                                         set_write,
+    input logic       [       WbIdW-1:0]                set_id,
     input logic       [NumWbEntries-1:0]                valid,
     input logic       [NumWbEntries-1:0][LineAddrW-1:0] line,
     input logic                                         issue,
@@ -139,6 +141,10 @@ module eyd_wb_buf_chk
         has_data[data_id] <= 1'b1;
         held[data_id]     <= !data_release && data_hold;
       end
+      if (set_write) begin
+        has_data[set_id] <= 1'b1;
+        held[set_id]     <= 1'b0;
+      end
       if (free_ok) has_data[free_ok_id] <= 1'b0;
       if (free_lost) has_data[free_lost_id] <= 1'b0;
       if (free_skip) has_data[free_skip_id] <= 1'b0;
@@ -157,6 +163,14 @@ module eyd_wb_buf_chk
                    && held[data_id]);
   a_free_release :
   assert property (free_release |-> data_valid && data_release);
+
+  // Inv-Set data takes a free entry and an idle data port
+  a_set_port_idle :
+  assert property (set_write |-> !data_valid);
+  a_set_free_entry :
+  assert property (set_write |-> !valid[set_id]);
+  a_set_alloc_apart :
+  assert property (set_write && alloc_valid |-> alloc_id != set_id);
   a_held_not_issued :
   assert property (issue |-> !held[issue_id]);
   a_free_once :
@@ -221,6 +235,8 @@ bind eyd_wb_buf eyd_wb_buf_chk u_chk (
     .data_hold   (wb.data_hold),
     .data_release(wb.data_release),
     .free_release(free_release),
+    .set_write   (set_write),
+    .set_id      (set_id),
     .valid       (valid),
     .line        (line),
     .issue       (ram_re),

@@ -71,6 +71,14 @@ interface eyd_trk_if
   logic                  rsp_valid;
   msg_t                  rsp_msg;
 
+  // Inv-Set data of a live set recall, toward the writeback buffer
+  logic                  set_data_valid;
+  logic [LineAddrW-1:0]  set_data_line;
+  logic [SourceW-1:0]    set_data_source;
+  logic [LineW-1:0]      set_data;
+  logic [LineParW-1:0]   set_data_parity;
+  logic                  set_data_poison;
+
   // fill written and answered
   logic                  fill_done_valid;
   logic [TrkW-1:0]       fill_done_id;
@@ -103,6 +111,8 @@ interface eyd_trk_if
     output wake_valid, wake_op,
     input  wake_ready,
     input  rsp_valid, rsp_msg,
+    output set_data_valid, set_data_line, set_data_source, set_data, set_data_parity,
+    output set_data_poison,
     input  fill_done_valid, fill_done_id,
     input  read_free, wb_free,
     input  fence,

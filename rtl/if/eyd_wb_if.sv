@@ -28,6 +28,19 @@ interface eyd_wb_if
   logic                 data_release;
   logic                 data_keep;
 
+  // A set recall reserves entries for the Inv-Set data it may get back.
+  // Inv-Set data takes a reserved entry and the data port in a cycle that
+  // the pipeline leaves idle.
+  logic                 reserve_valid;
+  logic                 unreserve_valid;
+  logic                 recall_avail;
+  logic                 set_valid;
+  logic [LineAddrW-1:0] set_line;
+  logic [SourceW-1:0]   set_source;
+  logic [LineW-1:0]     set_data;
+  logic                 set_poison;
+  logic                 set_stall;
+
   // same-line check for memory reads
   logic [LineAddrW-1:0] check_line;
   logic                 check_hit;
@@ -57,6 +70,10 @@ interface eyd_wb_if
     output alloc_avail, alloc_id,
     input  data_valid, data_id, data, data_poison,
     input  data_hold, data_dirty, data_release, data_keep,
+    input  reserve_valid, unreserve_valid,
+    output recall_avail,
+    input  set_valid, set_line, set_source, set_data, set_poison,
+    output set_stall,
     input  check_line,
     output check_hit, any_pending, free_valid,
     output check_lost,
@@ -77,6 +94,8 @@ interface eyd_wb_if
   modport pipe_p (
     output alloc_valid, alloc_line,
     input  alloc_avail, alloc_id,
+    output reserve_valid, unreserve_valid,
+    input  recall_avail,
     input  any_pending, free_valid
   );
 

@@ -481,6 +481,7 @@ package eyd_pkg;
     logic                 merge_armed;    // this merge write follows its own read
     logic                 recall_ready;   // maintenance can take a set recall request
     logic                 victim_readable; // victim way decoded without a double-bit error
+    logic                 wb_recall_avail; // writeback entries free for a set recall's data
   } proto_in_t;
 
   typedef struct packed {
@@ -544,6 +545,9 @@ package eyd_pkg;
     logic                 wb_dirty;       // held LLC copy differs from memory
     logic                 wb_release;     // release the held entry of a victim op
     logic                 wb_keep;        // release keeps the held LLC copy
+    // writeback entries reserved for Inv-Set data while a set recall runs
+    logic                 wb_reserve;
+    logic                 wb_unreserve;
   } proto_out_t;
 
   // ==========================================================================

@@ -192,6 +192,7 @@ module eyd_pipe_p
     pin.merge_armed      = merge_write;
     pin.recall_ready     = recall_ready;
     pin.victim_readable  = !p_tag_double_ways[vic_way];
+    pin.wb_recall_avail  = wb.recall_avail;
   end
 
   eyd_proto #(
@@ -367,8 +368,10 @@ module eyd_pipe_p
   // Writeback entry
   // ==========================================================================
 
-  assign wb.alloc_valid = fire && pout.wb_alloc;
-  assign wb.alloc_line  = pout.wb_victim ? vic_line : p_op.line;
+  assign wb.alloc_valid     = fire && pout.wb_alloc;
+  assign wb.alloc_line      = pout.wb_victim ? vic_line : p_op.line;
+  assign wb.reserve_valid   = fire && pout.wb_reserve;
+  assign wb.unreserve_valid = fire && pout.wb_unreserve;
 
   // ==========================================================================
   // Merge write

@@ -149,9 +149,12 @@ module eyd_proto_mnt
       end else if (recall_targets == '0) begin
         out.set_invalidate = 1'b1;
         out = with_retire(out, op.trk_valid);
+      end else if (!in_i.wb_recall_avail) begin
+        out = with_park(out, TRK_PARK_RES, RES_WB_ENTRY);
       end else begin
         out = with_fwd(out, OP_INV_SET, recall_targets);
         out = with_wait(out, recall_targets, 1'b0, '0);
+        out.wb_reserve = 1'b1;
       end
 
       // Before the broadcast every readable dirty way is written back. The
@@ -167,6 +170,7 @@ module eyd_proto_mnt
 
     end else if (completion && (op.maint_op == MNT_SET_RECALL)) begin
       out.set_invalidate = 1'b1;
+      out.wb_unreserve   = 1'b1;
       out = with_retire(out, op.trk_valid);
 
       // ------------------------------------------------------------------------

@@ -374,10 +374,16 @@ module eyd_slice
   // Stage O
   // ==========================================================================
 
+  // Inv-Set data written to the writeback buffer holds the pipeline for one
+  // cycle, so that its data port is free.
+  logic out_adv;
+
+  assign pipe_adv = out_adv && !u_wb_if.set_stall;
+
   eyd_slice_out u_out (
     .clk          (clk),
     .rst_n        (rst_n),
-    .pipe_adv     (pipe_adv),
+    .pipe_adv     (out_adv),
     .fwd_push     (fwd_push),
     .fwd_push_msg (fwd_push_msg),
     .rsp_push     (rsp_push),
@@ -400,6 +406,13 @@ module eyd_slice
   // ==========================================================================
   // Tracker file
   // ==========================================================================
+
+  assign u_wb_if.set_valid  = u_trk_if.set_data_valid;
+  assign u_wb_if.set_line   = u_trk_if.set_data_line;
+  assign u_wb_if.set_source = u_trk_if.set_data_source;
+  assign u_wb_if.set_data   = u_trk_if.set_data;
+  assign u_wb_if.set_poison = u_trk_if.set_data_poison ||
+                              (line_parity(u_trk_if.set_data) != u_trk_if.set_data_parity);
 
   assign u_trk_if.rsp_valid = rsp_in_valid;
   assign u_trk_if.rsp_msg   = rsp_in_msg;

@@ -305,6 +305,7 @@ module eyd_trk_file
   assign owner_valid = owner_valid_q;
 
   eyd_trk_rsp #(
+      .Sets   (Sets),
       .SliceId(SliceId)
   ) u_rsp (
       .clk            (clk),
@@ -327,9 +328,16 @@ module eyd_trk_file
       .data_poison    (rsp_poison),
       .data           (rsp_line),
       .parity         (rsp_parity),
+      .set_data_valid (trk.set_data_valid),
+      .set_data_line  (trk.set_data_line),
+      .set_data_source(trk.set_data_source),
       .unexpected     (rsp_unexpected),
       .unexpected_ev  (rsp_ev)
   );
+
+  assign trk.set_data        = rsp_line;
+  assign trk.set_data_parity = rsp_parity;
+  assign trk.set_data_poison = rsp_poison;
 
   // ==========================================================================
   // Line buffer

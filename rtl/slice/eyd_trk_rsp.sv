@@ -5,7 +5,8 @@
 module eyd_trk_rsp
   import eyd_pkg::*;
 #(
-    parameter logic [SliceW-1:0] SliceId = '0
+    parameter int unsigned              Sets    = SetsFull,
+    parameter logic        [SliceW-1:0] SliceId = '0
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,9 +35,16 @@ module eyd_trk_rsp
     output logic [    LineW-1:0] data,
     output logic [ LineParW-1:0] parity,
 
+    // Inv-Set data of a live set recall, written to memory by the slice
+    output logic                 set_data_valid,
+    output logic [LineAddrW-1:0] set_data_line,
+    output logic [  SourceW-1:0] set_data_source,
+
     output logic       unexpected,
     output err_event_t unexpected_ev
 );
+
+  localparam int unsigned SetIdxW = $clog2(Sets);
 
   logic            held_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // partition, grant and has_data play no part in matching
@@ -51,6 +59,8 @@ module eyd_trk_rsp
   logic            inv_ack_ok;
   logic            data_ok;
   logic            set_ack_ok;
+  logic            set_data_ok;
+  logic            same_set;
 
   // ==========================================================================
   // Intake register
@@ -81,9 +91,17 @@ module eyd_trk_rsp
   assign data_ok = (held.opcode == OP_DATA) && line_ok && owner_ok && !trk_recall[id];
   assign set_ack_ok = (held.opcode == OP_INV_SET_ACK) && trk_recall[id];
 
+  // a recall tracker's line carries the set index in its low bits
+  assign same_set = (held.addr[LineOffW+:SetIdxW] == trk_line[id][SetIdxW-1:0]);
+  assign set_data_ok = (held.opcode == OP_INV_SET_DATA) && trk_recall[id] && same_set;
+
   assign accept = held_valid && slice_ok && trk_waiting[id] && sender_pending
                   && (inv_ack_ok || data_ok || set_ack_ok);
-  assign unexpected = held_valid && !accept;
+  assign set_data_valid = held_valid && slice_ok && trk_waiting[id] && sender_pending
+                          && set_data_ok;
+  assign set_data_line = held.addr[AddrW-1:LineOffW];
+  assign set_data_source = held.source;
+  assign unexpected = held_valid && !accept && !set_data_valid;
 
   assign accept_id = id;
   assign accept_agent = NumAgents'(1) << held.source[AgentW-1:0];

@@ -46,12 +46,16 @@ module eyd_wb_buf
   logic [  WbIdW-1:0]                free_skip_id;
   logic                              retry_set;
   logic [  WbIdW-1:0]                retry_id;
+  logic                              set_write;
+  logic [  WbIdW-1:0]                set_id;
 
   // The next free entry is chosen a cycle ahead from the next valid vector,
   // so alloc_avail and alloc_id leave flops for the pipeline's stage P.
   logic [Entries-1:0]                valid_next;
   logic                              avail_next;
   logic [  WbIdW-1:0]                id_next;
+  logic [  WbIdW-1:0]                set_id_next;
+  logic [    WbIdW:0]                free_next;
 
   assign alloc_take = wb.alloc_valid && wb.alloc_avail;
   assign data_take  = wb.data_valid;
@@ -66,30 +70,95 @@ module eyd_wb_buf
   always_comb begin
     valid_next = valid;
     if (alloc_take) valid_next[wb.alloc_id] = 1'b1;
+    if (set_write) valid_next[set_id] = 1'b1;
     if (free_ok) valid_next[free_ok_id] = 1'b0;
     if (free_lost) valid_next[free_lost_id] = 1'b0;
     if (free_skip) valid_next[free_skip_id] = 1'b0;
     if (free_release) valid_next[wb.data_id] = 1'b0;
   end
 
+  // The pipeline takes the lowest free entry and Inv-Set data the highest.
+  // Entries claimed by a set recall are kept free, so both picks differ
+  // whenever both are used in one cycle.
   always_comb begin
-    avail_next = 1'b0;
-    id_next    = '0;
+    id_next     = '0;
+    set_id_next = '0;
+    free_next   = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      if (!valid_next[e]) begin
-        avail_next = 1'b1;
-        id_next    = WbIdW'(e);
-      end
+      if (!valid_next[e]) id_next = WbIdW'(e);
+    end
+    for (int e = 0; e < Entries; e++) begin
+      if (!valid_next[e]) set_id_next = WbIdW'(e);
+      free_next += (WbIdW + 1)'(!valid_next[e]);
+    end
+  end
+
+  // ==========================================================================
+  // Set recall reservation
+  // ==========================================================================
+
+  localparam int unsigned ResW = $clog2(NumWays + 1);
+
+  logic            [ResW-1:0] reserved;
+  logic            [ResW-1:0] reserved_next;
+  logic                       set_accept;
+  logic                       set_q_valid;
+  logic                       set_q_valid_next;
+  logic                       set_q_poison;
+  logic [LineAddrW-1:0]       set_q_line;
+  logic            [LineW-1:0] set_q_data;
+  logic            [  WbIdW:0] claimed_next;
+
+  // A recall gets back at most one line per way from conforming agents.
+  // Inv-Set data beyond its reservation is dropped.
+  assign set_accept = wb.set_valid && (reserved != '0);
+
+  always_comb begin
+    reserved_next = reserved;
+    if (wb.reserve_valid) reserved_next = ResW'(NumWays);
+    else if (wb.unreserve_valid) reserved_next = '0;
+    else if (set_accept) reserved_next = reserved - 1'b1;
+  end
+
+  // The staged line is written in the next cycle, in which the pipeline is
+  // held so that the data port stays idle.
+  assign set_q_valid_next = set_accept;
+  assign set_write        = set_q_valid;
+  assign claimed_next     = (WbIdW + 1)'(reserved_next) + (WbIdW + 1)'(set_q_valid_next);
+  assign avail_next       = free_next > claimed_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved    <= '0;
+      set_q_valid <= 1'b0;
+    end else begin
+      reserved    <= reserved_next;
+      set_q_valid <= set_q_valid_next;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (set_accept) begin
+      set_q_line   <= wb.set_line;
+      set_q_data   <= wb.set_data;
+      set_q_poison <= wb.set_poison;
+    end
+  end
+
+  assign wb.set_stall = set_q_valid;
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wb.alloc_avail <= 1'b0;
-      wb.alloc_id    <= '0;
+      wb.alloc_avail  <= 1'b0;
+      wb.alloc_id     <= '0;
+      wb.recall_avail <= 1'b0;
+      set_id          <= '0;
     end else begin
-      wb.alloc_avail <= avail_next;
-      wb.alloc_id    <= id_next;
+      wb.alloc_avail  <= avail_next;
+      wb.alloc_id     <= id_next;
+      wb.recall_avail <= (reserved_next == '0) && !set_q_valid_next
+                         && (free_next >= (WbIdW + 1)'(NumWays));
+      set_id          <= set_id_next;
     end
   end
 
@@ -102,6 +171,11 @@ module eyd_wb_buf
     end else begin
       valid <= valid_next;
       if (alloc_take) retried[wb.alloc_id] <= 1'b0;
+      if (set_write) begin
+        retried[set_id]    <= 1'b0;
+        poison[set_id]     <= set_q_poison;
+        held_dirty[set_id] <= 1'b0;
+      end
       if (data_write) poison[wb.data_id] <= wb.data_poison;
       else if (data_take) poison[wb.data_id] <= poison[wb.data_id] || wb.data_poison;
       if (data_take) held_dirty[wb.data_id] <= !wb.data_release && wb.data_dirty;
@@ -114,6 +188,7 @@ module eyd_wb_buf
 
   always_ff @(posedge clk) begin
     if (alloc_take) line[wb.alloc_id] <= wb.alloc_line;
+    if (set_write) line[set_id] <= set_q_line;
   end
 
   // A second entry for a line makes the older one stale once the newer one
@@ -131,8 +206,8 @@ module eyd_wb_buf
       enqueue_q    <= 1'b0;
       enqueue_id_q <= '0;
     end else begin
-      enqueue_q    <= enqueue;
-      enqueue_id_q <= wb.data_id;
+      enqueue_q    <= enqueue || set_write;
+      enqueue_id_q <= set_write ? set_id : wb.data_id;
     end
   end
 
@@ -146,6 +221,7 @@ module eyd_wb_buf
           stale[e] <= 1'b1;
       end
       if (alloc_take) stale[wb.alloc_id] <= 1'b0;
+      if (set_write) stale[set_id] <= 1'b0;
     end
   end
 
@@ -154,12 +230,12 @@ module eyd_wb_buf
     for (int e = 0; e < Entries; e++) live_count += (WbIdW + 1)'(valid[e]);
   end
 
-  assign wb.any_pending = (valid != '0);
+  assign wb.any_pending = (valid != '0) || set_q_valid;
   assign wb.free_valid  = free_ok || free_lost || free_skip || free_release;
 
   // same-line check for memory reads
   always_comb begin
-    wb.check_hit = 1'b0;
+    wb.check_hit = set_q_valid && (set_q_line == wb.check_line);
     for (int e = 0; e < Entries; e++) begin
       if (valid[e] && (line[e] == wb.check_line)) wb.check_hit = 1'b1;
     end
@@ -181,9 +257,9 @@ module eyd_wb_buf
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata),
-      .we   (data_write),
-      .waddr(wb.data_id),
-      .wdata(wb.data)
+      .we   (data_write || set_write),
+      .waddr(set_write ? set_id : wb.data_id),
+      .wdata(set_write ? set_q_data : wb.data)
   );
 
   // ==========================================================================
@@ -207,9 +283,9 @@ module eyd_wb_buf
   ) u_issue_q (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (enqueue),
+      .in_valid (enqueue || set_write),
       .in_ready (),
-      .in_data  (wb.data_id),
+      .in_data  (set_write ? set_id : wb.data_id),
       .out_valid(issue_valid),
       .out_ready(issue_pop),
       .out_data (issue_id),
@@ -472,8 +548,13 @@ module eyd_wb_buf
   // Error events
   // ==========================================================================
 
+  // A write error goes first. Inv-Set data dropped in the same cycle, or
+  // while the queue is full, is not logged.
   err_event_t ev_in;
   logic       ev_push;
+  logic       set_drop;
+
+  assign set_drop = wb.set_valid && !set_accept;
 
   always_comb begin
     ev_in              = '0;
@@ -484,9 +565,16 @@ module eyd_wb_buf
     ev_in.slice_valid  = 1'b1;
     ev_in.addr         = {line[out_id], {LineOffW{1'b0}}};
     ev_in.syndrome     = 16'(b_resp);
+    if (!(b_take && b_error)) begin
+      ev_in.cls          = ERR_UNEXPECTED;
+      ev_in.source       = wb.set_source;
+      ev_in.source_valid = 1'b1;
+      ev_in.addr         = {wb.set_line, {LineOffW{1'b0}}};
+      ev_in.syndrome     = 16'(OP_INV_SET_DATA);
+    end
   end
 
-  assign ev_push = b_take && b_error;
+  assign ev_push = (b_take && b_error) || (set_drop && ev_in_ready);
 
   eyd_fifo #(
       .Width($bits(err_event_t)),

@@ -196,6 +196,13 @@ module eyd_mem_dut
   assign wb_if.data_dirty     = 1'b0;
   assign wb_if.data_release   = 1'b0;
   assign wb_if.data_keep      = 1'b0;
+  assign wb_if.reserve_valid  = 1'b0;
+  assign wb_if.unreserve_valid = 1'b0;
+  assign wb_if.set_valid      = 1'b0;
+  assign wb_if.set_line       = '0;
+  assign wb_if.set_source     = '0;
+  assign wb_if.set_data       = '0;
+  assign wb_if.set_poison     = 1'b0;
   assign wb_any_pending       = wb_if.any_pending;
   assign wb_free_valid        = wb_if.free_valid;
 

@@ -816,12 +816,18 @@ task automatic run_table();
   in.fence            = gone_b;
   o = e_fwd(blank(), OP_INV_SET, ~gone_b);
   o = e_wait(o, ~gone_b);
+  o.wb_reserve = 1'b1;
   check("recall_broadcast", in, o);
+
+  // the broadcast waits for room for the data that may come back
+  in.wb_recall_avail = 1'b0;
+  check("recall_no_wb", in, e_trk(blank(), TRK_PARK_RES, RES_WB_ENTRY));
 
   in = maint_in(OPK_COMPLETE, MNT_SET_RECALL, invalid_entry(), 1'b1);
   in.set_double_error = 1'b1;
   o = e_trk(blank(), TRK_RETIRE);
   o.set_invalidate = 1'b1;
+  o.wb_unreserve   = 1'b1;
   o.maint_done     = 1'b1;
   check("recall_done", in, o);
 

@@ -187,12 +187,14 @@ task automatic run_corner();
   in.set_double_error = 1'b1;
   o = e_fwd(blank(), OP_INV_SET, '1);
   o = e_wait(o, '1);
+  o.wb_reserve = 1'b1;
   check("dirty_victim_recall_broadcast", in, o);
 
   in = maint_in(OPK_COMPLETE, MNT_SET_RECALL, invalid_entry(), 1'b1);
   in.set_double_error = 1'b1;
   o = e_trk(blank(), TRK_RETIRE);
   o.set_invalidate = 1'b1;
+  o.wb_unreserve   = 1'b1;
   o.maint_done     = 1'b1;
   check("dirty_victim_recall_done", in, o);
 

@@ -176,6 +176,7 @@ module proto_tb;
     in.read_avail    = 1'b1;
     in.wb_avail      = 1'b1;
     in.recall_ready  = 1'b1;
+    in.wb_recall_avail = 1'b1;
     return in;
   endfunction
 

@@ -301,6 +301,10 @@ module slice_tb;
         if (axi_err_on && (err_ev.cls == ERR_AXI_READ) &&
             (err_ev.addr[AddrW-1:LineOffW] == u_mem.err_line)) begin
           axi_err_events++;
+        end else if ((test_name == "slice_set_recall_data") &&
+                     (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
+          if (err_ev.cls == ERR_SET_LOSS) set_loss_events++;
+          else tag_double_events++;
         end else begin
           fail($sformatf("error event class %0d addr %h", err_ev.cls, err_ev.addr));
         end
@@ -345,6 +349,23 @@ module slice_tb;
                     copy_dirty[a][line] = 1'b0;
                   end
                 end
+              end
+              OP_INV_SET: begin
+                logic [LineAddrW-1:0] recalled[$];
+                foreach (copy[a][l]) begin
+                  if (l[7:0] == fwd_msg.inv_set[7:0]) recalled.push_back(l);
+                end
+                foreach (recalled[i]) begin
+                  if (copy_dirty[a][recalled[i]]) begin
+                    queue_answer(make_msg(OP_INV_SET_DATA, a, fwd_msg.tid, '0,
+                                          {recalled[i], 6'd0}, 1'b1, 1'b1,
+                                          copy[a][recalled[i]]));
+                  end
+                  copy[a].delete(recalled[i]);
+                  copy_dirty[a].delete(recalled[i]);
+                end
+                queue_answer(make_msg(OP_INV_SET_ACK, a, fwd_msg.tid, '0, fwd_msg.addr, 1'b0,
+                                      1'b0, '0));
               end
               default:    fail($sformatf("unexpected forward opcode %h", fwd_msg.opcode));
             endcase
@@ -399,6 +420,8 @@ module slice_tb;
   // +axi_err runs the memory read error sequence instead
   bit          axi_err_on;
   int unsigned axi_err_events;
+  int unsigned tag_double_events;
+  int unsigned set_loss_events;
   int unsigned stall_cycles;
   int unsigned set_bypasses;
 
@@ -924,6 +947,60 @@ module slice_tb;
       fail("recalled victim not written with the LLC copy");
   endtask
 
+  // An agent holds a line in M whose directory way then fails with a
+  // double-bit error. The set recall gets the line back as Inv-Set data,
+  // which must reach memory unpoisoned, once.
+  localparam logic [AddrW-1:0] LineSetData = AddrW'({26'd48, 8'd90, 6'd0});
+  localparam logic [AddrW-1:0] LineSetPeer = AddrW'({26'd49, 8'd90, 6'd0});
+
+  task automatic corrupt_way(input logic [AddrW-1:0] addr);
+    logic       [NumWays*DirCodeW-1:0] row;
+    dir_entry_t                        entry;
+    bit                                found;
+    @(negedge clk);
+    row   = u_dut.u_tag_pipe.u_tag_ram.g_model.mem[addr[13:6]];
+    found = 0;
+    for (int w = 0; w < NumWays; w++) begin
+      entry = row[w*DirCodeW+:DirEntryW];
+      if ((entry.state != DIR_I) && (entry.tag == TagW'(addr[AddrW-1:14]))) begin
+        row[w*DirCodeW]   = !row[w*DirCodeW];
+        row[w*DirCodeW+1] = !row[w*DirCodeW+1];
+        found             = 1;
+      end
+    end
+    if (!found) fail($sformatf("no directory way holds %h", addr));
+    u_dut.u_tag_pipe.u_tag_ram.g_model.mem[addr[13:6]] = row;
+  endtask
+
+  task automatic run_set_recall_data();
+    int unsigned          latency;
+    logic [LineAddrW-1:0] line;
+    logic [    LineW-1:0] data;
+    auto_copy = 1;
+    line      = line_of(LineSetData);
+    get("set_data_getm", 2, OP_GETM, 3'd0, LineSetData, GRANT_M, latency);
+
+    // agent 2 writes its copy, then the way of the line becomes unreadable
+    data                = agent_line(line, 33);
+    copy[2][line]       = data;
+    copy_dirty[2][line] = 1'b1;
+    corrupt_way(LineSetData);
+
+    // a miss in the set finds the error, waits for the recall and is then
+    // filled poisoned because the set is marked lost
+    get("set_data_peer", 1, OP_GETS, 3'd0, LineSetPeer, GRANT_E, latency, 1);
+    idle(200);
+    if (set_loss_events != 1) fail($sformatf("%0d set loss events", set_loss_events));
+    if (tag_double_events == 0) fail("no double-bit tag error logged");
+    if (u_mem.write_count(line) != 1)
+      fail($sformatf("%0d writes of the recalled line, expected 1", u_mem.write_count(line)));
+    else if (u_mem.peek(line) != data)
+      fail("recalled line not written with the agent's data");
+    else if (u_mem.peek_poison(line))
+      fail("recalled line written poisoned");
+    expect_line[line] = data;
+  endtask
+
   // ==========================================================================
   // Victim head tests
   // ==========================================================================
@@ -1158,6 +1235,8 @@ module slice_tb;
       run_dma_evict();
     end else if (test_name == "slice_victim_recall_wb") begin
       run_victim_recall_wb();
+    end else if (test_name == "slice_set_recall_data") begin
+      run_set_recall_data();
     end else begin
       run_directed();
     end
@@ -1177,7 +1256,7 @@ module slice_tb;
     if (!axi_err_on && (test_name != "slice_victim_replay") &&
         (test_name != "slice_victim_stale_park") && (test_name != "slice_dma_mask") &&
         (test_name != "slice_dma_shared") && (test_name != "slice_dma_evict") &&
-        (test_name != "slice_victim_recall_wb") &&
+        (test_name != "slice_victim_recall_wb") && (test_name != "slice_set_recall_data") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end
