@@ -23,6 +23,7 @@ run-mutants:
 
 FORMAL_RTL := rtl/pkg/eyd_pkg.sv rtl/if/eyd_trk_if.sv rtl/if/eyd_err_if.sv \
               rtl/common/eyd_fifo.sv rtl/common/eyd_ram_1r1w.sv \
+              rtl/common/eyd_ram_1r1w_mask.sv \
               rtl/slice/eyd_line_buf.sv $(sort $(wildcard rtl/slice/eyd_trk_*.sv))
 
 FORMAL_LIMIT ?= 600

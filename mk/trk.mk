@@ -12,6 +12,7 @@ TRK_RTL := \
   rtl/if/eyd_err_if.sv \
   rtl/common/eyd_fifo.sv \
   rtl/common/eyd_ram_1r1w.sv \
+  rtl/common/eyd_ram_1r1w_mask.sv \
   rtl/slice/eyd_line_buf.sv \
   rtl/slice/eyd_trk_pick.sv \
   rtl/slice/eyd_trk_alloc.sv \
@@ -23,33 +24,51 @@ TRK_RTL := \
 TRK_CHK := rtl/check/eyd_trk_chk.sv
 TRK_TB  := dv/unit/trk/eyd_trk_tb.sv
 
-TESTS += trk_unit
+TESTS += trk_unit trk_unit_macro
 
-.PHONY: run-trk_unit lint-trk
+.PHONY: run-trk_unit run-trk_unit_macro lint-trk
 
 $(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk
 	@mkdir -p $(TRK_BUILD)
-	verilator --binary --timing --assert -j 4 \
+	verilator --binary --timing --assert -j $(JOBS) \
 	  --x-initial unique --x-assign unique \
 	  --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/obj -o ../Veyd_trk_tb \
 	  $(TRK_RTL) $(TRK_CHK) $(TRK_TB) > $(TRK_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(TRK_BUILD)/build.log; echo "TEST FAILED trk_unit: build error"; exit 1; }
 
+# the same testbench with the line buffer in ASAP7 macro models
+TRK_MACROS := dv/unit/mem/fakeregfile_128x64.sv
+
+$(TRK_BUILD)/macro/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) $(TRK_MACROS) mk/trk.mk
+	@mkdir -p $(TRK_BUILD)/macro
+	verilator --binary --timing --assert -j $(JOBS) +define+EYD_ASAP7_MACROS \
+	  --x-initial unique --x-assign unique \
+	  --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/macro/obj -o ../Veyd_trk_tb \
+	  $(TRK_MACROS) $(TRK_RTL) $(TRK_CHK) $(TRK_TB) > $(TRK_BUILD)/macro/build.log 2>&1 \
+	  || { tail -n 30 $(TRK_BUILD)/macro/build.log; echo "TEST FAILED trk_unit_macro: build error"; exit 1; }
+
 # The simulator prints its own lines after $finish, so the verdict is taken
-# from the testbench line wherever it appears.
-run-trk_unit: $(TRK_BUILD)/Veyd_trk_tb
+# from the testbench line wherever it appears. $(1): test name, $(2): binary
+define trk_run
 	@status=0; \
-	$(TRK_BUILD)/Veyd_trk_tb +verilator+rand+reset+2 +seed=$(TRK_SEED) +cycles=$(TRK_CYCLES) \
-	  > $(TRK_BUILD)/trk_unit.log 2>&1 || status=$$?; \
-	grep -E '^coverage:' $(TRK_BUILD)/trk_unit.log || true; \
-	if [ $$status -eq 0 ] && grep -q '^TEST PASSED trk_unit$$' $(TRK_BUILD)/trk_unit.log; then \
-	  echo "TEST PASSED trk_unit"; \
+	$(2) +verilator+rand+reset+2 +seed=$(TRK_SEED) +cycles=$(TRK_CYCLES) \
+	  > $(TRK_BUILD)/$(1).log 2>&1 || status=$$?; \
+	grep -E '^coverage:' $(TRK_BUILD)/$(1).log || true; \
+	if [ $$status -eq 0 ] && grep -q '^TEST PASSED trk_unit$$' $(TRK_BUILD)/$(1).log; then \
+	  echo "TEST PASSED $(1)"; \
 	else \
-	  grep -m 10 -E 'ERROR|%Error|Assertion' $(TRK_BUILD)/trk_unit.log; \
-	  reason=$$(grep -m 1 '^TEST FAILED trk_unit' $(TRK_BUILD)/trk_unit.log | sed 's/^TEST FAILED trk_unit: //'); \
-	  echo "TEST FAILED trk_unit: $${reason:-simulator exit status $$status}"; \
+	  grep -m 10 -E 'ERROR|%Error|Assertion' $(TRK_BUILD)/$(1).log; \
+	  reason=$$(grep -m 1 '^TEST FAILED trk_unit' $(TRK_BUILD)/$(1).log | sed 's/^TEST FAILED trk_unit: //'); \
+	  echo "TEST FAILED $(1): $${reason:-simulator exit status $$status}"; \
 	  exit 1; \
 	fi
+endef
+
+run-trk_unit: $(TRK_BUILD)/Veyd_trk_tb
+	$(call trk_run,trk_unit,$<)
+
+run-trk_unit_macro: $(TRK_BUILD)/macro/Veyd_trk_tb
+	$(call trk_run,trk_unit_macro,$<)
 
 lint-trk:
 	verilator --lint-only -Wall --top-module eyd_trk_file dv/unit/trk/lint.vlt $(TRK_RTL) $(TRK_CHK)

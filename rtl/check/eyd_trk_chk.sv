@@ -38,6 +38,14 @@ module eyd_trk_chk
     input logic                          alloc_fire,
     input logic        [       TrkW-1:0] alloc_id,
     input logic        [NumTrackers-1:0] occupied,
+    input logic                          lb_wr_valid,
+    input logic        [       TrkW-1:0] lb_wr_id,
+    input logic                          lb_rd_valid,
+    input logic        [       TrkW-1:0] lb_rd_id,
+    input logic                          payload_we,
+    input logic        [       TrkW-1:0] payload_waddr,
+    input logic                          payload_re,
+    input logic        [       TrkW-1:0] payload_raddr,
 
     input logic wake_valid,
     input logic wake_ready,
@@ -222,6 +230,14 @@ module eyd_trk_chk
       valid_q[i] && recall[i] |-> !pred_valid_q[i] && !succ_valid_q[i]);
   end
 
+  // a macro read of the word being written is undefined
+  a_lb_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lb_wr_valid && lb_rd_valid |-> lb_wr_id != lb_rd_id);
+  a_payload_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    payload_we && payload_re |-> payload_waddr != payload_raddr);
+
   // handshakes hold until taken
   a_wake_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -268,6 +284,14 @@ bind eyd_trk_file eyd_trk_chk u_trk_chk (
     .alloc_fire      (alloc_fire),
     .alloc_id        (alloc_id),
     .occupied        (occupied),
+    .lb_wr_valid     (lb_wr_valid),
+    .lb_wr_id        (lb_wr_id),
+    .lb_rd_valid     (trk.lb_rd_valid),
+    .lb_rd_id        (trk.lb_rd_id),
+    .payload_we      (payload_we),
+    .payload_waddr   (alloc_id),
+    .payload_re      (payload_re),
+    .payload_raddr   (payload_raddr),
     .wake_valid      (trk.wake_valid),
     .wake_ready      (trk.wake_ready),
     .wake_op         (trk.wake_op),

@@ -5,11 +5,13 @@
 // A read of the address written in the same cycle returns the old data in
 // the behavioral model and is undefined in the macro, so no user does it.
 // Read data is valid in the cycle after a read. With EYD_ASAP7_MACROS
-// defined, an array over 4096 bits is tiled from fakeregfile_128x64.
+// defined, an array of at least MacroMinBits bits is tiled from
+// fakeregfile_128x64.
 module eyd_ram_1r1w #(
-    parameter  int unsigned Width = 64,
-    parameter  int unsigned Depth = 256,
-    localparam int unsigned AddrW = $clog2(Depth)
+    parameter  int unsigned Width        = 64,
+    parameter  int unsigned Depth        = 256,
+    parameter  int unsigned MacroMinBits = 4097,
+    localparam int unsigned AddrW        = $clog2(Depth)
 ) (
     input  logic             clk,
     input  logic             re,
@@ -25,10 +27,11 @@ module eyd_ram_1r1w #(
   localparam int unsigned MacroAddrW = 7;
 
 `ifdef EYD_ASAP7_MACROS
-  localparam bit UseMacro = (Depth * Width) > 4096;
+  localparam bit Macros = 1'b1;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit Macros = 1'b0;
 `endif
+  localparam bit UseMacro = Macros && ((Depth * Width) >= MacroMinBits);
 
   if (UseMacro) begin : g_macro
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;

@@ -6,6 +6,7 @@ module eyd_line_buf
   import eyd_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
 
     // line write, byte enables per lane
     input logic                 wr_valid,
@@ -34,9 +35,13 @@ module eyd_line_buf
 );
 
   localparam int unsigned LaneW = 9;
+  localparam int unsigned LanesW = LineBytes * LaneW;
 
   logic [LineBytes-1:0][LaneW-1:0] lane_wdata;
   logic [LineBytes-1:0][LaneW-1:0] lane_rdata;
+  logic [   LanesW-1:0]            ram_rdata;
+  logic [   LanesW-1:0]            hold_q;
+  logic                            fresh_q;
   logic [NumTrackers-1:0][LineBytes-1:0] mask_mem;
 
   // ==========================================================================
@@ -54,20 +59,33 @@ module eyd_line_buf
     end
   end
 
-  for (genvar b = 0; b < LineBytes; b++) begin : g_lane
-    eyd_ram_1r1w #(
-        .Width(LaneW),
-        .Depth(NumTrackers)
-    ) u_ram (
-        .clk  (clk),
-        .re   (rd_valid),
-        .raddr(rd_id),
-        .rdata(lane_rdata[b]),
-        .we   (wr_valid && wr_bytes[b]),
-        .waddr(wr_id),
-        .wdata(lane_wdata[b])
-    );
+  eyd_ram_1r1w_mask #(
+      .Width(LanesW),
+      .Depth(NumTrackers),
+      .MaskW(LineBytes)
+  ) u_ram (
+      .clk  (clk),
+      .re   (rd_valid),
+      .raddr(rd_id),
+      .rdata(ram_rdata),
+      .we   (wr_valid),
+      .waddr(wr_id),
+      .wmask(wr_bytes),
+      .wdata(lane_wdata)
+  );
+
+  // W can stall with the data of one read, and the macro output is only
+  // valid in the cycle after the read, so the lanes are held from then on.
+  always_ff @(posedge clk) begin
+    if (!rst_n) fresh_q <= 1'b0;
+    else fresh_q <= rd_valid;
   end
+
+  always_ff @(posedge clk) begin
+    if (fresh_q) hold_q <= ram_rdata;
+  end
+
+  assign lane_rdata = fresh_q ? ram_rdata : hold_q;
 
   always_comb begin
     rd_parity = '0;

@@ -28,6 +28,46 @@ module eyd_trk_file
     TS_CMPL_Q   = 3'd7
   } trk_state_e;
 
+  // request fields read only when the tracker wakes
+  typedef struct packed {
+    logic [OpcodeW-1:0]  opcode;
+    logic [TagIdW-1:0]   tid;
+    logic [PartW-1:0]    part;
+    logic                has_data;
+    logic                dma_write;
+    logic                dma_coherent;
+    logic [1:0]          dma_port;
+    logic [DmaSlotW-1:0] dma_slot;
+    logic                dma_full_mask;
+    maint_op_e           maint_op;
+    logic                poison;
+  } payload_t;
+
+  localparam int unsigned PayloadW = $bits(payload_t);
+  localparam int unsigned RsvW = $clog2(NumRsvTrk);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // each takes a few fields of the op
+  function automatic payload_t payload_of(op_t op);
+    payload_t p;
+    p.opcode        = op.opcode;
+    p.tid           = op.tid;
+    p.part          = op.part;
+    p.has_data      = op.has_data;
+    p.dma_write     = op.dma_write;
+    p.dma_coherent  = op.dma_coherent;
+    p.dma_port      = op.dma_port;
+    p.dma_slot      = op.dma_slot;
+    p.dma_full_mask = op.dma_full_mask;
+    p.maint_op      = op.maint_op;
+    p.poison        = op.poison;
+    return p;
+  endfunction
+
+  function automatic logic is_recall(op_t op);
+    return (op.kind == OPK_MAINT) && (op.maint_op == MNT_SET_RECALL);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ==========================================================================
   // Tracker state
   // ==========================================================================
@@ -39,7 +79,10 @@ module eyd_trk_file
   logic        [NumTrackers-1:0][     TrkW-1:0] pred_q;
   logic        [NumTrackers-1:0]                succ_valid_q;
   logic        [NumTrackers-1:0][     TrkW-1:0] succ_q;
-  op_t         [NumTrackers-1:0]                op_q;
+  logic        [NumTrackers-1:0][LineAddrW-1:0] line_q;
+  logic        [NumTrackers-1:0][  SourceW-1:0] source_q;
+  logic        [NumTrackers-1:0]                recall_q;
+  payload_t    [  NumRsvTrk-1:0]                rsv_payload_q;
   logic        [NumTrackers-1:0]                masked_q;
   logic        [NumTrackers-1:0][NumAgents-1:0] pending_q;
   logic        [NumTrackers-1:0][NumAgents-1:0] missing_q;
@@ -173,12 +216,12 @@ module eyd_trk_file
 
   always_comb begin
     for (int i = 0; i < NumTrackers; i++) begin
-      line[i] = op_q[i].line;
-      source[i] = op_q[i].source;
-      home_set[i] = set_of({op_q[i].line, LineOffW'(0)}, Sets);
+      line[i] = line_q[i];
+      source[i] = source_q[i];
+      home_set[i] = set_of({line_q[i], LineOffW'(0)}, Sets);
       head[i] = !pred_valid_q[i];
       requester[i] = (i < NumReqTrk);
-      recall[i] = (op_q[i].kind == OPK_MAINT) && (op_q[i].maint_op == MNT_SET_RECALL);
+      recall[i] = recall_q[i];
       waiting[i] = valid_q[i] && (state_q[i] == TS_WAIT_RSP);
       freeing[i]   = (upd_retire && (upd_q_id == TrkW'(i)))
                      || (fill_q_valid && (fill_q_id == TrkW'(i)));
@@ -251,10 +294,9 @@ module eyd_trk_file
                                                      && !trk.src_full[trk.alloc_op.source]));
 
   // A victim inserted in this cycle is already part of its line.
-  assign alloc_recall = (trk.alloc_op.kind == OPK_MAINT) && (trk.alloc_op.maint_op == MNT_SET_RECALL);
+  assign alloc_recall = is_recall(trk.alloc_op);
   assign alloc_tail = tail_found && !alloc_recall;
-  assign vic_link = vic_q_valid && !((vic_q_op.kind == OPK_MAINT)
-                                     && (vic_q_op.maint_op == MNT_SET_RECALL));
+  assign vic_link = vic_q_valid && !is_recall(vic_q_op);
   assign alloc_behind_vic = vic_link && !tail_found && !alloc_recall
                             && (trk.alloc_op.line == vic_q_op.line);
 
@@ -361,6 +403,7 @@ module eyd_trk_file
 
   eyd_line_buf u_line_buf (
       .clk           (clk),
+      .rst_n         (rst_n),
       .wr_valid      (lb_wr_valid),
       .wr_id         (lb_wr_id),
       .wr_data       (lb_wr_data),
@@ -384,21 +427,30 @@ module eyd_trk_file
   // Wake queue
   // ==========================================================================
 
-  logic [NumTrackers-1:0] cmpl_req;
-  logic [NumTrackers-1:0] replay_req;
-  op_t  [NumTrackers-1:0] wake_ops;
-  logic                   take;
-  logic [       TrkW-1:0] take_id;
+  logic     [NumTrackers-1:0] cmpl_req;
+  logic     [NumTrackers-1:0] replay_req;
+  op_t      [NumTrackers-1:0] wake_ops;
+  logic                       take;
+  logic     [       TrkW-1:0] take_id;
+  op_t                        wake_head;
+  logic                       payload_we;
+  logic                       payload_re;
+  logic     [       TrkW-1:0] payload_raddr;
+  payload_t                   payload_rdata;
+  payload_t                   wake_payload;
 
+  // The payload is left out here and joins the op after the wake register.
   always_comb begin
     for (int i = 0; i < NumTrackers; i++) begin
       cmpl_req[i]           = valid_q[i] && (state_q[i] == TS_CMPL_Q);
       replay_req[i]         = valid_q[i] && (state_q[i] == TS_REPLAY_Q);
 
-      wake_ops[i]           = op_q[i];
+      wake_ops[i]           = '0;
+      wake_ops[i].line      = line_q[i];
+      wake_ops[i].source    = source_q[i];
       wake_ops[i].trk       = TrkW'(i);
       wake_ops[i].trk_valid = 1'b1;
-      if (way_valid_q[i]) wake_ops[i].way = way_q[i];
+      wake_ops[i].way       = way_q[i];
       // A completion that parked on a resource replays as a completion,
       // because its answers are still needed to decide the line.
       if ((state_q[i] == TS_CMPL_Q) || completed_q[i]) begin
@@ -426,8 +478,55 @@ module eyd_trk_file
       .take_id   (take_id),
       .wake_valid(trk.wake_valid),
       .wake_ready(trk.wake_ready),
-      .wake_op   (trk.wake_op)
+      .wake_op   (wake_head)
   );
+
+  // ==========================================================================
+  // Payload RAM
+  // ==========================================================================
+
+  // Requester trackers keep their payload in a RAM written at allocation.
+  // It is read with the pick, so the data arrives with the wake register,
+  // and read again each cycle that the op waits there, because the macro
+  // output is only valid after a read. The reserved trackers are also
+  // written by victims, which can meet an allocation in one cycle, so their
+  // payload stays in flops.
+  assign payload_we    = alloc_fire && (alloc_id < TrkW'(NumReqTrk));
+  assign payload_re    = take || trk.wake_valid;
+  assign payload_raddr = take ? take_id : wake_head.trk;
+
+  eyd_ram_1r1w #(
+      .Width       (PayloadW),
+      .Depth       (NumTrackers),
+      .MacroMinBits(1)
+  ) u_payload_ram (
+      .clk  (clk),
+      .re   (payload_re),
+      .raddr(payload_raddr),
+      .rdata(payload_rdata),
+      .we   (payload_we),
+      .waddr(alloc_id),
+      .wdata(payload_of(trk.alloc_op))
+  );
+
+  assign wake_payload = (wake_head.trk < TrkW'(NumReqTrk))
+                        ? payload_rdata
+                        : rsv_payload_q[RsvW'(wake_head.trk - TrkW'(NumReqTrk))];
+
+  always_comb begin
+    trk.wake_op               = wake_head;
+    trk.wake_op.opcode        = wake_payload.opcode;
+    trk.wake_op.tid           = wake_payload.tid;
+    trk.wake_op.part          = wake_payload.part;
+    trk.wake_op.has_data      = wake_payload.has_data;
+    trk.wake_op.dma_write     = wake_payload.dma_write;
+    trk.wake_op.dma_coherent  = wake_payload.dma_coherent;
+    trk.wake_op.dma_port      = wake_payload.dma_port;
+    trk.wake_op.dma_slot      = wake_payload.dma_slot;
+    trk.wake_op.dma_full_mask = wake_payload.dma_full_mask;
+    trk.wake_op.maint_op      = wake_payload.maint_op;
+    trk.wake_op.poison        = wake_payload.poison;
+  end
 
   // ==========================================================================
   // Events seen by every tracker
@@ -446,7 +545,7 @@ module eyd_trk_file
   assign freed_set_b_valid = fill_q_valid && valid_q[fill_q_id] && way_valid_q[fill_q_id];
   assign freed_set_b = set_q[fill_q_id];
 
-  // a new tracker still holds the old line in op_q, so compare its own set
+  // a new tracker still holds the old line, so compare its own set
   assign alloc_set = set_of({trk.alloc_op.line, LineOffW'(0)}, Sets);
   assign alloc_set_event = (freed_set_a_valid && (freed_set_a == alloc_set))
                            || (freed_set_b_valid && (freed_set_b == alloc_set));
@@ -667,13 +766,20 @@ module eyd_trk_file
 
     for (int i = 0; i < NumTrackers; i++) begin
       if (alloc_fire && (alloc_id == TrkW'(i))) begin
-        op_q[i]          <= trk.alloc_op;
+        line_q[i]        <= trk.alloc_op.line;
+        source_q[i]      <= trk.alloc_op.source;
+        recall_q[i]      <= alloc_recall;
+        way_q[i]         <= trk.alloc_op.way;
         masked_q[i]      <= (trk.alloc_op.kind == OPK_DMA) && trk.alloc_op.dma_write;
         owner_valid_q[i] <= 1'b0;
+        if (i >= NumReqTrk) rsv_payload_q[i-NumReqTrk] <= payload_of(trk.alloc_op);
       end
       if (vic_q_valid && (vic_q_id == TrkW'(i))) begin
-        op_q[i]          <= vic_q_op;
+        line_q[i]        <= vic_q_op.line;
+        source_q[i]      <= vic_q_op.source;
+        recall_q[i]      <= is_recall(vic_q_op);
         masked_q[i]      <= 1'b0;
+        if (i >= NumReqTrk) rsv_payload_q[i-NumReqTrk] <= payload_of(vic_q_op);
         owner_valid_q[i] <= vic_q_owner_valid;
         owner_q[i]       <= vic_q_owner;
         set_q[i]         <= vic_q_set;

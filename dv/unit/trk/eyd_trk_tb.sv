@@ -401,7 +401,7 @@ module eyd_trk_tb;
     if (trk.vic_avail != (rsv > 0)) fail("vic_avail differs from model");
     if (trk.vic_avail && !rsv_free(int'(trk.vic_id))) fail("vic_id names a busy tracker");
 
-    // line buffer read of the previous cycle
+    // last line buffer read, held until the next one as a stalled W needs
     if (p_rd_valid) begin
       logic [LineParW-1:0] par;
       par = '0;
@@ -936,13 +936,15 @@ module eyd_trk_tb;
     p_wake_valid      = trk.wake_valid;
     p_wake_ready      = trk.wake_ready;
     p_fence           = fence_c;
-    p_rd_valid        = c_rd_valid;
-    p_rd_id           = c_rd_id;
-    e_lb              = c_lb;
-    e_lbk             = c_lbk;
-    e_lbf             = c_lbf;
-    e_mask            = c_mask;
-    e_maskk           = c_maskk;
+    if (c_rd_valid) begin
+      p_rd_valid = 1'b1;
+      p_rd_id    = c_rd_id;
+      e_lb       = c_lb;
+      e_lbk      = c_lbk;
+      e_lbf      = c_lbf;
+      e_mask     = c_mask;
+      e_maskk    = c_maskk;
+    end
   endtask
 
   // ==========================================================================
@@ -1266,21 +1268,28 @@ module eyd_trk_tb;
       trk.rsp_msg   = unexpected_response();
     end
 
-    // line buffer read, expected bytes taken from the model now
+    // Line buffer read, expected bytes taken from the model now. As in P,
+    // only a running tracker is read, because only it can never be written
+    // in the same cycle.
     if (chance(500)) begin
       int id;
-      id              = rnd(NumTrackers);
-      trk.lb_rd_valid = 1'b1;
-      trk.lb_rd_id    = TrkW'(id);
-      c_rd_valid      = 1'b1;
-      c_rd_id         = id;
-      for (int b = 0; b < LineBytes; b++) begin
-        c_lb[b]  = m_lb[id][b];
-        c_lbk[b] = m_lbk[id][b];
-        c_lbf[b] = m_lbf[id][b];
+      int running[$];
+      for (int t = 0; t < NumTrackers; t++) if (m_st[t] == M_RUN) running.push_back(t);
+      if (running.size() > 0) id = running[rnd(running.size())];
+      else id = -1;
+      if (id >= 0) begin
+        trk.lb_rd_valid = 1'b1;
+        trk.lb_rd_id    = TrkW'(id);
+        c_rd_valid      = 1'b1;
+        c_rd_id         = id;
+        for (int b = 0; b < LineBytes; b++) begin
+          c_lb[b]  = m_lb[id][b];
+          c_lbk[b] = m_lbk[id][b];
+          c_lbf[b] = m_lbf[id][b];
+        end
+        c_mask  = m_mask[id];
+        c_maskk = m_maskk[id];
       end
-      c_mask  = m_mask[id];
-      c_maskk = m_maskk[id];
     end
 
     // backpressure

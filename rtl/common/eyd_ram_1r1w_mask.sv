@@ -1,0 +1,97 @@
+// ============================================================================
+// eyd_ram_1r1w_mask.sv : two-port RAM wrapper with a lane write mask
+// ============================================================================
+
+// Each mask bit enables one lane of Width / MaskW bits. A read of the address
+// written in the same cycle returns the old data in the behavioral model and
+// is undefined in the macro, so no user does it. Read data is valid in the
+// cycle after a read. With EYD_ASAP7_MACROS defined, an array over 4096 bits
+// is tiled from fakeregfile_128x64, whose bit mask takes the expanded lanes.
+module eyd_ram_1r1w_mask #(
+    parameter  int unsigned Width = 576,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned MaskW = 64,
+    localparam int unsigned AddrW = $clog2(Depth)
+) (
+    input  logic             clk,
+    input  logic             re,
+    input  logic [AddrW-1:0] raddr,
+    output logic [Width-1:0] rdata,
+    input  logic             we,
+    input  logic [AddrW-1:0] waddr,
+    input  logic [MaskW-1:0] wmask,
+    input  logic [Width-1:0] wdata
+);
+
+  localparam int unsigned LaneW = Width / MaskW;
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned MacroAddrW = 7;
+
+`ifdef EYD_ASAP7_MACROS
+  localparam bit UseMacro = (Depth * Width) > 4096;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  if (LaneW * MaskW != Width) begin : g_bad_lanes
+    $error("eyd_ram_1r1w_mask: Width must be a multiple of MaskW");
+  end
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [Cols*MacroWidth-1:0]                      wide_wdata;
+    logic [Cols*MacroWidth-1:0]                      wide_wmask;
+    logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+    logic [           RowW-1:0]                      rrow;
+    logic [           RowW-1:0]                      wrow;
+    logic [           RowW-1:0]                      rrow_q;
+
+    always_comb begin
+      wide_wdata            = '0;
+      wide_wdata[Width-1:0] = wdata;
+      wide_wmask            = '0;
+      for (int m = 0; m < MaskW; m++) wide_wmask[m*LaneW+:LaneW] = {LaneW{wmask[m]}};
+    end
+    assign rrow = (Rows > 1) ? RowW'(32'(raddr) >> MacroAddrW) : '0;
+    assign wrow = (Rows > 1) ? RowW'(32'(waddr) >> MacroAddrW) : '0;
+
+    // the output row follows the last read
+    always_ff @(posedge clk) begin
+      if (re) rrow_q <= rrow;
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (re && (rrow == RowW'(r))),
+            .raddr_in (MacroAddrW'(raddr)),
+            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth]),
+            .wclk     (clk),
+            .wen_in   (we && (wrow == RowW'(r))),
+            .waddr_in (MacroAddrW'(waddr)),
+            .wdata_in (wide_wdata[c*MacroWidth+:MacroWidth]),
+            .wmask_in (wide_wmask[c*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+
+    assign rdata = row_rdata[rrow_q][Width-1:0];
+  end else begin : g_model
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk) begin
+      if (re) rdata <= mem[raddr];
+      if (we) begin
+        for (int m = 0; m < MaskW; m++) begin
+          if (wmask[m]) mem[waddr][m*LaneW+:LaneW] <= wdata[m*LaneW+:LaneW];
+        end
+      end
+    end
+  end
+
+endmodule
