@@ -259,6 +259,17 @@ data. The register block holds the configuration (``cfg_t``), the fence
 vector, the error log and the interrupt, and drives each slice's maintenance
 port.
 
+Error events take two paths to the register block. Counts travel without
+backpressure: every ingress port and egress queue sends a one-cycle pulse
+with the class of each event, and every slice sends a registered count per
+class (``err_inc_t``), which adds its pipeline pulses to the per-agent
+timeout count of its tracker file. The aggregator sums all of them per class
+in one registered stage and adds the sum to the saturating counters. Records
+travel on valid-ready links with one holding register per source, merged
+round-robin into the capture and the log. A record that finds its holding
+register full is dropped and its source raises a lost pulse, which sets the
+log's overflow bit.
+
 Storage
 =======
 

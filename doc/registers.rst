@@ -480,12 +480,33 @@ Errors and Interrupt
 
 Every error event of the block carries a class (``err_class_e``), a source
 where one is known, a slice where one is involved, a 40-bit address and a
-16-bit syndrome. The error aggregator takes one event per cycle and records
-it four ways at once: the sticky status bit of its class, the counter of its
-class, the first-error capture if it is empty, and the log FIFO. Events that
-arrive in one cycle from several slices are taken in a free order. No event is
-ever lost from status or counters. The log FIFO may drop events, which
-ERR_LOG_STATUS.OVERFLOW records.
+16-bit syndrome. Each event sets the sticky status bit of its class and adds
+one to the counter of its class. Its record (class, source, slice, address
+and syndrome) goes to the first-error capture, if that is empty, and to the
+log FIFO.
+
+Counting Rule
+-------------
+
+Status bits and counters see every event exactly once, however many events
+happen in one cycle and from however many ports, slices and units. A forward
+timeout is one event for each agent that it fences. Events are counted
+without their records, because every port, egress queue and slice passes the
+number of events of each class on to the counters in every cycle. A counter
+and a status bit reflect an event no later than eight cycles after the cycle
+in which it happened.
+
+Each counter is 32 bits wide and saturates. An event that would carry a
+counter past 0xFFFF_FFFF leaves it at 0xFFFF_FFFF, and only a clearing write
+returns it to zero.
+
+Records travel separately and reach the capture and the log one per cycle.
+Every source holds one record until the log path takes it. A record is lost
+when its source has another event before the held record has left, when a
+tracker that still holds timeout records is reused, or when the record finds
+the log FIFO full. A lost record always sets ERR_LOG_STATUS.OVERFLOW, so while
+OVERFLOW is 0 the log has lost no record. Records of events that happen in one
+cycle in several sources are taken in a free order.
 
 Error Classes
 -------------
@@ -535,7 +556,8 @@ Bits    Field      Type Reset      Description
 17:0    CLASS      W1C  0          bit c set by any event of class c
 ======= ========== ==== ========== ============================================
 
-An event that arrives in the cycle of a clearing write sets its bit again.
+An event in the cycle of a clearing write or in the eight cycles before it
+may set its bit again after the write.
 
 ERR_MASK (0x0204)
 -----------------
@@ -576,13 +598,14 @@ Log FIFO
 
 The log FIFO holds 16 records, each with the fields of the first-error
 capture. ERR_LOG_INFO, ERR_LOG_ALO, ERR_LOG_AHI and ERR_LOG_SYND show the
-oldest record, and all four read as zero when the FIFO is empty. An event that
-arrives while the FIFO holds 16 records is not stored and sets OVERFLOW.
+oldest record, and all four read as zero when the FIFO is empty. A record that
+arrives while the FIFO holds 16 records is not stored and sets OVERFLOW, and
+so does a record lost before it reaches the FIFO (`Counting Rule`_).
 
 ============= ======= ========== ==== ===== ===================================
 Register      Bits    Field      Type Reset Description
 ============= ======= ========== ==== ===== ===================================
-LOG_STATUS    8       OVERFLOW   W1C  0     an event was dropped, FIFO full
+LOG_STATUS    8       OVERFLOW   W1C  0     a record was lost
 LOG_STATUS    4:0     COUNT      RO   0     records held (0 to 16)
 LOG_POP       0       POP        WO   0     writing 1 removes the oldest record
 LOG_INFO      31      VALID      RO   0     a record is present
@@ -592,13 +615,14 @@ LOG_AHI       7:0     ADDR       RO   0     address bits 39:32
 LOG_SYND      15:0    SYNDROME   RO   0     syndrome
 ============= ======= ========== ==== ===== ===================================
 
-A pop of an empty FIFO has no effect. A pop and an arriving event in the same
-cycle both take effect, so a full FIFO then stores the event.
+A pop of an empty FIFO has no effect. A pop and an arriving record in the same
+cycle both take effect, so a full FIFO then stores the record.
 
 ERR_COUNT[c] (0x0280 + 4c)
 --------------------------
 
-Each class has a 32-bit event counter that saturates at 0xFFFF_FFFF.
+Each class has a 32-bit event counter, counted and saturated as `Counting
+Rule`_ states.
 
 ======= ========== ==== ========== ============================================
 Bits    Field      Type Reset      Description
@@ -606,8 +630,8 @@ Bits    Field      Type Reset      Description
 31:0    EVENTS     WC   0          events of class c since the last clear
 ======= ========== ==== ========== ============================================
 
-An event that arrives in the cycle of a clearing write may or may not be
-counted.
+An event in the cycle of a clearing write or in the eight cycles before it may
+or may not be counted.
 
 IRQ_STATUS (0x0230) and IRQ_ENABLE (0x0234)
 -------------------------------------------

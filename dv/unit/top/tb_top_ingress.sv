@@ -42,6 +42,9 @@ module tb_top_ingress;
   logic       [  2:0] err_valid;
   logic       [  2:0] err_ready;
   err_event_t         err_ev     [3];
+  logic       [  2:0] err_fire;
+  err_class_e         err_fire_cls[3];
+  logic       [  2:0] err_lost;
 
   for (genvar d = 0; d < 3; d++) begin : g_dut
     localparam plane_e Kind = (d == DReq) ? PLANE_REQ : (d == DRsp) ? PLANE_RSP : PLANE_DMA;
@@ -67,9 +70,12 @@ module tb_top_ingress;
         .ersp_valid(ersp_valid[d]),
         .ersp_ready(ersp_ready[d]),
         .ersp      (ersp[d]),
-        .err_valid (err_valid[d]),
-        .err_ready (err_ready[d]),
-        .err_ev    (err_ev[d])
+        .err_valid   (err_valid[d]),
+        .err_ready   (err_ready[d]),
+        .err_ev      (err_ev[d]),
+        .err_fire    (err_fire[d]),
+        .err_fire_cls(err_fire_cls[d]),
+        .err_lost    (err_lost[d])
     );
   end
 
@@ -81,6 +87,8 @@ module tb_top_ingress;
   dma_in_t    got_dma    [$];
   out_msg_t   got_ersp   [$];
   err_event_t got_err    [3] [$];
+  err_class_e got_fire   [3] [$];
+  int         got_lost   [3];
   int         errors = 0;
 
   always @(posedge clk) begin
@@ -88,18 +96,23 @@ module tb_top_ingress;
       for (int d = 0; d < 3; d++) begin
         if (msg_valid[d] && msg_ready[d]) got_msg[d].push_back(msg[d]);
         if (err_valid[d] && err_ready[d]) got_err[d].push_back(err_ev[d]);
+        if (err_fire[d]) got_fire[d].push_back(err_fire_cls[d]);
+        if (err_lost[d]) got_lost[d]++;
       end
       if (dma_valid[DDma] && dma_ready[DDma]) got_dma.push_back(dma[DDma]);
       if (ersp_valid[DReq] && ersp_ready[DReq]) got_ersp.push_back(ersp[DReq]);
     end
   end
 
-  // random backpressure on every output
+  // random backpressure on every output, the error records held off
+  // entirely while err_stall is set
+  logic err_stall = 1'b0;
+
   always @(negedge clk) begin
     msg_ready  <= 3'($urandom);
     dma_ready  <= 3'($urandom);
     ersp_ready <= 3'($urandom);
-    err_ready  <= 3'($urandom);
+    err_ready  <= err_stall ? 3'b000 : 3'($urandom);
   end
 
   // cycle watchdog
@@ -177,7 +190,14 @@ module tb_top_ingress;
       if (!e.source_valid || e.source != src) fail($sformatf("%s: source %0d", name, e.source));
       if (e.addr != addr) fail($sformatf("%s: address %h, expected %h", name, e.addr, addr));
     end
+    if (got_fire[d].size() != 1 || got_fire[d][0] != cls) begin
+      fail($sformatf("%s: %0d count pulses, expected one of class %0d", name, got_fire[d].size(),
+                     cls));
+    end
+    if (got_lost[d] != 0) fail($sformatf("%s: record reported lost", name));
     got_err[d].delete();
+    got_fire[d].delete();
+    got_lost[d] = 0;
   endtask
 
   task automatic expect_quiet(input string name);
@@ -185,8 +205,12 @@ module tb_top_ingress;
       if (got_msg[d].size() != 0)
         fail($sformatf("%s: message passed on plane %0d: %p", name, d, got_msg[d][0]));
       if (got_err[d].size() != 0) fail($sformatf("%s: unexpected error event", name));
+      if (got_fire[d].size() != 0) fail($sformatf("%s: unexpected count pulse", name));
+      if (got_lost[d] != 0) fail($sformatf("%s: unexpected lost record", name));
       got_msg[d].delete();
       got_err[d].delete();
+      got_fire[d].delete();
+      got_lost[d] = 0;
     end
     if (got_dma.size() != 0) fail($sformatf("%s: DMA entry passed", name));
     if (got_ersp.size() != 0) fail($sformatf("%s: error response sent", name));
@@ -393,6 +417,85 @@ module tb_top_ingress;
   endtask
 
   // ==========================================================================
+  // Back-to-back errors with the record path stalled
+  // ==========================================================================
+
+  // Bad one-beat messages arrive in every cycle on the request and response
+  // planes while no record is taken. The port never waits for the log, every
+  // message is counted with its class, the first record is kept and each
+  // later one is reported lost.
+  task automatic burst_cases();
+    int          n;
+    logic [39:0] addr;
+    n        = 40;
+    addr     = 40'h77_0000_0040;
+    err_stall = 1'b1;
+    settle();
+    for (int d = 0; d < 2; d++) begin
+      got_err[d].delete();
+      got_fire[d].delete();
+      got_lost[d] = 0;
+    end
+    fork
+      for (int d = 0; d < 2; d++) begin
+        automatic int dd = d;
+        fork
+          begin
+            @(negedge clk);
+            for (int k = 0; k < n; k++) begin
+              in_valid[dd]  = 1'b1;
+              in_data[dd]   = tb_hdr(dd == DReq ? OP_GETS : OP_INV_ACK, AgentPort, 8'(k), 3'd0,
+                                     addr);
+              // alternate parity and source errors
+              in_parity[dd] = tb_parity(in_data[dd]) ^ ((k % 2 == 0) ? 8'h01 : 8'h00);
+              if (k % 2 == 1) in_data[dd] = tb_hdr(dd == DReq ? OP_GETS : OP_INV_ACK, 4'd3,
+                                                   8'(k), 3'd0, addr);
+              if (k % 2 == 1) in_parity[dd] = tb_parity(in_data[dd]);
+              in_last[dd]   = 1'b1;
+              @(posedge clk);
+              if (!in_ready[dd]) fail($sformatf("burst: plane %0d not ready in beat %0d", dd, k));
+              @(negedge clk);
+            end
+            in_valid[dd] = 1'b0;
+          end
+        join_none
+      end
+      wait fork;
+    join
+    settle();
+    for (int d = 0; d < 2; d++) begin
+      int parity_n;
+      int source_n;
+      parity_n = 0;
+      source_n = 0;
+      foreach (got_fire[d][i]) begin
+        if (got_fire[d][i] == ERR_PARITY) parity_n++;
+        else if (got_fire[d][i] == ERR_SOURCE) source_n++;
+      end
+      if (parity_n != n / 2 || source_n != n / 2) begin
+        fail($sformatf("burst: plane %0d counted %0d parity and %0d source, sent %0d of each", d,
+                       parity_n, source_n, n / 2));
+      end
+      if (got_err[d].size() != 0) fail("burst: record taken while stalled");
+      if (got_lost[d] != n - 1) begin
+        fail($sformatf("burst: plane %0d reported %0d lost records, expected %0d", d, got_lost[d],
+                       n - 1));
+      end
+    end
+    err_stall = 1'b0;
+    settle();
+    for (int d = 0; d < 2; d++) begin
+      if (got_err[d].size() != 1 || got_err[d][0].cls != ERR_PARITY) begin
+        fail($sformatf("burst: plane %0d kept %0d records, expected the first", d,
+                       got_err[d].size()));
+      end
+      got_err[d].delete();
+      got_fire[d].delete();
+      got_lost[d] = 0;
+    end
+  endtask
+
+  // ==========================================================================
   // DMA plane cases
   // ==========================================================================
 
@@ -590,6 +693,7 @@ module tb_top_ingress;
       agent_cases();
       dma_cases();
     end
+    burst_cases();
 
     if (errors == 0) $display("TEST PASSED top_ingress");
     else $display("TEST FAILED top_ingress: %0d mismatches", errors);

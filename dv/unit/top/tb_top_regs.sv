@@ -5,7 +5,11 @@
 module tb_top_regs;
   import eyd_pkg::*;
 
-  localparam int NumEv = 4;
+  // record sources as at the top: 52 port sources that also send count
+  // pulses, then four slices that send per-class counts
+  localparam int NumPulse = 52;
+  localparam int NumInc = 4;
+  localparam int NumEv = NumPulse + NumInc;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -21,7 +25,7 @@ module tb_top_regs;
 
   always @(posedge clk) begin
     cycle++;
-    if (cycle > 200000) begin
+    if (cycle > 3000000) begin
       $display("TEST FAILED top_regs: watchdog");
       $fatal(1);
     end
@@ -81,6 +85,10 @@ module tb_top_regs;
   logic       [        NumEv-1:0]                ev_valid;
   logic       [        NumEv-1:0]                ev_ready;
   err_event_t                                    ev           [    NumEv];
+  logic       [        NumEv-1:0]                ev_lost;
+  logic       [     NumPulse-1:0]                fire;
+  err_class_e                                    fire_cls     [ NumPulse];
+  err_inc_t                                      inc          [   NumInc];
 
   eyd_regs #(
       .Sets(SetsFull)
@@ -136,13 +144,19 @@ module tb_top_regs;
   );
 
   eyd_err_agg #(
-      .NumSrc(NumEv)
+      .NumSrc  (NumEv),
+      .NumPulse(NumPulse),
+      .NumInc  (NumInc)
   ) u_agg (
       .clk           (clk),
       .rst_n         (rst_n),
       .ev_valid      (ev_valid),
       .ev_ready      (ev_ready),
       .ev            (ev),
+      .ev_lost       (ev_lost),
+      .fire          (fire),
+      .fire_cls      (fire_cls),
+      .inc           (inc),
       .status_clear  (st_clear),
       .count_clear   (cnt_clear),
       .first_clear   (first_clear),
@@ -512,8 +526,11 @@ module tb_top_regs;
 
   err_event_t sent[$];
 
+  // The record is offered until the merge takes it. The count pulse of its
+  // source goes with it in the first cycle only, as a port source sends it.
   task automatic send_event(input int src, input err_class_e cls);
     err_event_t e;
+    logic       taken;
     e.cls          = cls;
     e.source       = 4'($urandom);
     e.source_valid = 1'($urandom);
@@ -524,9 +541,16 @@ module tb_top_regs;
     @(negedge clk);
     ev_valid[src] = 1'b1;
     ev[src]       = e;
-    do @(posedge clk); while (!ev_ready[src]);
+    fire[src]     = 1'b1;
+    fire_cls[src] = cls;
+    forever begin
+      #1;
+      taken = ev_ready[src];
+      @(negedge clk);
+      fire[src] = 1'b0;
+      if (taken) break;
+    end
     sent.push_back(e);
-    @(negedge clk);
     ev_valid[src] = 1'b0;
   endtask
 
@@ -605,6 +629,149 @@ module tb_top_regs;
   endtask
 
   // ==========================================================================
+  // Exact counts under simultaneous bursts
+  // ==========================================================================
+
+  task automatic clear_error_state();
+    fire = '0;
+    for (int i = 0; i < NumInc; i++) inc[i] = '0;
+    repeat (8) @(negedge clk);
+    for (int c = 0; c < NumErrClasses; c++) wr(16'(REG_ERR_COUNT + 4 * c), 32'h0, 1'b0, "ERR_COUNT clear");
+    wr(REG_ERR_STATUS, 32'h3_FFFF, 1'b0, "ERR_STATUS clear all");
+    for (int i = 0; i < 16; i++) wr(REG_ERR_LOG_POP, 32'h1, 1'b0, "ERR_LOG_POP");
+    wr(REG_ERR_LOG_STATUS, 32'h100, 1'b0, "overflow W1C");
+    rd(REG_ERR_LOG_STATUS, 32'h0, "ERR_LOG_STATUS before burst");
+    for (int c = 0; c < NumErrClasses; c++) rd(16'(REG_ERR_COUNT + 4 * c), 0, "ERR_COUNT before burst");
+  endtask
+
+  // Every port source fires a random class in most cycles, every slice sends
+  // a random count per class (often the largest one), and every record
+  // source offers a record in the first cycle. The counters must equal the
+  // events sent, the log holds 16 records and reports overflow.
+  task automatic check_burst();
+    longint unsigned          want  [NumErrClasses];
+    logic [NumErrClasses-1:0] want_status;
+    logic [        NumEv-1:0] granted;
+    int                       records;
+
+    clear_error_state();
+    for (int c = 0; c < NumErrClasses; c++) want[c] = 0;
+    want_status = '0;
+    granted     = '0;
+    records     = 0;
+
+    for (int cyc = 0; cyc < 3000; cyc++) begin
+      @(negedge clk);
+      ev_valid = ev_valid & ~granted;
+      records += $countones(granted);
+      if (cyc == 0) begin
+        for (int i = 0; i < NumEv; i++) begin
+          ev[i]              = '0;
+          ev[i].cls          = err_class_e'($urandom_range(NumErrClasses - 1));
+          ev[i].source       = 4'(i);
+          ev[i].source_valid = 1'b1;
+          ev[i].addr         = {$urandom, 8'($urandom)};
+        end
+        ev_valid = '1;
+      end
+
+      // the second half is quiet in some cycles, so counts of 0 are seen too
+      for (int i = 0; i < NumPulse; i++) begin
+        fire[i]     = (cyc < 1500) ? ($urandom_range(99) < 70) : ($urandom_range(99) < 10);
+        fire_cls[i] = err_class_e'($urandom_range(NumErrClasses - 1));
+        if (fire[i]) begin
+          want[fire_cls[i]]++;
+          want_status[fire_cls[i]] = 1'b1;
+        end
+      end
+      for (int k = 0; k < NumInc; k++) begin
+        for (int c = 0; c < NumErrClasses; c++) begin
+          int unsigned n;
+          case ($urandom_range(3))
+            0: n = 0;
+            1: n = $urandom_range(3);
+            2: n = $urandom_range((1 << ErrIncW) - 1);
+            default: n = (1 << ErrIncW) - 1;
+          endcase
+          if (cyc >= 1500 && $urandom_range(1)) n = 0;
+          inc[k][c] = ErrIncW'(n);
+          want[c] += n;
+          if (n != 0) want_status[c] = 1'b1;
+        end
+      end
+      ev_lost = (cyc == 100) ? NumEv'(1) << $urandom_range(NumEv - 1) : '0;
+
+      #1;
+      granted = ev_ready & ev_valid;
+    end
+
+    @(negedge clk);
+    ev_valid = ev_valid & ~granted;
+    records += $countones(granted);
+    fire    = '0;
+    ev_lost = '0;
+    for (int i = 0; i < NumInc; i++) inc[i] = '0;
+    repeat (8) @(negedge clk);
+
+    if (records != NumEv) fail($sformatf("burst: %0d records taken, %0d offered", records, NumEv));
+    for (int c = 0; c < NumErrClasses; c++) begin
+      if (want[c] > 64'hFFFF_FFFF) fail("burst: test sent more than a counter holds");
+      rd(16'(REG_ERR_COUNT + 4 * c), 32'(want[c]), $sformatf("burst ERR_COUNT[%0d]", c));
+    end
+    rd(REG_ERR_STATUS, 32'(want_status), "burst ERR_STATUS");
+    rd(REG_ERR_LOG_STATUS, 32'h0000_0110, "burst ERR_LOG_STATUS full with overflow");
+
+    // a record lost before the merge sets the overflow bit on its own
+    for (int i = 0; i < 16; i++) wr(REG_ERR_LOG_POP, 32'h1, 1'b0, "ERR_LOG_POP");
+    wr(REG_ERR_LOG_STATUS, 32'h100, 1'b0, "overflow W1C");
+    rd(REG_ERR_LOG_STATUS, 32'h0, "ERR_LOG_STATUS empty");
+    for (int i = 0; i < NumEv; i++) begin
+      @(negedge clk);
+      ev_lost = NumEv'(1) << i;
+      @(negedge clk);
+      ev_lost = '0;
+      repeat (2) @(negedge clk);
+      rd(REG_ERR_LOG_STATUS, 32'h0000_0100, $sformatf("lost record of source %0d", i));
+      wr(REG_ERR_LOG_STATUS, 32'h100, 1'b0, "overflow W1C");
+    end
+  endtask
+
+  // Every counter is driven past 2^32 events and must hold at 0xFFFF_FFFF.
+  task automatic check_saturation();
+    longint unsigned per_cycle;
+    longint unsigned cycles;
+    longint unsigned base;
+
+    clear_error_state();
+    per_cycle = NumInc * ((1 << ErrIncW) - 1);
+    cycles    = (64'h1_0000_0000 + per_cycle - 1) / per_cycle + 1;
+    @(negedge clk);
+    for (int k = 0; k < NumInc; k++) inc[k] = '1;
+    repeat (cycles) @(negedge clk);
+    for (int k = 0; k < NumInc; k++) inc[k] = '0;
+    repeat (8) @(negedge clk);
+    for (int c = 0; c < NumErrClasses; c++) begin
+      rd(16'(REG_ERR_COUNT + 4 * c), 32'hFFFF_FFFF, $sformatf("saturated ERR_COUNT[%0d]", c));
+    end
+
+    // the events up to the limit each add one, and the next one is held
+    clear_error_state();
+    @(negedge clk);
+    for (int k = 0; k < NumInc; k++) inc[k] = '1;
+    repeat ((64'hFFFF_FFFE / per_cycle)) @(negedge clk);
+    for (int k = 0; k < NumInc; k++) inc[k] = '0;
+    repeat (8) @(negedge clk);
+    base = (64'hFFFF_FFFE / per_cycle) * per_cycle;
+    rd(16'(REG_ERR_COUNT + 4 * ERR_PARITY), 32'(base), "ERR_COUNT near the limit");
+    for (longint unsigned k = base; k < 64'hFFFF_FFFF; k++) send_event(0, ERR_PARITY);
+    repeat (8) @(negedge clk);
+    rd(16'(REG_ERR_COUNT + 4 * ERR_PARITY), 32'hFFFF_FFFF, "ERR_COUNT at the limit");
+    send_event(1, ERR_PARITY);
+    repeat (8) @(negedge clk);
+    rd(16'(REG_ERR_COUNT + 4 * ERR_PARITY), 32'hFFFF_FFFF, "ERR_COUNT held at the limit");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -617,6 +784,10 @@ module tb_top_regs;
     pstrb       = '0;
     pprot       = '0;
     ev_valid    = '0;
+    ev_lost     = '0;
+    fire        = '0;
+    for (int i = 0; i < NumPulse; i++) fire_cls[i] = ERR_PARITY;
+    for (int i = 0; i < NumInc; i++) inc[i] = '0;
     fence_req   = '0;
     drain_fence = '0;
     sweep_busy  = '1;
@@ -666,6 +837,8 @@ module tb_top_regs;
     check_fences();
     check_maint();
     check_errors();
+    check_burst();
+    check_saturation();
 
     if (errors == 0) $display("TEST PASSED top_regs");
     else $display("TEST FAILED top_regs: %0d mismatches", errors);
