@@ -10,7 +10,6 @@ module eyd_trk_tb;
   localparam int NumLines = 24;
   localparam int NumPoolSets = 8;
   localparam int QueueLimit = 800;
-  localparam int ErrQueueDepth = 4;
   localparam int DrainLimit = 30000;
   localparam int NumUnexpected = 8;
 
@@ -126,6 +125,11 @@ module eyd_trk_tb;
   err_event_t                  err_q         [        $];
 
   int                          cycle;
+
+  // counts and lost records expected at the tracker file outputs, by cycle
+  int                          exp_tmo_count [int];
+  int                          exp_unexp_count[int];
+  int                          exp_lost      [int];
   int                          seed;
   int                          cycles;
   bit                          drain;
@@ -479,17 +483,29 @@ module eyd_trk_tb;
     return e;
   endfunction
 
-  function automatic err_event_t timeout_event(int t, bit [NumAgents-1:0] agents);
+  function automatic err_event_t timeout_event(int t, int a);
     err_event_t e;
     e              = '0;
     e.cls          = ERR_FWD_TIMEOUT;
     e.source_valid = 1'b1;
-    for (int a = NumAgents - 1; a >= 0; a--) if (agents[a]) e.source = SourceW'(a);
-    e.slice       = SliceId;
-    e.slice_valid = 1'b1;
-    e.addr        = {m_op[t].line, LineOffW'(0)};
-    e.syndrome    = 16'(agents);
+    e.source       = SourceW'(a);
+    e.slice        = SliceId;
+    e.slice_valid  = 1'b1;
+    e.addr         = {m_op[t].line, LineOffW'(0)};
+    e.syndrome     = 16'({SliceId, TrkW'(t)});
     return e;
+  endfunction
+
+  function automatic void expect_at(ref int q[int], input int at, input int n);
+    if (q.exists(at)) q[at] += n;
+    else q[at] = n;
+  endfunction
+
+  function automatic int take_at(ref int q[int], input int at);
+    int n;
+    n = q.exists(at) ? q[at] : 0;
+    if (q.exists(at)) q.delete(at);
+    return n;
   endfunction
 
   // which rule rejects a response, or -1 when it is accepted
@@ -584,22 +600,53 @@ module eyd_trk_tb;
       if (rsp_class >= 0) cov_unexp[rsp_class]++;
     end
 
-    // error queue: an unexpected response goes first and is dropped when the
-    // queue is full, a timeout event waits for a free cycle
-    err_space = err_q.size() < ErrQueueDepth;
+    // counts: every timeout agent three cycles and every unexpected response
+    // two cycles after the event, nothing in other classes
+    begin
+      int want_tmo;
+      int want_unexp;
+      int want_lost;
+      want_tmo   = take_at(exp_tmo_count, cycle);
+      want_unexp = take_at(exp_unexp_count, cycle);
+      want_lost  = take_at(exp_lost, cycle);
+      for (int c = 0; c < NumErrClasses; c++) begin
+        int want;
+        want = (c == ERR_FWD_TIMEOUT) ? want_tmo : (c == ERR_UNEXPECTED) ? want_unexp : 0;
+        if (int'(dut.err_count[c]) != want) begin
+          fail($sformatf("count of class %0d is %0d, model %0d", c, dut.err_count[c], want));
+        end
+      end
+      if (dut.err_lost != (want_lost != 0)) begin
+        fail($sformatf("lost record %0b, model %0b", dut.err_lost, want_lost != 0));
+      end
+    end
+
+    // record register: an unexpected response goes first and its record is
+    // lost when the register is still full, a timeout record waits in its
+    // tracker and leaves one agent at a time
+    err_space = (err_q.size() == 0) || (err.valid && err.ready);
     if (err.valid != (err_q.size() > 0)) fail("err.valid differs from model");
     else if (err.valid && err.ev != err_q[0]) begin
       fail($sformatf("error event %s, model %s", err.ev.cls.name(), err_q[0].cls.name()));
     end
     if (err.valid && err.ready) void'(err_q.pop_front());
     if (rsp_class >= 0) begin
-      if (err_space) err_q.push_back(unexpected_event(p_rsp));
-      else cov_err_drop++;
+      expect_at(exp_unexp_count, cycle + 2, 1);
+      if (err_space) begin
+        err_q.push_back(unexpected_event(p_rsp));
+      end else begin
+        cov_err_drop++;
+        expect_at(exp_lost, cycle + 1, 1);
+      end
     end else if (err_space) begin
       for (int t = 0; t < NumTrackers; t++) begin
         if (m_tmo[t]) begin
-          err_q.push_back(timeout_event(t, m_tmo_agents[t]));
-          m_tmo[t] = 1'b0;
+          int a;
+          a = 0;
+          for (int k = NumAgents - 1; k >= 0; k--) if (m_tmo_agents[t][k]) a = k;
+          err_q.push_back(timeout_event(t, a));
+          m_tmo_agents[t][a] = 1'b0;
+          if (m_tmo_agents[t] == '0) m_tmo[t] = 1'b0;
           break;
         end
       end
@@ -647,6 +694,7 @@ module eyd_trk_tb;
       m_tmo[v]    = 1'b0;
       m_maskk[v]  = 1'b1;
       m_pend[v]   = p_vic_pend;
+      if (m_tmo[v]) expect_at(exp_lost, cycle + 1, 1);
       m_cmpl_op[v] = 1'b0;
       m_miss[v]   = '0;
       m_ownv[v]   = p_vic_ownv;
@@ -738,6 +786,7 @@ module eyd_trk_tb;
         m_masked[id]   = (o.kind == OPK_DMA) && o.dma_write;
         m_mask[id]     = trk.alloc_mask;
         m_maskk[id]    = 1'b1;
+        if (m_tmo[id]) expect_at(exp_lost, cycle + 1, 1);
         m_tmo[id]      = 1'b0;
         m_pend[id]     = '0;
         m_miss[id]     = '0;
@@ -785,6 +834,7 @@ module eyd_trk_tb;
           fence_next      = fence_next | still;
           m_tmo[t]        = 1'b1;
           m_tmo_agents[t] = still;
+          expect_at(exp_tmo_count, cycle + 3, $countones(still));
           m_st[t]         = M_CQ;
           m_qcyc[t]       = cycle;
           cov_timeout++;
@@ -1367,6 +1417,9 @@ module eyd_trk_tb;
     repeat (n) @(posedge clk);
     @(negedge clk);
     model_reset();
+    exp_tmo_count.delete();
+    exp_unexp_count.delete();
+    exp_lost.delete();
     rst_n = 1'b1;
   endtask
 
