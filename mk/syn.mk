@@ -12,7 +12,7 @@ SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                WORK_HOME=$(CURDIR)/$(SYN_BUILD)/sets$(1) \
                SETS=$(1) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth $(addprefix synth-,256 2048)
+.PHONY: synth area $(addprefix synth-,256 2048)
 
 synth: $(addprefix synth-,$(SYN_SETS))
 
@@ -35,3 +35,22 @@ $(addprefix synth-,256 2048): synth-%:
 	  grep -q '^SUMMARY' timing.rpt 2>/dev/null \
 	  || { tail -n 30 timing.log; echo "synth: timing failed at Sets=$*"; exit 1; }
 	@cat $(SYN_BUILD)/sets$*/timing.rpt
+
+# ----------------------------------------------------------------------------
+# Generic gate count per unit
+# ----------------------------------------------------------------------------
+
+# Quick size check before a flow run: hierarchy kept, no optimization, no
+# cell library, macros counted as one cell each.
+AREA_SETS ?= 256
+
+area:
+	@mkdir -p $(SYN_BUILD)/area
+	@TMPDIR=/tmp $(YOSYS) -q -l $(SYN_BUILD)/area/area.log \
+	  -p "$(foreach lib,$(SYN_LIBS),read_liberty -lib $(lib);) \
+	      read_slang -D SYNTHESIS -D EYD_ASAP7_MACROS --ignore-assertions --keep-hierarchy \
+	        --unroll-limit=1000000 --top eyd_slice -G Sets=$(AREA_SETS) $(SYN_RTL); \
+	      hierarchy -top eyd_slice; proc; memory_collect; memory_map; techmap; \
+	      tee -q -o $(SYN_BUILD)/area/stat.json stat -json" \
+	  || { echo "area: elaboration failed at Sets=$(AREA_SETS)"; exit 1; }
+	@python3 syn/area_table.py $(SYN_BUILD)/area/stat.json eyd_slice | tee $(SYN_BUILD)/area/area.rpt

@@ -55,6 +55,36 @@ foreach name [lsort [array names macro_count]] {
 }
 
 # ----------------------------------------------------------------------------
+# Cells per unit
+# ----------------------------------------------------------------------------
+
+# A cell whose name keeps a prefix of the flat elaboration (u_trk_file.) is
+# charged to that unit. Cells that ABC created have plain names, so they
+# are counted apart.
+array set unit_cells {}
+array set unit_macros {}
+foreach inst [$block getInsts] {
+  set name [$inst getName]
+  set unit "(no unit in name)"
+  regexp {^\\?([A-Za-z0-9_]+)[./]} $name -> unit
+  if {![info exists unit_cells($unit)]} {
+    set unit_cells($unit) 0
+    set unit_macros($unit) 0
+  }
+  if {[[$inst getMaster] isBlock]} {
+    incr unit_macros($unit)
+  } else {
+    incr unit_cells($unit)
+  }
+}
+
+emit ""
+emit "UNITS (standard cells and macros by instance name)"
+foreach unit [lsort [array names unit_cells]] {
+  emit [format "  %-22s %10d %6d" $unit $unit_cells($unit) $unit_macros($unit)]
+}
+
+# ----------------------------------------------------------------------------
 # Stage of an endpoint
 # ----------------------------------------------------------------------------
 
