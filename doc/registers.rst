@@ -490,7 +490,10 @@ Counting Rule
 
 Status bits and counters see every event exactly once, however many events
 happen in one cycle and from however many ports, slices and units. A forward
-timeout is one event for each agent that it fences. Events are counted
+timeout is one event for each agent that it fences. A message that fails at
+ingress is one event, of the first failing check. One tag read or one data
+read of an operation is one event however many ways or words it corrects,
+and it has the class of a double error if any of them is uncorrectable. Events are counted
 without their records, because every port, egress queue and slice passes the
 number of events of each class on to the counters in every cycle. A counter
 and a status bit reflect an event no later than eight cycles after the cycle
