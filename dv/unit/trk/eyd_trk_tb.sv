@@ -34,15 +34,20 @@ module eyd_trk_tb;
       .rst_n(rst_n)
   );
 
+  err_inc_t err_count;
+  logic     err_lost;
+
   eyd_trk_file #(
       .Sets   (Sets),
       .SliceId(SliceId)
   ) dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .trk  (trk),
-      .err  (err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .trk      (trk),
+      .err      (err),
+      .err_count(err_count),
+      .err_lost (err_lost)
   );
 
   // ==========================================================================
@@ -611,13 +616,14 @@ module eyd_trk_tb;
       want_lost  = take_at(exp_lost, cycle);
       for (int c = 0; c < NumErrClasses; c++) begin
         int want;
-        want = (c == ERR_FWD_TIMEOUT) ? want_tmo : (c == ERR_UNEXPECTED) ? want_unexp : 0;
-        if (int'(dut.err_count[c]) != want) begin
-          fail($sformatf("count of class %0d is %0d, model %0d", c, dut.err_count[c], want));
+        want = (c == int'(ERR_FWD_TIMEOUT)) ? want_tmo :
+            (c == int'(ERR_UNEXPECTED)) ? want_unexp : 0;
+        if (int'(err_count[c]) != want) begin
+          fail($sformatf("count of class %0d is %0d, model %0d", c, err_count[c], want));
         end
       end
-      if (dut.err_lost != (want_lost != 0)) begin
-        fail($sformatf("lost record %0b, model %0b", dut.err_lost, want_lost != 0));
+      if (err_lost != (want_lost != 0)) begin
+        fail($sformatf("lost record %0b, model %0b", err_lost, want_lost != 0));
       end
     end
 
