@@ -49,6 +49,8 @@ module tb_top_egress;
   logic                   r_err_valid;
   logic                   r_err_ready;
   err_event_t             r_err_ev;
+  logic                   r_err_fire;
+  logic                   r_err_lost;
   logic       [     15:0] timeout;
 
   eyd_egress #(
@@ -72,7 +74,9 @@ module tb_top_egress;
       .drain_fence(r_drain),
       .err_valid  (r_err_valid),
       .err_ready  (r_err_ready),
-      .err_ev     (r_err_ev)
+      .err_ev     (r_err_ev),
+      .err_fire   (r_err_fire),
+      .err_lost   (r_err_lost)
   );
 
   // ==========================================================================
@@ -296,8 +300,12 @@ module tb_top_egress;
   end
 
   err_event_t r_events[$];
+  int         r_fires = 0;
+  int         r_lost = 0;
   always @(posedge clk) begin
     if (rst_n && r_err_valid && r_err_ready) r_events.push_back(r_err_ev);
+    if (rst_n && r_err_fire) r_fires++;
+    if (rst_n && r_err_lost) r_lost++;
   end
 
   // ==========================================================================
@@ -407,6 +415,10 @@ module tb_top_egress;
     ready_mode = 1;
     repeat (400) @(negedge clk);
     if (trips != 1) fail($sformatf("%0d drain fences for a stopped agent", trips));
+    if (r_fires != 1 || r_lost != 0) begin
+      fail($sformatf("%0d count pulses and %0d lost records for one drain fence", r_fires,
+                     r_lost));
+    end
     if (r_events.size() != 1) begin
       fail("no egress timeout event");
     end else begin
