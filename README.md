@@ -162,9 +162,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   dirty line held by an agent is lost in a set recall.
 - A double-bit error on a dirty victim cannot be tested from the ports,
   because no port injects array errors; it is covered only by `proto_corner`.
-- Error events are dropped, with a sticky overflow bit where one exists, when
-  the small queues of the tracker file (4), the AXI read events (4) or the
-  slice merge (4) are full.
+- Error counters are exact, but log records are not all kept: each source
+  holds one record at a time, so a source with a second event before its
+  first record has left loses the second record (with the log overflow bit
+  set) even while the log has room.
 - Deviations from the specification taken in the protocol engine: a
   full-mask DMA write miss over a dirty victim reads memory and merges; the
   release sweep removes every fenced agent, not only the released ones; a
