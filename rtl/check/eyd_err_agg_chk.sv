@@ -12,7 +12,10 @@ module eyd_err_agg_chk
     input logic       [NumSrc-1:0] ev_valid,
     input logic       [NumSrc-1:0] ev_ready,
     input err_event_t              ev       [NumSrc],
-    input logic       [       4:0] log_count
+    input logic       [       4:0] log_count,
+
+    input logic [NumErrClasses-1:0]       count_clear,
+    input logic [NumErrClasses-1:0][31:0] count
 );
 
   a_one_taken :
@@ -26,6 +29,16 @@ module eyd_err_agg_chk
   logic [NumSrc-1:0][$bits(err_event_t)-1:0] ev_flat;
   always_comb begin
     for (int i = 0; i < NumSrc; i++) ev_flat[i] = ev[i];
+  end
+
+  // a counter only grows, and stays at its limit, until it is cleared
+  for (genvar c = 0; c < NumErrClasses; c++) begin : g_class
+    a_count_grows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !count_clear[c] |=> count[c] >= $past(count[c]));
+    a_count_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !count_clear[c] && count[c] == '1 |=> count[c] == '1);
   end
 
   for (genvar i = 0; i < NumSrc; i++) begin : g_src
@@ -51,5 +64,8 @@ bind eyd_err_agg eyd_err_agg_chk #(
     .ev_valid (ev_valid),
     .ev_ready (ev_ready),
     .ev       (ev),
-    .log_count(log_count)
+    .log_count(log_count),
+
+    .count_clear(count_clear),
+    .count      (count)
 );
