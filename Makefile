@@ -9,14 +9,22 @@ BUILD      := build
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
-JOBS       ?= 4
+JOBS       ?= $(shell nproc 2> /dev/null || echo 2)
+
+# A make run under a parallel make (dv/run_tests, make -j) shares its job
+# slots with the sub-makes of the builds, which otherwise take JOBS.
+SUB_JOBS    = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
+
+# C++ of a verilated model, built by make so that it joins those job slots
+# $(1) object folder, $(2) top module, $(3) extra make variables
+VL_MAKE     = $(MAKE) $(SUB_JOBS) --no-print-directory -C $(1) -f V$(2).mk $(3)
 
 # lint and elaboration run as tests too, so one command checks everything
 TESTS := lint_verilator lint_slang elab_yosys
 -include mk/*.mk
 
 
-.PHONY: all lint lint-verilator lint-slang test elab model help
+.PHONY: all lint lint-verilator lint-slang test elab model help test-plan
 
 all: lint test elab
 
@@ -29,37 +37,40 @@ help:
 # ============================================================================
 
 # every shipped build: the block at both set counts and the slice as layout top
-LINT_BUILDS := eyd_llc:2048 eyd_llc:256 eyd_slice:2048 eyd_slice:256
+LINT_BUILDS := eyd_llc-2048 eyd_llc-256 eyd_slice-2048 eyd_slice-256
 
 lint: lint-verilator lint-slang
 
+# the builds of one check run side by side, and every build runs even after a failure
 run-lint_verilator:
-	@$(MAKE) --no-print-directory lint-verilator && echo "TEST PASSED lint_verilator" \
+	@$(MAKE) $(SUB_JOBS) -k --no-print-directory lint-verilator && echo "TEST PASSED lint_verilator" \
 	  || { echo "TEST FAILED lint_verilator: see messages above"; exit 1; }
 
 run-lint_slang:
-	@$(MAKE) --no-print-directory lint-slang && echo "TEST PASSED lint_slang" \
+	@$(MAKE) $(SUB_JOBS) -k --no-print-directory lint-slang && echo "TEST PASSED lint_slang" \
 	  || { echo "TEST FAILED lint_slang: see messages above"; exit 1; }
 
 run-elab_yosys:
-	@$(MAKE) --no-print-directory elab && echo "TEST PASSED elab_yosys" \
+	@$(MAKE) $(SUB_JOBS) -k --no-print-directory elab && echo "TEST PASSED elab_yosys" \
 	  || { echo "TEST FAILED elab_yosys: see messages above"; exit 1; }
 
-lint-verilator:
-	@set -e; for b in $(LINT_BUILDS); do \
-	  top=$${b%%:*}; sets=$${b##*:}; \
-	  echo "verilator -Wall $$top Sets=$$sets"; \
-	  $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/$$top.f \
-	    --top-module $$top -GSets=$$sets; \
-	done
+LINT_TOP  = $(firstword $(subst -, ,$*))
+LINT_SETS = $(lastword $(subst -, ,$*))
 
-lint-slang:
-	@set -e; for b in $(LINT_BUILDS); do \
-	  top=$${b%%:*}; sets=$${b##*:}; \
-	  echo "slang $$top Sets=$$sets"; \
-	  $(SLANG) -q -f rtl/$$top.f --top $$top -GSets=$$sets \
-	    -Wextra -Werror; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(LINT_BUILDS))
+lint-slang: $(addprefix lint-slang-,$(LINT_BUILDS))
+
+.PHONY: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+$(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
+	@echo "verilator -Wall $(LINT_TOP) Sets=$(LINT_SETS)"
+	@$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/$(LINT_TOP).f \
+	  --top-module $(LINT_TOP) -GSets=$(LINT_SETS)
+
+$(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
+	@echo "slang $(LINT_TOP) Sets=$(LINT_SETS)"
+	@$(SLANG) -q -f rtl/$(LINT_TOP).f --top $(LINT_TOP) -GSets=$(LINT_SETS) \
+	  -Wextra -Werror
 
 # ============================================================================
 # Tests
@@ -67,20 +78,25 @@ lint-slang:
 
 test:
 ifeq ($(TEST),)
-	@dv/run_tests $(sort $(TESTS))
+	@dv/run_tests -j $(JOBS) $(sort $(TESTS))
 else
 	@$(MAKE) --no-print-directory run-$(TEST) SEED=$(SEED)
 endif
+
+# one line per test: its name, then the build it needs first (or -)
+test-plan:
+	@$(foreach t,$(sort $(TESTS)),echo "$(t) $(or $(TEST_BUILD_$(t)),-)";)
 
 # ============================================================================
 # Elaboration
 # ============================================================================
 
-elab:
+elab: $(addprefix elab-,$(LINT_BUILDS))
+
+.PHONY: $(addprefix elab-,$(LINT_BUILDS))
+
+$(addprefix elab-,$(LINT_BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(LINT_BUILDS); do \
-	  top=$${b%%:*}; sets=$${b##*:}; \
-	  echo "yosys elab $$top Sets=$$sets"; \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$$top-$$sets.log \
-	    -p "read_slang --keep-hierarchy -f rtl/$$top.f --top $$top -G Sets=$$sets; script syn/elab.ys"; \
-	done
+	@echo "yosys elab $(LINT_TOP) Sets=$(LINT_SETS)"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$(LINT_TOP)-$(LINT_SETS).log \
+	  -p "read_slang --keep-hierarchy -f rtl/$(LINT_TOP).f --top $(LINT_TOP) -G Sets=$(LINT_SETS); script syn/elab.ys"

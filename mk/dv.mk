@@ -19,7 +19,7 @@ DV_SOURCES := $(shell find rtl dv/ref dv/tb dv/top dv/tests -type f \
                 2>/dev/null)
 
 # class code of the testbench is not held to the RTL lint rules
-DV_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal --timescale 1ns/1ps \
+DV_VFLAGS := --main --exe --timing --assert -Wno-fatal --timescale 1ns/1ps \
              --x-initial unique --x-assign unique \
              -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNOPTFLAT -Wno-CASEINCOMPLETE \
              +incdir+dv/tb +incdir+dv/tests \
@@ -44,6 +44,8 @@ DV_TESTS := smoke_reset mesi_random dma_modes reset_mid_traffic \
 
 TESTS += ref_model_selftest $(DV_TESTS)
 
+$(foreach t,$(DV_TESTS),$(eval TEST_BUILD_$(t) := dv-build))
+
 .PHONY: dv-build run-ref_model_selftest $(addprefix run-,$(DV_TESTS))
 
 # ============================================================================
@@ -63,10 +65,11 @@ run-ref_model_selftest:
 
 $(DV_BIN): $(DV_SOURCES) $(wildcard $(filter-out -f,$(DV_RTL)))
 	@mkdir -p $(DV_BUILD)
-	@$(VERILATOR) $(DV_VFLAGS) -MAKEFLAGS "$(DV_MAKEFLAGS)" --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
-	  $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
+	@{ $(VERILATOR) $(DV_VFLAGS) --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
+	     $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
+	   && $(call VL_MAKE,$(DV_OBJ),tb_eyd_llc,$(DV_MAKEFLAGS)); } \
 	  > $(DV_BUILD)/build.txt 2>&1 \
-	  || { grep -E '%Error' $(DV_BUILD)/build.txt | head -n 30; exit 1; }
+	  || { grep -E '%Error|error:' $(DV_BUILD)/build.txt | head -n 30; rm -f $@; exit 1; }
 
 # parallel test runs share the binary, so the build takes a lock
 dv-build:
@@ -96,3 +99,27 @@ $(addprefix run-,$(DV_TESTS)): run-%:
 	       echo "TEST FAILED $*: $${stop:-no result line} (exit $$status, log $$log)" ;; \
 	  esac; \
 	  exit 1
+
+# ============================================================================
+# Extra fixed seeds of the random tests
+# ============================================================================
+
+# each seed is reported as a test of its own, name_s<seed>
+DV_SEEDS_mesi_random  := 2 3 5 7
+DV_SEEDS_rogue_agents := 2 3 4 5
+DV_SEED_TESTS := $(foreach t,mesi_random rogue_agents,$(addprefix $(t)_s,$(DV_SEEDS_$(t))))
+
+TESTS += $(DV_SEED_TESTS)
+
+$(foreach t,$(DV_SEED_TESTS),$(eval TEST_BUILD_$(t) := dv-build))
+
+.PHONY: $(addprefix run-,$(DV_SEED_TESTS))
+
+# $(1) test, $(2) seed
+define dv_seed_run
+run-$(1)_s$(2):
+	@set -o pipefail; $$(MAKE) --no-print-directory run-$(1) SEED=$(2) \
+	  | sed -e 's/^TEST \(PASSED\|FAILED\) $(1)\b/TEST \1 $(1)_s$(2)/'
+endef
+
+$(foreach t,mesi_random rogue_agents,$(foreach s,$(DV_SEEDS_$(t)),$(eval $(call dv_seed_run,$(t),$(s)))))

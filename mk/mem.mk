@@ -4,8 +4,9 @@
 
 MEM_BUILD   := $(BUILD)/mem
 MEM_SEED    ?= $(if $(SEED),$(SEED),1)
-MEM_VFLAGS  := --binary --timing --assert -j 4 --x-initial unique --x-assign unique \
+MEM_VFLAGS  := --main --exe --timing --assert --x-initial unique --x-assign unique \
                -Wno-fatal -Wno-lint -Wno-style
+MEM_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 MEM_RUNARGS := +verilator+rand+reset+2 +verilator+seed+$(MEM_SEED)
 
 MEM_COMMON  := rtl/pkg/eyd_pkg.sv \
@@ -50,6 +51,7 @@ $(MEM_BUILD)/data_array/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/u
 	verilator $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv \
 	  rtl/check/eyd_data_array_chk.sv dv/unit/mem/tb_mem_data_array.sv \
 	  --top-module tb_mem_data_array -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	  && $(call VL_MAKE,$(@D),tb_mem_data_array,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
 $(MEM_BUILD)/data_array_full/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/unit/mem/tb_mem_data_array.sv
@@ -58,12 +60,14 @@ $(MEM_BUILD)/data_array_full/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK)
 	  rtl/check/eyd_data_array_chk.sv dv/unit/mem/tb_mem_data_array.sv \
 	  --top-module tb_mem_data_array -GSets=2048 -GName='"mem_data_array_full"' \
 	  -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	  && $(call VL_MAKE,$(@D),tb_mem_data_array,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
 $(MEM_BUILD)/axi/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB)
 	@mkdir -p $(@D)
 	verilator $(MEM_VFLAGS) $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) \
 	  --top-module tb_mem_axi -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	  && $(call VL_MAKE,$(@D),tb_mem_axi,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
 # the same testbench with the RAM wrappers tiled from ASAP7 macro models
@@ -72,6 +76,7 @@ $(MEM_BUILD)/axi_macro/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM
 	verilator $(MEM_VFLAGS) +define+EYD_ASAP7_MACROS $(MEM_MACROS) $(MEM_COMMON) $(MEM_IFS) \
 	  $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) \
 	  --top-module tb_mem_axi -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
+	  && $(call VL_MAKE,$(@D),tb_mem_axi,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
 # ----------------------------------------------------------------------------
@@ -94,6 +99,12 @@ MEM_TESTS := mem_data_array mem_data_array_full mem_axi mem_stream mem_wb mem_dr
              mem_reset mem_axi_macro mem_fence mem_loss mem_wb_order
 
 TESTS += $(MEM_TESTS)
+
+TEST_BUILD_mem_data_array      := $(MEM_BUILD)/data_array/sim
+TEST_BUILD_mem_data_array_full := $(MEM_BUILD)/data_array_full/sim
+TEST_BUILD_mem_axi_macro       := $(MEM_BUILD)/axi_macro/sim
+$(foreach t,$(filter-out mem_data_array mem_data_array_full mem_axi_macro,$(MEM_TESTS)),\
+  $(eval TEST_BUILD_$(t) := $(MEM_BUILD)/axi/sim))
 
 .PHONY: $(addprefix run-,$(MEM_TESTS)) test-mem lint-mem
 

@@ -2,12 +2,16 @@
 # pipe.mk : slice pipeline tests
 # ============================================================================
 
-TESTS += slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay slice_victim_recall_wb \
-         slice_victim_stale_park slice_dma_mask \
-         slice_dma_shared slice_dma_evict
+SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay \
+               slice_victim_recall_wb slice_victim_stale_park slice_dma_mask slice_dma_shared \
+               slice_dma_evict
+
+TESTS += $(SLICE_TESTS)
 
 SLICE_TB_DIR := $(BUILD)/slice/slice_tb
 SLICE_TB_BIN := $(SLICE_TB_DIR)/Vslice_tb
+
+$(foreach t,$(SLICE_TESTS),$(eval TEST_BUILD_$(t) := $(SLICE_TB_BIN)))
 
 # the package files first, then interfaces, primitives, units and checkers
 SLICE_TB_SRC := rtl/pkg/eyd_pkg.sv \
@@ -23,12 +27,16 @@ SLICE_TB_SRC := rtl/pkg/eyd_pkg.sv \
 # the testbench keeps unused DUT outputs and assigns its models blocking
 SLICE_TB_WAIVE := -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ
 
+# The tests are short, so the C++ is built for compile time.
+SLICE_TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 $(SLICE_TB_BIN): $(SLICE_TB_SRC)
 	@mkdir -p $(SLICE_TB_DIR)
-	@$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(SLICE_TB_WAIVE) -j $(JOBS) \
-	  --x-initial unique --x-assign unique \
-	  --Mdir $(SLICE_TB_DIR) -o Vslice_tb --top-module slice_tb \
-	  $(SLICE_TB_SRC) > $(SLICE_TB_DIR)/build.txt 2>&1 \
+	@{ $(VERILATOR) --main --exe --timing --timescale 1ns/1ps --assert -Wall $(SLICE_TB_WAIVE) \
+	     --x-initial unique --x-assign unique \
+	     --Mdir $(SLICE_TB_DIR) -o Vslice_tb --top-module slice_tb $(SLICE_TB_SRC) \
+	   && $(call VL_MAKE,$(SLICE_TB_DIR),slice_tb,$(SLICE_TB_OPT)); } \
+	  > $(SLICE_TB_DIR)/build.txt 2>&1 \
 	  || { cat $(SLICE_TB_DIR)/build.txt; rm -f $@; exit 1; }
 
 # run-slice_<name>: one directed run of the slice testbench, extra plusargs in $(2)

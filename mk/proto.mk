@@ -21,22 +21,29 @@ MAINT_TB  := dv/unit/proto/maint_tb.sv
 # The testbench C++ is built without optimization, because the long cell
 # tables take many minutes at -Os and run in well under a second at -O0.
 # The testbenches read only part of the shared package.
-PROTO_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-                -j $(JOBS) --x-initial unique --x-assign unique -Idv/unit/proto \
-                --output-split-cfuncs 200 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+PROTO_VFLAGS := --main --exe --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+                --x-initial unique --x-assign unique -Idv/unit/proto \
+                --output-split-cfuncs 200
+PROTO_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0
 
 # one binary serves the table and corner tests
 $(PROTO_DIR)/tb/Vproto_tb: $(PROTO_RTL) $(PROTO_TB)
 	@mkdir -p $(PROTO_DIR)/tb
-	@$(VERILATOR) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/tb -o Vproto_tb --top-module proto_tb \
-	  $(PROTO_RTL) dv/unit/proto/proto_tb.sv > $(PROTO_DIR)/tb/build.txt 2>&1 \
-	  || { cat $(PROTO_DIR)/tb/build.txt; exit 1; }
+	@{ $(VERILATOR) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/tb -o Vproto_tb --top-module proto_tb \
+	     $(PROTO_RTL) dv/unit/proto/proto_tb.sv \
+	   && $(call VL_MAKE,$(PROTO_DIR)/tb,proto_tb,$(PROTO_OPT)); } > $(PROTO_DIR)/tb/build.txt 2>&1 \
+	  || { cat $(PROTO_DIR)/tb/build.txt; rm -f $@; exit 1; }
 
 $(PROTO_DIR)/maint/Vmaint_tb: $(MAINT_RTL) $(MAINT_TB)
 	@mkdir -p $(PROTO_DIR)/maint
-	@$(VERILATOR) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/maint -o Vmaint_tb --top-module maint_tb \
-	  $(MAINT_RTL) $(MAINT_TB) > $(PROTO_DIR)/maint/build.txt 2>&1 \
-	  || { cat $(PROTO_DIR)/maint/build.txt; exit 1; }
+	@{ $(VERILATOR) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/maint -o Vmaint_tb --top-module maint_tb \
+	     $(MAINT_RTL) $(MAINT_TB) \
+	   && $(call VL_MAKE,$(PROTO_DIR)/maint,maint_tb,$(PROTO_OPT)); } > $(PROTO_DIR)/maint/build.txt 2>&1 \
+	  || { cat $(PROTO_DIR)/maint/build.txt; rm -f $@; exit 1; }
+
+TEST_BUILD_proto_table  := $(PROTO_DIR)/tb/Vproto_tb
+TEST_BUILD_proto_corner := $(PROTO_DIR)/tb/Vproto_tb
+TEST_BUILD_proto_maint  := $(PROTO_DIR)/maint/Vmaint_tb
 
 # $(1) test, $(2) binary
 define proto_run

@@ -24,16 +24,22 @@ TOP_SRC_xbar    := rtl/top/eyd_xbar.sv rtl/check/eyd_xbar_chk.sv
 # testbenches assign their models blocking and leave some DUT outputs open
 TOP_WAIVE := -Wno-fatal -Wno-lint -Wno-style
 
+# short runs, so the C++ is built for compile time
+TOP_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 # $(1): unit name; the test is top_$(1), its bench dv/unit/top/tb_top_$(1).sv
 define top_test
 $(TOP_DIR)/$(1)/sim: $(TOP_BASE) $(TOP_SRC_$(1)) dv/unit/top/tb_top_$(1).sv dv/unit/top/tb_common.svh
 	@mkdir -p $(TOP_DIR)/$(1)
-	@$(VERILATOR) --binary --timing --assert $(TOP_WAIVE) -j $(JOBS) \
-	  --x-initial unique --x-assign unique -Idv/unit/top \
-	  --Mdir $(TOP_DIR)/$(1) -o sim --top-module tb_top_$(1) \
-	  $(TOP_BASE) $(TOP_SRC_$(1)) dv/unit/top/tb_top_$(1).sv \
+	@{ $(VERILATOR) --main --exe --timing --assert $(TOP_WAIVE) \
+	     --x-initial unique --x-assign unique -Idv/unit/top \
+	     --Mdir $(TOP_DIR)/$(1) -o sim --top-module tb_top_$(1) \
+	     $(TOP_BASE) $(TOP_SRC_$(1)) dv/unit/top/tb_top_$(1).sv \
+	   && $$(call VL_MAKE,$(TOP_DIR)/$(1),tb_top_$(1),$(TOP_OPT)); } \
 	  > $(TOP_DIR)/$(1)/build.txt 2>&1 \
 	  || { cat $(TOP_DIR)/$(1)/build.txt; rm -f $$@; exit 1; }
+
+TEST_BUILD_top_$(1) := $(TOP_DIR)/$(1)/sim
 
 run-top_$(1):
 	@$$(MAKE) --no-print-directory $(TOP_DIR)/$(1)/sim || { echo "TEST FAILED top_$(1): build error"; exit 1; }
@@ -64,12 +70,16 @@ TOP_LLC_SRC := $(shell sed -e 's|^-f ||' -e '/^\/\//d' rtl/eyd_slice.f 2>/dev/nu
 
 $(TOP_DIR)/llc/sim: $(TOP_LLC_SRC) dv/unit/top/tb_common.svh
 	@mkdir -p $(TOP_DIR)/llc
-	@$(VERILATOR) --binary --timing --assert $(TOP_WAIVE) -j $(JOBS) \
-	  --x-initial unique --x-assign unique -Idv/unit/top \
-	  --Mdir $(TOP_DIR)/llc -o sim --top-module tb_top_llc \
-	  -f rtl/eyd_llc.f $(wildcard rtl/check/*.sv) dv/unit/top/tb_top_llc.sv \
+	@{ $(VERILATOR) --main --exe --timing --assert $(TOP_WAIVE) \
+	     --x-initial unique --x-assign unique -Idv/unit/top \
+	     --Mdir $(TOP_DIR)/llc -o sim --top-module tb_top_llc \
+	     -f rtl/eyd_llc.f $(wildcard rtl/check/*.sv) dv/unit/top/tb_top_llc.sv \
+	   && $(call VL_MAKE,$(TOP_DIR)/llc,tb_top_llc,$(TOP_OPT)); } \
 	  > $(TOP_DIR)/llc/build.txt 2>&1 \
 	  || { cat $(TOP_DIR)/llc/build.txt; rm -f $@; exit 1; }
+
+TEST_BUILD_top_llc         := $(TOP_DIR)/llc/sim
+TEST_BUILD_top_llc_traffic := $(TOP_DIR)/llc/sim
 
 run-top_llc:
 	@$(MAKE) --no-print-directory $(TOP_DIR)/llc/sim || { echo "TEST FAILED top_llc: build error"; exit 1; }

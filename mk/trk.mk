@@ -29,11 +29,14 @@ TESTS += trk_unit
 
 $(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk
 	@mkdir -p $(TRK_BUILD)
-	verilator --binary --timing --assert -j 4 \
-	  --x-initial unique --x-assign unique \
-	  --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/obj -o ../Veyd_trk_tb \
-	  $(TRK_RTL) $(TRK_CHK) $(TRK_TB) > $(TRK_BUILD)/build.log 2>&1 \
+	@{ $(VERILATOR) --main --exe --timing --assert \
+	     --x-initial unique --x-assign unique \
+	     --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/obj -o ../Veyd_trk_tb \
+	     $(TRK_RTL) $(TRK_CHK) $(TRK_TB) \
+	   && $(call VL_MAKE,$(TRK_BUILD)/obj,eyd_trk_tb,); } > $(TRK_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(TRK_BUILD)/build.log; echo "TEST FAILED trk_unit: build error"; exit 1; }
+
+TEST_BUILD_trk_unit := $(TRK_BUILD)/Veyd_trk_tb
 
 # The simulator prints its own lines after $finish, so the verdict is taken
 # from the testbench line wherever it appears.
