@@ -4,7 +4,7 @@
 
 SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay \
                slice_victim_recall_wb slice_victim_stale_park slice_dma_mask slice_dma_shared \
-               slice_dma_evict
+               slice_dma_evict slice_dma_poison slice_maint_flush
 
 TESTS += $(SLICE_TESTS)
 
@@ -82,6 +82,12 @@ $(eval $(call slice_tb_run,slice_dma_shared,))
 
 # a masked DMA write at offset 16, evicted from a one-way partition 4 cycles later
 $(eval $(call slice_tb_run,slice_dma_evict,))
+
+# a masked DMA write miss whose memory read returns SLVERR (line 0x3056)
+$(eval $(call slice_tb_run,slice_dma_poison,+axi_err +rd_err_line=3056))
+
+# a range flush over a line dirty in the LLC, a line owned in M and a clean line
+$(eval $(call slice_tb_run,slice_maint_flush,))
 
 # a dirty victim held in M by its owner is written once, after the recall.
 # Not in TESTS: the slice still writes the LLC copy at the evicting op.

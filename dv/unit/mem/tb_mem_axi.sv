@@ -618,6 +618,8 @@ module tb_mem_axi;
           if (o.kind == OPK_FILL_MRG) n_mrg_ops++;
           if (o.line != trk[t].line || !o.trk_valid)
             fail($sformatf("op for trk %0d names the wrong line", t));
+          if (!o.has_data || !o.rsp.data_valid)
+            fail($sformatf("op for trk %0d does not carry its fill data", t));
           if (o.rsp.requester_fenced) n_fenced_ops++;
           if (o.rsp.data_dirty) n_dirty_ops++;
           if (o.rsp.requester_fenced != exp_fenced(t))
@@ -829,6 +831,34 @@ module tb_mem_axi;
     if (r < 90) return K_DMA_WRITE_FULL;
     return K_DMA_WRITE_PART;
   endfunction
+
+  // With the op queue held, two merge fills fill it to its depth of two, the
+  // second after an idle cycle, and an ordinary fill behind them still leaves.
+  task automatic t_op_queue();
+    logic [LineAddrW-1:0] line;
+    int                   agent_trk;
+    int                   waited;
+    op_ready_pct = 0;
+    issue_read(fresh_line(), K_DMA_WRITE_PART);
+    repeat (400) @(negedge clk);
+    issue_read(fresh_line(), K_DMA_WRITE_PART);
+    repeat (400) @(negedge clk);
+    line = fresh_line();
+    issue_read(line, K_AGENT);
+    agent_trk = -1;
+    foreach (trk[t]) if (trk[t].busy && trk[t].line == line) agent_trk = t;
+    waited = 0;
+    while (!trk[agent_trk].rsp_seen && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!trk[agent_trk].rsp_seen)
+      fail("an ordinary fill waited behind merge fills while the op queue had room");
+    if (n_ops != 0) fail($sformatf("%0d ops taken while the op queue was held", n_ops));
+    op_ready_pct = 70;
+    wait_reads_idle();
+    if (n_mrg_ops != 2) fail($sformatf("%0d merge ops, expected 2", n_mrg_ops));
+  endtask
 
   // random reads with read errors and poison, credits up to the limit
   task automatic t_axi();
@@ -1227,6 +1257,7 @@ module tb_mem_axi;
       "mem_fence":    t_fence();
       "mem_loss":     t_loss();
       "mem_wb_order": t_wb_order();
+      "mem_op_queue": t_op_queue();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -11,6 +11,7 @@ module slice_tb;
   localparam int unsigned Watchdog = 30000;
   localparam int unsigned HitBudget = 7;
   localparam int unsigned RspWait = 3000;
+  localparam int unsigned RecallHold = 1500;
 
   // Egress, ingress and the crossbar put at least three cycles between a
   // response leaving the slice and the same agent's next request. The
@@ -94,6 +95,9 @@ module slice_tb;
 
   cfg_t                           cfg;
   logic                           mnt_valid;
+  maint_op_e                      mnt_op;
+  logic          [ LineAddrW-1:0] mnt_start;
+  logic          [ LineAddrW-1:0] mnt_end;
   logic                           mnt_ready;
   logic                           mnt_done;
   logic                           dir_valid;
@@ -168,10 +172,10 @@ module slice_tb;
     .cfg          (cfg),
     .mnt_valid    (mnt_valid),
     .mnt_ready    (mnt_ready),
-    .mnt_op       (MNT_FLUSH),
+    .mnt_op       (mnt_op),
     .mnt_all      (1'b0),
-    .mnt_start    ('0),
-    .mnt_end      ('0),
+    .mnt_start    (mnt_start),
+    .mnt_end      (mnt_end),
     .mnt_agents   ('0),
     .mnt_set      ('0),
     .mnt_done     (mnt_done),
@@ -293,7 +297,8 @@ module slice_tb;
       end
 
       if (dma_rsp_valid && dma_rsp_ready) begin
-        if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict"}) dma_rsp_q.push_back(dma_rsp_msg);
+        if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict", "slice_dma_poison"})
+          dma_rsp_q.push_back(dma_rsp_msg);
         else fail("unexpected DMA response");
       end
 
@@ -646,10 +651,14 @@ module slice_tb;
   // Watchdog
   // ==========================================================================
 
+  // the victim replay rounds each hold a recall for RecallHold cycles
   initial begin
-    repeat (Watchdog) @(posedge clk);
+    int unsigned limit;
+    #1;
+    limit = (test_name == "slice_victim_replay") ? 4 * Watchdog : Watchdog;
+    repeat (limit) @(posedge clk);
     errors++;
-    $display("TEST FAILED %s: watchdog after %0d cycles", test_name, Watchdog);
+    $display("TEST FAILED %s: watchdog after %0d cycles", test_name, limit);
     $finish;
   end
 
@@ -924,6 +933,114 @@ module slice_tb;
       fail("recalled victim not written with the LLC copy");
   endtask
 
+  // A masked DMA write misses on a line whose memory read returns SLVERR.
+  // The merged line is poisoned, and a later GetS hit returns it poisoned.
+  localparam logic [AddrW-1:0] LineDmaPoison = AddrW'({26'd48, 8'd86, 6'd0});
+
+  task automatic run_dma_poison();
+    dma_line_t        msg;
+    logic [LineW-1:0] data;
+    int unsigned      latency;
+    int unsigned      waited;
+    if (line_of(LineDmaPoison) != u_mem.err_line) fail("run with +rd_err_line=3056");
+    data         = agent_line(line_of(LineDmaPoison), 9);
+    msg          = '0;
+    msg.write    = 1'b1;
+    msg.coherent = 1'b1;
+    msg.port     = 2'd1;
+    msg.slot     = DmaSlotW'(9);
+    msg.line     = line_of(LineDmaPoison);
+    msg.mask     = 64'h0000_0000_00ff_0000;
+    msg.data     = data;
+    msg.parity   = line_parity(data);
+    dma_send(msg);
+    waited = 0;
+    while (dma_rsp_q.size() == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (dma_rsp_q.size() == 0) fail("dma_poison: no DMA write ack");
+    else void'(dma_rsp_q.pop_front());
+    get("dma_poison_read", 0, OP_GETS, '0, LineDmaPoison, GRANT_E, latency, 1);
+    put_s("dma_poison_puts", 0, LineDmaPoison);
+    get("dma_poison_reread", 1, OP_GETS, '0, LineDmaPoison, GRANT_E, latency, 1);
+    idle(50);
+    if (axi_err_events != 1)
+      fail($sformatf("%0d AXI read error events, expected 1", axi_err_events));
+  endtask
+
+  // Line flushes of a range, run through the maintenance port
+  task automatic flush_range(input string what, input logic [AddrW-1:0] first,
+                             input logic [AddrW-1:0] last);
+    int unsigned waited;
+    @(negedge clk);
+    mnt_op    = MNT_FLUSH;
+    mnt_start = line_of(first);
+    mnt_end   = line_of(last);
+    mnt_valid = 1'b1;
+    #1;
+    while (!mnt_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    mnt_valid = 1'b0;
+    waited    = 0;
+    while (!mnt_done && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (!mnt_done) fail($sformatf("%s: flush not done", what));
+    $display("[%0d] %s: flush of %h to %h done after %0d cycles", cycle, what, first, last, waited);
+  endtask
+
+  // three lines of slice 0 in one range: dirty in the LLC, held in M by
+  // agent 3, and clean
+  localparam logic [AddrW-1:0] LineFlushBase = AddrW'({26'd49, 8'd88, 6'd0});
+
+  task automatic run_maint_flush();
+    logic [AddrW-1:0] lines[3];
+    logic [AddrW-1:0] addr;
+    int unsigned      found;
+    int unsigned      latency;
+    auto_copy    = 1;
+    fast_answers = 1;
+    found        = 0;
+    addr         = LineFlushBase;
+    while (found < 3) begin
+      if (slice_of(addr) == '0) begin
+        lines[found] = addr;
+        found++;
+      end
+      addr = addr + AddrW'(64);
+    end
+
+    get("flush_dirty_getm", 2, OP_GETM, '0, lines[0], GRANT_M, latency);
+    put_m("flush_dirty_putm", 2, '0, lines[0], 21);
+    get("flush_owned_getm", 3, OP_GETM, '0, lines[1], GRANT_M, latency);
+    copy_dirty[3][line_of(lines[1])] = 1'b1;
+    copy[3][line_of(lines[1])]       = agent_line(line_of(lines[1]), 22);
+    expect_line[line_of(lines[1])]   = agent_line(line_of(lines[1]), 22);
+    get("flush_clean_gets", 4, OP_GETS, '0, lines[2], GRANT_E, latency);
+
+    flush_range("flush", lines[0], lines[2]);
+    idle(50);
+    for (int i = 0; i < 3; i++) begin
+      int unsigned writes;
+      writes = u_mem.write_count(line_of(lines[i]));
+      if (writes != ((i < 2) ? 1 : 0))
+        fail($sformatf("flush: %0d writes of line %0d (%h)", writes, i, lines[i]));
+      else if ((i < 2) && (u_mem.peek(line_of(lines[i])) != expected(lines[i])))
+        fail($sformatf("flush: line %0d (%h) written with the wrong data", i, lines[i]));
+    end
+    if (copy[3].exists(line_of(lines[1]))) fail("flush: owner kept its copy");
+
+    // the lines read back from memory after the flush
+    get("flush_reread_dirty", 5, OP_GETS, '0, lines[0], GRANT_E, latency);
+    get("flush_reread_owned", 6, OP_GETS, '0, lines[1], GRANT_E, latency);
+  endtask
+
   // ==========================================================================
   // Victim head tests
   // ==========================================================================
@@ -1019,13 +1136,15 @@ module slice_tb;
       send(make_msg(OP_GETM, 1, tid_c, PartTwo, l1, 1'b0, 1'b0, '0), accepted);
     end
 
-    // agent 2 answers the victim recall of L0 100 cycles after it arrives
+    // Agent 0 then gives up Z, so that a way is free again, while agent 2
+    // keeps the victim recall of L0 for RecallHold cycles. A GetM L0 that
+    // missed the victim would be served from memory in that time.
     wait_held(2, 1, name);
-    idle(100);
-    release_hold(2);
-    take_data({name, " l1 to agent 1"}, 1, tid_c, l1, GRANT_M, seen);
     release_hold(0);
     take_data({name, " z to agent 2"}, 2, tid_z, z, GRANT_M, seen);
+    idle(RecallHold);
+    release_hold(2);
+    take_data({name, " l1 to agent 1"}, 1, tid_c, l1, GRANT_M, seen);
     take_data({name, " l0 to agent 0"}, 0, tid_b, l0, GRANT_M, seen);
     if (!answered[2].exists(line_of(l0)) || (seen <= answered[2][line_of(l0)])) begin
       fail($sformatf("%s: Data(M) L0 to agent 0 before agent 2 answered the recall", name));
@@ -1125,6 +1244,9 @@ module slice_tb;
     rsp_ready      = 1'b1;
     dma_rsp_ready  = 1'b1;
     mnt_valid      = 1'b0;
+    mnt_op         = MNT_FLUSH;
+    mnt_start      = '0;
+    mnt_end        = '0;
     err_ready      = 1'b1;
     rsp_in_valid   = 1'b0;
     rsp_in_msg     = '0;
@@ -1138,7 +1260,11 @@ module slice_tb;
     end
     $display("[%0d] tag sweep done after %0d cycles", cycle, waited);
 
-    if (axi_err_on) begin
+    if (test_name == "slice_dma_poison") begin
+      run_dma_poison();
+    end else if (test_name == "slice_maint_flush") begin
+      run_maint_flush();
+    end else if (axi_err_on) begin
       // a read error poisons the fill, and the line stays poisoned in the LLC
       get("gets_slverr", 0, OP_GETS, '0, {u_mem.err_line, 6'd0}, GRANT_E, latency, 1);
       put_s("puts_poisoned", 0, {u_mem.err_line, 6'd0});
@@ -1177,7 +1303,7 @@ module slice_tb;
     if (!axi_err_on && (test_name != "slice_victim_replay") &&
         (test_name != "slice_victim_stale_park") && (test_name != "slice_dma_mask") &&
         (test_name != "slice_dma_shared") && (test_name != "slice_dma_evict") &&
-        (test_name != "slice_victim_recall_wb") &&
+        (test_name != "slice_victim_recall_wb") && (test_name != "slice_maint_flush") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end
