@@ -82,7 +82,16 @@ and `eyd_slice` at 2,048 and 256 sets), the Yosys elaboration check (no
 latch, combinational loop, undriven or multiply driven net) and every
 registered unit and top-level test, and ends with a line `N passed, N failed`.
 Tests listed in `dv/known_failures.txt` still run and are reported as known
-failures, not counted in that line. Single runs:
+failures, not counted in that line.
+
+`dv/run_tests` builds each testbench binary once and starts its tests as soon
+as it is ready, side by side. Builds, tests and the C++ compiles inside the
+builds share one pool of `JOBS` make job slots, which defaults to the number
+of cores (`make test JOBS=2` on a shared machine). Logs go to `build/logs/`,
+one per test and one per build, and the summary gives each test's run time
+and each build's time. `mesi_random` and `rogue_agents` also run on four
+further fixed seeds each, reported as `mesi_random_s2`, `_s3`, `_s5`, `_s7`
+and `rogue_agents_s2` to `_s5`. Single runs:
 
 | Command | Purpose |
 | --- | --- |
@@ -91,7 +100,8 @@ failures, not counted in that line. Single runs:
 | `make test TEST=mesi_random SEED=7` | one test with one seed |
 | `make model` | rumur protocol and pipeline models (outside CI) |
 | `make formal` | SymbiYosys tracker proof (outside CI) |
-| `make run-mutants` | the mutants of the enabled units |
+| `make run-mutants` | the mutants of the enabled units and the fix removals |
+| `make test-plan` | every test with the build it needs |
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
 
 The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
