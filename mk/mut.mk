@@ -14,8 +14,9 @@ TESTS += mutants
 # Mutants
 # ============================================================================
 
+# as many mutants at once as make test has job slots
 run-mutants:
-	@dv/mutants/run --enabled
+	+@MUT_JOBS=$(JOBS) dv/mutants/run --enabled
 
 # ============================================================================
 # Formal
