@@ -22,6 +22,9 @@ TRK_RTL := \
   rtl/slice/eyd_trk_file.sv
 
 TRK_CHK := rtl/check/eyd_trk_chk.sv
+
+# the bench reads the error counts by hierarchy and leaves those pins open
+TRK_WAIVE := -Wno-PINMISSING -Wno-WIDTHEXPAND
 TRK_TB  := dv/unit/trk/eyd_trk_tb.sv
 
 TESTS += trk_unit trk_unit_macro
@@ -30,7 +33,7 @@ TESTS += trk_unit trk_unit_macro
 
 $(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk
 	@mkdir -p $(TRK_BUILD)
-	@{ $(VERILATOR) --main --exe --timing --assert \
+	@{ $(VERILATOR) --main --exe --timing --assert $(TRK_WAIVE) \
 	     --x-initial unique --x-assign unique \
 	     --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/obj -o ../Veyd_trk_tb \
 	     $(TRK_RTL) $(TRK_CHK) $(TRK_TB) \
@@ -42,7 +45,7 @@ TRK_MACROS := dv/unit/mem/fakeregfile_128x64.sv
 
 $(TRK_BUILD)/macro/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) $(TRK_MACROS) mk/trk.mk
 	@mkdir -p $(TRK_BUILD)/macro
-	@{ $(VERILATOR) --main --exe --timing --assert +define+EYD_ASAP7_MACROS \
+	@{ $(VERILATOR) --main --exe --timing --assert $(TRK_WAIVE) +define+EYD_ASAP7_MACROS \
 	     --x-initial unique --x-assign unique \
 	     --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/macro/obj -o ../Veyd_trk_tb \
 	     $(TRK_MACROS) $(TRK_RTL) $(TRK_CHK) $(TRK_TB) \
