@@ -19,13 +19,14 @@ DV_SOURCES := $(shell find rtl dv/ref dv/tb dv/top dv/tests -type f \
                 2>/dev/null)
 
 # class code of the testbench is not held to the RTL lint rules
-DV_VFLAGS := --main --exe --timing --assert -Wno-fatal --timescale 1ns/1ps \
+DV_VFLAGS := --main --exe --timing --assert -Wno-fatal --timescale 1ns/1ps --output-split-cfuncs 500 \
              --x-initial unique --x-assign unique \
              -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNOPTFLAT -Wno-CASEINCOMPLETE \
              +incdir+dv/tb +incdir+dv/tests \
              -CFLAGS "-I$(CURDIR)/dv/ref" --top-module tb_eyd_llc
 
-# the generated C++ is large, so only the per-cycle code is optimized
+# The generated C++ is large, so only the per-cycle code is optimized, and
+# long functions are split over files that compile side by side.
 DV_MAKEFLAGS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 DV_TESTS := smoke_reset mesi_random dma_modes reset_mid_traffic \

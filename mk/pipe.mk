@@ -27,12 +27,14 @@ SLICE_TB_SRC := rtl/pkg/eyd_pkg.sv \
 # the testbench keeps unused DUT outputs and assigns its models blocking
 SLICE_TB_WAIVE := -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ
 
-# The tests are short, so the C++ is built for compile time.
-SLICE_TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# The tests are short, so the C++ is built for compile time, and the long
+# testbench functions are split over files that compile side by side.
+SLICE_TB_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 $(SLICE_TB_BIN): $(SLICE_TB_SRC)
 	@mkdir -p $(SLICE_TB_DIR)
 	@{ $(VERILATOR) --main --exe --timing --timescale 1ns/1ps --assert -Wall $(SLICE_TB_WAIVE) \
+	     --output-split-cfuncs 200 \
 	     --x-initial unique --x-assign unique \
 	     --Mdir $(SLICE_TB_DIR) -o Vslice_tb --top-module slice_tb $(SLICE_TB_SRC) \
 	   && $(call VL_MAKE,$(SLICE_TB_DIR),slice_tb,$(SLICE_TB_OPT)); } \
