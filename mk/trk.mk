@@ -22,6 +22,9 @@ TRK_RTL := \
   rtl/slice/eyd_trk_file.sv
 
 TRK_CHK := rtl/check/eyd_trk_chk.sv
+
+# the bench reads the error counts by hierarchy and leaves those pins open
+TRK_WAIVE := -Wno-PINMISSING -Wno-WIDTHEXPAND
 TRK_TB  := dv/unit/trk/eyd_trk_tb.sv
 
 TESTS += trk_unit trk_unit_macro
@@ -30,10 +33,11 @@ TESTS += trk_unit trk_unit_macro
 
 $(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk
 	@mkdir -p $(TRK_BUILD)
-	verilator --binary --timing --assert -j $(JOBS) \
-	  --x-initial unique --x-assign unique \
-	  --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/obj -o ../Veyd_trk_tb \
-	  $(TRK_RTL) $(TRK_CHK) $(TRK_TB) > $(TRK_BUILD)/build.log 2>&1 \
+	@{ $(VERILATOR) --main --exe --timing --assert $(TRK_WAIVE) \
+	     --x-initial unique --x-assign unique \
+	     --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/obj -o ../Veyd_trk_tb \
+	     $(TRK_RTL) $(TRK_CHK) $(TRK_TB) \
+	   && $(call VL_MAKE,$(TRK_BUILD)/obj,eyd_trk_tb,); } > $(TRK_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(TRK_BUILD)/build.log; echo "TEST FAILED trk_unit: build error"; exit 1; }
 
 # the same testbench with the line buffer in ASAP7 macro models
@@ -41,11 +45,15 @@ TRK_MACROS := dv/unit/mem/fakeregfile_128x64.sv
 
 $(TRK_BUILD)/macro/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) $(TRK_MACROS) mk/trk.mk
 	@mkdir -p $(TRK_BUILD)/macro
-	verilator --binary --timing --assert -j $(JOBS) +define+EYD_ASAP7_MACROS \
-	  --x-initial unique --x-assign unique \
-	  --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/macro/obj -o ../Veyd_trk_tb \
-	  $(TRK_MACROS) $(TRK_RTL) $(TRK_CHK) $(TRK_TB) > $(TRK_BUILD)/macro/build.log 2>&1 \
+	@{ $(VERILATOR) --main --exe --timing --assert $(TRK_WAIVE) +define+EYD_ASAP7_MACROS \
+	     --x-initial unique --x-assign unique \
+	     --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/macro/obj -o ../Veyd_trk_tb \
+	     $(TRK_MACROS) $(TRK_RTL) $(TRK_CHK) $(TRK_TB) \
+	   && $(call VL_MAKE,$(TRK_BUILD)/macro/obj,eyd_trk_tb,); } > $(TRK_BUILD)/macro/build.log 2>&1 \
 	  || { tail -n 30 $(TRK_BUILD)/macro/build.log; echo "TEST FAILED trk_unit_macro: build error"; exit 1; }
+
+TEST_BUILD_trk_unit       := $(TRK_BUILD)/Veyd_trk_tb
+TEST_BUILD_trk_unit_macro := $(TRK_BUILD)/macro/Veyd_trk_tb
 
 # The simulator prints its own lines after $finish, so the verdict is taken
 # from the testbench line wherever it appears. $(1): test name, $(2): binary
