@@ -136,6 +136,7 @@ typedef struct {
   uint8_t  stream;
   uint8_t  coherent;
   uint32_t nlines;
+  uint32_t issued;  /* lines handed to their slices so far */
   uint32_t beats_needed;
   uint32_t beats_got;
   uint64_t addr;
@@ -921,11 +922,18 @@ static burst_t *find_burst(int port, int tid) {
   return NULL;
 }
 
+/* A line of a write burst is handed to its slice as soon as every beat that
+ * covers it has been taken, so it may be ordered before the burst ends. A read
+ * burst hands over every line at its header. */
 static int issue_burst_lines(burst_t *b) {
   uint64_t first = b->addr >> 6;
   uint64_t last = (b->addr + b->length - 1) >> 6;
+  uint64_t end = b->addr + b->length;
+  uint64_t have = b->write ? (b->addr & ~31ull) + 32ull * b->beats_got : end;
   b->nlines = (uint32_t)(last - first + 1);
-  for (uint64_t ln = first; ln <= last; ln++) {
+  for (uint64_t ln = first + b->issued; ln <= last; ln++) {
+    uint64_t line_end = (ln + 1) << 6;
+    if ((line_end < end ? line_end : end) > have) break;
     uint32_t k = (uint32_t)(ln - first);
     txn_t t;
     memset(&t, 0, sizeof t);
@@ -937,7 +945,7 @@ static int issue_burst_lines(burst_t *b) {
     t.id = g_next_id++;
     for (int byte = 0; byte < EYD_LINE_BYTES; byte++) {
       uint64_t a = (ln << 6) + (uint64_t)byte;
-      if (a >= b->addr && a < b->addr + b->length) {
+      if (a >= b->addr && a < end) {
         t.mask |= 1ull << byte;
         if (b->write) t.data[byte] = b->bytes[a - (b->addr & ~31ull)];
       }
@@ -945,10 +953,13 @@ static int issue_burst_lines(burst_t *b) {
     t.full = t.mask == ~0ull;
     b->lines[k] = ln;
     b->ids[k] = t.id;
+    b->issued++;
     if (add_pending(find_line(ln, 1), &t)) return 1;
   }
-  free(b->bytes);
-  b->bytes = NULL;
+  if (b->issued == b->nlines) {
+    free(b->bytes);
+    b->bytes = NULL;
+  }
   return 0;
 }
 
@@ -1036,8 +1047,7 @@ int eyd_ref_dma_beat(int port, const uint32_t *beat) {
   burst_t *b = &g_burst[slot];
   for (int k = 0; k < 32; k++) b->bytes[b->beats_got * 32 + k] = (uint8_t)(beat[k >> 2] >> (8 * (k & 3)));
   b->beats_got++;
-  if (b->beats_got < b->beats_needed) return 0;
-  g_dma_open[port] = -1;
+  if (b->beats_got == b->beats_needed) g_dma_open[port] = -1;
   return issue_burst_lines(b);
 }
 

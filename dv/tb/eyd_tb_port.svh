@@ -201,11 +201,17 @@ class eyd_tb_mon;
         if (messages == 0) first_cycle = cycle;
         if (home_drives && m.hdr.reserved_hi != '0)
           tb_error($sformatf("%s reserved header bits set: %s", name, m.show()));
+        // The block may write a line of a burst before the burst ends, so the
+        // header and each beat of a DMA write reach the model as taken.
+        if (dma_request && m.hdr.opcode == OP_DMA_WRITE && expected_beats(m.hdr) > 1)
+          sb.observe(this, m.copy());
       end else begin
         m.bad_parity |= vif.parity != beat_parity(vif.data);
         if (got == 1) m.data_stamp = cycle;
-        if (dma_request && m.hdr.opcode == OP_DMA_WRITE) m.payload.push_back(vif.data);
-        else if (got <= 2) m.line[256*(got-1)+:256] = vif.data;
+        if (dma_request && m.hdr.opcode == OP_DMA_WRITE) begin
+          m.payload.push_back(vif.data);
+          sb.dma_beat(port, vif.data);
+        end else if (got <= 2) m.line[256*(got-1)+:256] = vif.data;
       end
       got++;
 
@@ -223,7 +229,7 @@ class eyd_tb_mon;
       if (got == want) begin
         got = 0;
         messages++;
-        sb.observe(this, m);
+        if (!(dma_request && m.hdr.opcode == OP_DMA_WRITE && want > 1)) sb.observe(this, m);
         if (out != null) void'(out.try_put(m));
       end
     end

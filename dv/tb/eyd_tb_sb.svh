@@ -44,6 +44,19 @@ class eyd_tb_sb;
     if (mon.plane == PlRspOut && m.hdr.opcode == OP_DATA_RSP) lines_out[slice_index(e.addr)]++;
   endfunction
 
+  // one data beat of a DMA write, after its header
+  function void dma_beat(int port, bit [255:0] beat);
+    event_t e;
+    e.plane = PlDmaReq;
+    e.port = port;
+    e.m = null;
+    e.addr = 0;
+    e.flag = 1;
+    e.line = '0;
+    e.line[255:0] = beat;
+    inputs.push_back(e);
+  endfunction
+
   function void memory(int slice, int kind, longint unsigned addr, int flag, bit [511:0] line);
     event_t e;
     e.plane = 16 + kind;
@@ -79,8 +92,8 @@ class eyd_tb_sb;
     case (e.plane)
       PlReq: rc = eyd_ref_request(e.port, e.m.hdr, e.m.line);
       PlDmaReq: begin
-        rc = eyd_ref_request(NumAgents + e.port, e.m.hdr, e.m.line);
-        foreach (e.m.payload[k]) if (rc == 0) rc = eyd_ref_dma_beat(e.port, e.m.payload[k]);
+        if (e.m == null) rc = eyd_ref_dma_beat(e.port, e.line[255:0]);
+        else rc = eyd_ref_request(NumAgents + e.port, e.m.hdr, e.m.line);
       end
       PlRspIn:  rc = eyd_ref_response(PlaneRspIn, e.port, e.m.hdr, e.m.line);
       PlFwd:    rc = eyd_ref_response(PlaneFwdOut, e.port, e.m.hdr, e.m.line);
