@@ -190,6 +190,10 @@ module eyd_maint
     cmd_step_valid    = 1'b0;
     cmd_step_kind     = STEP_ONE;
 
+    // A maintenance op carries no response summary, so a release step names
+    // the released agents in its missing field.
+    if (cmd_op == MNT_RELEASE) cmd_step.rsp.missing = cmd_agents;
+
     if (cmd_per_line) begin
       cmd_step.line  = cmd_line[LineAddrW-1:0];
       cmd_step_valid = (cmd_line <= cmd_end);

@@ -29,6 +29,8 @@ module eyd_proto_mnt
   logic       [NumAgents-1:0] live_sharers;
   logic       [NumAgents-1:0] holders;
   logic       [NumAgents-1:0] recall_targets;
+  logic       [NumAgents-1:0] released;
+  logic                       owner_released;
   dir_entry_t                 cleared;
 
   assign op             = in_i.op;
@@ -42,6 +44,10 @@ module eyd_proto_mnt
   assign live_sharers   = (entry.state == DIR_S) ? (entry.sharers & ~in_i.fence) : '0;
   assign holders        = owner_live ? owner_bit : live_sharers;
   assign recall_targets = ~in_i.fence;
+
+  // agents of a release sweep, carried by its op
+  assign released       = op.rsp.missing;
+  assign owner_released = is_owned(entry.state) && ((owner_bit & released) != '0);
 
   always_comb begin
     cleared       = '0;
@@ -176,8 +182,8 @@ module eyd_proto_mnt
       if (in_i.set_double_error) begin
         out.set_recall = in_i.recall_ready;
       end else if (in_i.hit) begin
-        next.sharers = entry.sharers & ~in_i.fence;
-        if (owner_lost) begin
+        next.sharers = entry.sharers & ~released;
+        if (owner_released) begin
           next.state  = DIR_V;
           next.owner  = '0;
           next.dirty  = 1'b1;

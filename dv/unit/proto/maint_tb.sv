@@ -312,6 +312,11 @@ module maint_tb;
       run_cmd(MNT_RELEASE, 1'b0, '0, '0, agents, 0);
     join
     expect_ops("release sweep", want);
+    foreach (done_ops[i]) begin
+      if (done_ops[i].maint_op == MNT_RELEASE && done_ops[i].rsp.missing != agents)
+        fail($sformatf("release op %0d names agents %h, expected %h", i, done_ops[i].rsp.missing,
+                       agents));
+    end
   endtask
 
   task automatic test_dir_read();

@@ -827,27 +827,46 @@ task automatic run_table();
 
   in = maint_in(OPK_MAINT, MNT_RELEASE, ent(DIR_S, '0, oth_b | gone_b, 1'b0, 1'b0), 1'b0);
   in.fence = gone_b;
+  in.op.rsp.missing = gone_b;
   o = e_dir(blank(), HitWay, ent(DIR_S, '0, oth_b, 1'b0, 1'b0));
   o.maint_done = 1'b1;
   check("release_sharer", in, o);
 
   in = maint_in(OPK_MAINT, MNT_RELEASE, ent(DIR_S, '0, gone_b, 1'b0, 1'b0), 1'b0);
   in.fence = gone_b;
+  in.op.rsp.missing = gone_b;
   o = e_dir(blank(), HitWay, ent(DIR_V, '0, '0, 1'b0, 1'b0));
   o.maint_done = 1'b1;
   check("release_last_sharer", in, o);
 
   in = maint_in(OPK_MAINT, MNT_RELEASE, ent(DIR_M, Gone, '0, 1'b0, 1'b0), 1'b0);
   in.fence = gone_b;
+  in.op.rsp.missing = gone_b;
   o = e_dir(blank(), HitWay, ent(DIR_V, '0, '0, 1'b1, 1'b1));
   o.maint_done = 1'b1;
   check("release_owner", in, o);
 
   in = maint_in(OPK_MAINT, MNT_RELEASE, ent(DIR_V, '0, '0, 1'b1, 1'b0), 1'b0);
   in.fence = gone_b;
+  in.op.rsp.missing = gone_b;
   o = blank();
   o.maint_done = 1'b1;
   check("release_untouched", in, o);
+
+  // an agent that stays fenced keeps its entries
+  in = maint_in(OPK_MAINT, MNT_RELEASE, ent(DIR_M, Other, '0, 1'b0, 1'b0), 1'b0);
+  in.fence = oth_b | gone_b;
+  in.op.rsp.missing = gone_b;
+  o = blank();
+  o.maint_done = 1'b1;
+  check("release_keeps_fenced_owner", in, o);
+
+  in = maint_in(OPK_MAINT, MNT_RELEASE, ent(DIR_S, '0, oth_b | gone_b, 1'b0, 1'b0), 1'b0);
+  in.fence = oth_b | gone_b;
+  in.op.rsp.missing = gone_b;
+  o = e_dir(blank(), HitWay, ent(DIR_S, '0, oth_b, 1'b0, 1'b0));
+  o.maint_done = 1'b1;
+  check("release_keeps_fenced_sharer", in, o);
 
   in = maint_in(OPK_MAINT, MNT_DIR_READ, invalid_entry(), 1'b0);
   o = blank();
