@@ -787,7 +787,8 @@ or resource.
      - recorded in a free order, none lost from status or counters
    * - A fence and a request of the fenced agent in flight
      - the request completes normally or with an error response, as the
-       fence reached the slice before or after its response was sent
+       fence reached the slice after or before its response was sent. A miss
+       decides at the points that `Fences`_ gives
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value
@@ -812,6 +813,9 @@ ignored. The burst is split into one line operation for every line it touches,
 each with a 64-bit byte mask of the bytes it covers. Line operations are
 routed to their slices by the hash of `Address Mapping`_ and run as in
 `DMA Lines on Stable States`_.
+A line operation of a write burst is issued as soon as every data beat that
+covers the line has been taken. It can therefore be ordered in its slice, and
+seen by later requests to the line, before the last beat of the burst arrives.
 A burst that runs past the top of the 40-bit address space is a format error.
 
 Responses
@@ -884,9 +888,15 @@ An agent is fenced by a forward timeout, an egress timeout or a write of
   returned data and a directory state that reflects them, leaves the
   requester out, and sends the requester an error response. An owner that
   gave up its copy leaves V, dirty if the data was dirty. After a Fwd-GetS
-  the old owner keeps its copy, so the line ends in S with Sh = {o}. A miss
-  whose requester is fenced before its Data response is sent ends in V with
-  the memory data. A Put of a fenced agent writes no data.
+  the old owner keeps its copy, so the line ends in S with Sh = {o}. A Put of
+  a fenced agent writes no data.
+* A miss whose requester is fenced, with the fence in force in the slice,
+  before the last R beat of its memory read is taken ends in V with the
+  memory data and sends the requester an error response. A Data response of
+  a miss that has been offered on ``rsp_out`` is never withdrawn by a later
+  fence. The line then stays in E or M with the fenced requester as owner, so
+  its next use handles it as a lost copy. Between the last R beat and that
+  offer either outcome is correct.
 * Every later request of the agent gets an error response with ERR_FENCED.
   Its responses are dropped with ERR_FENCED.
 * The forward-plane egress of the agent discards its messages, including
@@ -901,7 +911,9 @@ agent has been reset with an empty cache. The release sweep runs in every
 slice. It waits until no tracker names the agent, removes the agent from
 every sharer vector (an S line left without sharers becomes V), handles
 every line still recorded as owned by the agent as a lost copy (V, d = 1,
-p = 1), and then clears the fence. The first message that the agent sends
+p = 1), and then clears the fence. Only the agents being released are
+swept. An agent that stays fenced keeps its sharer bits and owner fields,
+so a line it owns in E or M is still handled as a lost copy when next used. The first message that the agent sends
 after ``FENCE.RELEASED`` is set is handled as from any unfenced agent.
 
 Error Outcomes

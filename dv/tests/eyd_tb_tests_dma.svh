@@ -1,10 +1,247 @@
 // ============================================================================
-// eyd_tb_tests_dma.svh : DMA data cases
+// eyd_tb_tests_dma.svh : DMA, fence release and fill fence cases
 // ============================================================================
 
   task run_dma(output bit found);
     found = 1;
     case (name)
-      default: found = 0;
+      "dma_write_line_before_burst_end":  dma_write_line_before_burst_end();
+      "fence_release_keeps_other_fenced": fence_release_keeps_other_fenced();
+      "fence_after_fill_left_buffer":     fence_after_fill_left_buffer();
+      default:                            found = 0;
     endcase
+  endtask
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // directory entry of a line through DIR_READ, found = 0 when no way holds it
+  task dir_entry_of(longint unsigned line, output bit found, output dir_entry_t entry);
+    logic [31:0] value;
+    logic [31:0] tag_word;
+    int          polls;
+    found = 0;
+    entry = '0;
+    write_reg(REG_DIR_READ_STAT, 32'h2);
+    write_reg(REG_DIR_READ_CTRL, (32'(slice_index(line << 6)) << 12) |
+                                 32'(line & longint'(sets - 1)));
+    polls = 0;
+    do begin
+      read_reg(REG_DIR_READ_STAT, value);
+      polls++;
+    end while (!value[1] && polls < 500);
+    if (!value[1]) begin
+      tb_error($sformatf("directory read of line 0x%010h never done", line << 6));
+      return;
+    end
+    for (int w = 0; w < NumWays; w++) begin
+      read_reg(REG_DIR_READ_DATA + 16'(8 * w), tag_word);
+      read_reg(REG_DIR_READ_DATA + 16'(8 * w + 4), value);
+      if (value[3:0] != 4'(DIR_I) && longint'(tag_word[25:0]) == (line >> $clog2(sets))) begin
+        found         = 1;
+        entry.state   = dir_state_e'(value[3:0]);
+        entry.owner   = value[7:4];
+        entry.sharers = value[19:8];
+        entry.dirty   = value[20];
+        entry.poison  = value[21];
+      end
+    end
+  endtask
+
+  task release_agents(bit [NumAgents-1:0] agents);
+    logic [31:0] value;
+    int          polls;
+    write_reg(REG_FENCE_RELEASE, 32'(agents));
+    polls = 0;
+    do begin
+      read_reg(REG_FENCE_RELEASE, value);
+      polls++;
+    end while ((value[NumAgents-1:0] & agents) != '0 && polls < 4000);
+    if ((value[NumAgents-1:0] & agents) != '0)
+      tb_error($sformatf("release sweep of agents 0x%03h still running", agents));
+  endtask
+
+  // ==========================================================================
+  // dma_write_line_before_burst_end
+  // ==========================================================================
+
+  // A long coherent write recalls the owner of its first line and writes it
+  // while later beats of the burst are still arriving. A core then reads that
+  // line before the burst ends.
+  task dma_write_line_before_burst_end();
+    longint unsigned first;
+    first = 64'h30_0000 >> 6;
+    bring_up();
+
+    phase = "owner of the first lines";
+    env.agent[1].store(first);
+    wait_state(1, first, L2_M, 2000);
+    env.agent[1].store(first + 1);
+    wait_state(1, first + 1, L2_M, 2000);
+
+    phase = "long write burst and a read behind its first line";
+    env.dma[0].burst(1, 0, (first << 6) + 8, 4000, 1);
+    wait_cycles(40);
+    env.agent[2].load(first);
+    env.dma[0].drain(20000);
+    wait_idle(2, 5000);
+
+    phase = "LLC-coherent write burst";
+    env.dma[1].burst(1, 1, (first << 6) + 4200, 3000, 0);
+    wait_cycles(30);
+    env.agent[3].load(((first << 6) + 4224) >> 6);
+    env.dma[1].drain(20000);
+    wait_idle(3, 5000);
+    finish(20000);
+    check_no_errors("DMA write read back before the burst ended");
+  endtask
+
+  // ==========================================================================
+  // fence_release_keeps_other_fenced
+  // ==========================================================================
+
+  // Agents 2 and 3 are fenced and only 3 is released. The sweep must leave
+  // the lines of agent 2 alone, so its M line still reads as a lost copy.
+  task fence_release_keeps_other_fenced();
+    longint unsigned        l       [$];
+    logic            [31:0] value;
+    bit                     found;
+    dir_entry_t             entry;
+    slice_lines(1, 64'h1_8000, 3, l);
+    bring_up();
+
+    phase = "owners and sharers";
+    env.agent[2].store(l[0]);
+    wait_state(2, l[0], L2_M, 2000);
+    env.agent[3].load(l[1]);
+    wait_state(3, l[1], L2_E, 2000);
+    env.agent[2].load(l[2]);
+    wait_state(2, l[2], L2_E, 2000);
+    env.agent[3].load(l[2]);
+    wait_state(3, l[2], L2_S, 2000);
+    wait_state(2, l[2], L2_S, 2000);
+
+    phase = "software fence of agents 2 and 3";
+    write_reg(REG_FENCE_SET, 32'h0000_000C);
+    env.golden.fence(2);
+    env.golden.fence(3);
+    set_model_fences(16'h000C);
+    wait_cycles(8);
+
+    phase = "release of agent 3 alone";
+    env.agent[3].clear();
+    env.golden.fenced[3] = 0;
+    release_agents(12'h008);
+    read_reg(REG_FENCE, value);
+    if (!value[2] || value[3] || !value[16+3])
+      tb_error($sformatf("FENCE 0x%08h after the release sweep of agent 3", value));
+    set_model_fences(16'h0004);
+
+    phase = "directory after the sweep";
+    dir_entry_of(l[0], found, entry);
+    if (!found || entry.state != DIR_M || entry.owner != 4'd2 || entry.poison)
+      tb_error($sformatf(
+               "line 0x%010h of fenced agent 2 reads %s owner %0d poison %0d after the release of 3",
+               l[0] << 6,
+               entry.state.name(),
+               entry.owner,
+               entry.poison
+               ));
+    dir_entry_of(l[1], found, entry);
+    if (!found || entry.state != DIR_V || !entry.dirty || !entry.poison)
+      tb_error($sformatf(
+               "line 0x%010h of released agent 3 reads %s dirty %0d poison %0d",
+               l[1] << 6,
+               entry.state.name(),
+               entry.dirty,
+               entry.poison
+               ));
+    dir_entry_of(l[2], found, entry);
+    if (!found || entry.state != DIR_S || entry.sharers != 12'h004)
+      tb_error($sformatf(
+               "shared line 0x%010h reads %s sharers 0x%03h",
+               l[2] << 6,
+               entry.state.name(),
+               entry.sharers
+               ));
+
+    // an LLC-coherent read leaves the owner alone and sees the clean LLC copy
+    phase = "LLC-coherent read of the fenced owner's line";
+    env.dma[0].burst(0, 0, l[0] << 6, 64, 0);
+    env.dma[0].drain(3000);
+
+    phase = "request to the line of the agent still fenced";
+    env.agent[0].load(l[0]);
+    wait_state(0, l[0], L2_E, 3000);
+    if (!env.agent[0].lines[l[0]].poison)
+      tb_error($sformatf("Data for line 0x%010h of fenced agent 2 not poisoned", l[0] << 6));
+    dir_entry_of(l[0], found, entry);
+    if (!found || entry.state != DIR_E || entry.owner != 4'd0 || !entry.poison || !entry.dirty)
+      tb_error($sformatf(
+               "line 0x%010h reads %s owner %0d dirty %0d poison %0d after the lost copy",
+               l[0] << 6,
+               entry.state.name(),
+               entry.owner,
+               entry.dirty,
+               entry.poison
+               ));
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // fence_after_fill_left_buffer
+  // ==========================================================================
+
+  // A miss whose Data response is already offered on rsp_out when its
+  // requester is fenced still delivers it. The line stays owned by the
+  // fenced agent, so the next request finds a lost copy.
+  task fence_after_fill_left_buffer();
+    longint unsigned        l       [$];
+    bit                     found;
+    dir_entry_t             entry;
+    int                     waited;
+    slice_lines(2, 64'h2_4000, 1, l);
+    bring_up();
+
+    phase = "miss with its Data response held";
+    env.rsp_rx[0].hold = 1;
+    env.agent[0].load(l[0]);
+    waited = 0;
+    while (!env.rsp_rx[0].vif.valid && waited < 2000) begin
+      @(negedge env.clk_vif.clk);
+      waited++;
+    end
+    if (!env.rsp_rx[0].vif.valid) tb_error("Data response of the miss never offered");
+
+    phase = "software fence with the Data response offered";
+    write_reg(REG_FENCE_SET, 32'h0000_0001);
+    env.golden.fence(0);
+    set_model_fences(16'h0001);
+    wait_cycles(8);
+    env.rsp_rx[0].hold = 0;
+    wait_idle(0, 3000);
+    if (env.agent[0].state(l[0]) != L2_E)
+      tb_error($sformatf(
+               "fenced agent 0 holds line 0x%010h in %s, its offered Data(E) was expected",
+               l[0] << 6,
+               env.agent[0].state(
+                   l[0]
+               ).name()
+               ));
+
+    phase = "directory and next request";
+    dir_entry_of(l[0], found, entry);
+    if (!found || entry.state != DIR_E || entry.owner != 4'd0)
+      tb_error($sformatf(
+               "line 0x%010h reads %s owner %0d with the Data delivered to fenced agent 0",
+               l[0] << 6,
+               entry.state.name(),
+               entry.owner
+               ));
+    env.agent[1].load(l[0]);
+    wait_state(1, l[0], L2_E, 3000);
+    if (!env.agent[1].lines[l[0]].poison)
+      tb_error($sformatf("line 0x%010h of fenced owner 0 not poisoned for agent 1", l[0] << 6));
+    finish(5000);
   endtask
