@@ -170,6 +170,18 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   not built.
 - Set recall data returned by agents (`OP_INV_SET_DATA`) is dropped, so a
   dirty line held by an agent is lost in a set recall.
+- A flushed line whose write and its poisoned repeat both fail stays
+  readable in the LLC: a later GetS is answered poisoned at hit latency with
+  no AXI read, where the specification invalidates the line and re-reads it.
+  Shown by `dr21_write_fails_twice`.
+- The reference model does not model set recalls (Inv-Set, Inv-Set data and
+  ack), so no top-level test with an agent holding lines can drive a double
+  bit tag error against it.
+- When an agent is fenced while one of its own requests is in flight, the
+  reference model stops checking that line, because either outcome is
+  allowed. The egress timeout tests also leave the error responses to the
+  fenced agent unchecked, because the testbench learns of the fence a few
+  cycles after the block.
 - A double-bit error on a dirty victim cannot be tested from the ports,
   because no port injects array errors; it is covered only by `proto_corner`.
 - Error counters are exact, but log records are not all kept: each source
