@@ -17,6 +17,7 @@
       "dr22_slow_drain":                  egress_drain(EgressTimeoutReset, EgressTimeoutReset - 1, 1,
                                                        EgressTimeoutReset, 3000);
       "error_burst_all_ports":            error_burst_all_ports();
+      "victim_dirty_s_two_acks":          victim_dirty_s_two_acks();
       default:                            found = 0;
     endcase
   endtask
@@ -789,5 +790,38 @@
       env.agent[s+4].load(l[s]);
       wait_idle(s + 4, 2000);
     end
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // Directed cases from the random runs
+  // ==========================================================================
+
+  // A dirty S victim whose two sharers ack its Inv in the same cycle, as in
+  // mesi_random seed 7 (line 0xd40c0, cycle 489).
+  task victim_dirty_s_two_acks();
+    longint unsigned l[$];
+    set_lines(0, 80, 1, 2, l);
+    bring_up();
+    write_reg(REG_PART_WAYS + 16'(4 * 1), 32'h0001);
+    wait_cycles(8);
+    for (int a = 0; a < 3; a++) env.agent[a].part = 1;
+
+    phase = "dirty line shared by cores 0 and 1";
+    env.agent[0].store(l[0]);
+    wait_state(0, l[0], L2_M, 2000);
+    env.agent[1].load(l[0]);
+    wait_state(1, l[0], L2_S, 2000);
+    wait_state(0, l[0], L2_S, 2000);
+
+    phase = "miss in the one-way partition evicts it";
+    env.agent[2].load(l[1]);
+    wait_idle(2, 3000);
+    wait_state(0, l[0], L2_I, 2000);
+    wait_state(1, l[0], L2_I, 2000);
+    wait_cycles(200);
+    env.agent[3].load(l[0]);
+    wait_idle(3, 3000);
+    check_no_errors("dirty S victim");
     finish(5000);
   endtask
