@@ -138,7 +138,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.957 | `make test TEST=perf_hit_throughput` |
 | Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
-| Two rogue agents, longest conforming request | 4,000 cycles | 1,071 cycles (test fails on another cause, see below) | `make test TEST=rogue_agents SEED=1` |
+| Two rogue agents, longest conforming request | 4,000 cycles | 1,101 cycles, before the writeback fix (test fails on another cause, see below) | `make test TEST=rogue_agents SEED=3` |
 | Slice timing at 333 MHz, ASAP7 slow corner | no negative slack | not obtained | `make synth` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
