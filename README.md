@@ -148,16 +148,11 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- Victim writeback order: a dirty victim that has a private owner is written
-  to memory at eviction and again after the owner's Data, and a dirty S victim
-  is written before its Inv-Acks arrive. The specification writes once, after
-  the answers. Memory ends with the right data because the victim tracker
-  keeps the line serialized, but the extra write is visible on AXI. Shown by
-  `slice_victim_recall_wb` and by `mesi_random`, `dr17_full_load_no_timeout`,
-  `model_victim_replay` and `rogue_agents`, which fail on it.
-- `dma_modes` and `reset_mid_traffic` fail: Data and DMA read data of a line
-  written by DMA differ from the reference model. The cause has not been
-  found.
+- `mesi_random` (seed 7), `rogue_agents` (seed 3) and
+  `dr17_full_load_no_timeout` stop on the writeback buffer checker
+  (`a_release_held`) in slice 0, a few cycles after the last Inv-Ack of a
+  dirty S victim while a second victim's write has just gone out. The
+  directed case `victim_dirty_s_two_acks` does not reproduce it.
 - Mutants: five of the 28 rows run survive (m06, m26 against `slice_smoke`;
   m10, m18, m30 against `mem_axi`, which killed them before an edit moved
   their lines). The first draw was run once, within a minute, before the
