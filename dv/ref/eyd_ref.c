@@ -23,7 +23,7 @@
 
 #define MAX_PEND     24
 #define MAX_POOL     32
-#define MAX_HYP      64
+#define MAX_HYP      512
 #define MAX_DEPTH    2
 #define MAX_LEVELS   8
 #define MAX_STATES   512
@@ -734,7 +734,7 @@ static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index,
 
 /* states reachable by serving, unseen, requests that needed nobody */
 static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
-  int *plain = (int *)calloc(MAX_STATES, sizeof(int));   /* predecessors other than DMA writes */
+  int *plain = (int *)calloc(MAX_STATES, sizeof(int));   /* predecessors other than DMA lines */
   int  first = 0;
   hyp_t root = *h;
 
@@ -744,15 +744,17 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
     for (int si = first; si < last; si++) {
       for (int i = 0; i < all->v[si].npend; i++) {
         txn_t t = all->v[si].pend[i];
-        int dma_write = t.kind == K_DMA_WR;
+        /* A DMA read is not counted either, because its data may wait in the
+         * port's reorder buffer behind earlier lines of its burst. */
+        int dma_line = t.kind == K_DMA_WR || t.kind == K_DMA_RD;
         if (!first_of_key(&all->v[si], i) || !input_free(&all->v[si], &t)) continue;
-        if (!dma_write && plain[si] >= MAX_DEPTH) continue;
+        if (!dma_line && plain[si] >= MAX_DEPTH) continue;
         if (all->n >= MAX_STATES) break;
         hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
         *n = all->v[si];
         pend_del(n, i);
         if (start(n, l, &t) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
-          plain[all->n - 1] = plain[si] + !dma_write;
+          plain[all->n - 1] = plain[si] + !dma_line;
         free(n);
       }
 
