@@ -883,7 +883,8 @@ An agent is fenced by a forward timeout, an egress timeout or a write of
   new forward, Inv or Inv-Set is sent to it.
 * Every tracker waiting for the agent completes as its own timeout would
   (DR-01). A line that it owns in E or M is completed from the LLC copy and
-  poisoned with d set, and so is a line it owns that is used later.
+  poisoned with d set, and so is a line it owns that is used later. A later
+  request runs as on V after the lost copy, so a GetS is granted E.
 * A tracker whose requester is fenced still collects every answer, writes the
   returned data and a directory state that reflects them, leaves the
   requester out, and sends the requester an error response. An owner that

@@ -145,9 +145,9 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   keeps the line serialized, but the extra write is visible on AXI. Shown by
   `slice_victim_recall_wb` and by `mesi_random`, `dr17_full_load_no_timeout`,
   `model_victim_replay` and `rogue_agents`, which fail on it.
-- `dma_modes` and `reset_mid_traffic` fail: Data and DMA read data of a line
-  written by DMA differ from the reference model. The cause has not been
-  found.
+- `fence_release_keeps_other_fenced` fails in the reference model, which
+  grants S to a GetS on a line whose owner is fenced. The block grants E, as
+  the specification states.
 - Mutants: five of the 28 rows run survive (m06, m26 against `slice_smoke`;
   m10, m18, m30 against `mem_axi`, which killed them before an edit moved
   their lines). The first draw was run once, within a minute, before the
@@ -165,11 +165,8 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
 - Error events are dropped, with a sticky overflow bit where one exists, when
   the small queues of the tracker file (4), the AXI read events (4) or the
   slice merge (4) are full.
-- Deviations from the specification taken in the protocol engine: a
-  full-mask DMA write miss over a dirty victim reads memory and merges; the
-  release sweep removes every fenced agent, not only the released ones; a
-  fence that arrives after a fill has left the fill buffer still lets its
-  Data go out.
+- Deviation from the specification taken in the protocol engine: a
+  full-mask DMA write miss over a dirty victim reads memory and merges.
 - `make formal` is a bounded check of depth 15 in a restricted environment
   (no stalls, victims, fences or timeouts driven). It is not in CI.
 - `slice_victim_replay` and `slice_victim_stale_park` also pass on the design
