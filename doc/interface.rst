@@ -415,6 +415,34 @@ the following table. "Write memory" writes the line with ``wuser`` equal to
 A victim's own transient state is kept by its victim tracker, because its
 way already holds the new line.
 
+Victim Writeback
+----------------
+
+An eviction writes memory at most once. A victim whose line no unfenced agent
+holds (V, S whose sharers are all fenced, or E and M whose owner is fenced)
+is written when it is chosen, if d is set or its owner is fenced. A victim
+with live holders is recalled first, and its write, if any, is issued after
+the recall completes, that is after the last Inv-Ack or Data of the recall is
+taken on ``rsp_in`` or the forward timeout has fenced the missing holders.
+No write for that eviction is issued before. The following table gives the
+write of a recalled victim.
+
+=========== ================================ ==================================
+Victim      Answers                          Write to memory
+=========== ================================ ==================================
+E, M        o's Data with ``dirty`` = 1      o's data, ``wuser`` = Data poison
+E, M        o's clean Data or Inv-Ack, d = 1 the LLC copy, ``wuser`` = p
+E, M        o's clean Data or Inv-Ack, d = 0 none
+E, M        timeout or fence of o            the LLC copy, ``wuser`` = 1
+S           every Inv-Ack or timeout, d = 1  the LLC copy, ``wuser`` = p
+S           every Inv-Ack or timeout, d = 0  none
+=========== ================================ ==================================
+
+The data beats of a write with ``wuser`` = 1 are undefined. A memory read of
+the victim line, by any operation ordered after the eviction, is issued only
+after the write has its OKAY response or has been recorded as lost, or,
+where no write is made, after the recall has completed.
+
 Responses and Transient States
 ------------------------------
 
@@ -1033,10 +1061,22 @@ so the home recalls the whole set. One reserved tracker takes the head of
 every line of the set, and requests to the set wait. The recall waits until
 every earlier transaction of the set has completed, evicts the readable ways
 as usual and then sends one Inv-Set naming the slice and set to every
-unfenced agent. Each agent answers as `Agent Obligations`_ states. Returned Inv-Set data
-is written to memory with its poison flag. When every ack has arrived, or the
-forward timeout has fenced the missing agents, the set is rewritten as
-invalid with fresh check bits.
+unfenced agent. Each agent answers as `Agent Obligations`_ states. When every
+ack has arrived, or the forward timeout has fenced the missing agents, the set
+is rewritten as invalid with fresh check bits.
+
+Inv-Set data is accepted from an agent whose ack has not yet arrived, for a
+line of the recalled set, and is written to memory with ``wuser`` equal to its
+poison flag (set also when its parity fails). The write is issued after any
+earlier write of the line, such as the writeback of a readable dirty way
+before the broadcast, and a memory read of the line waits for it as for any
+dirty writeback. Every Inv-Set data message is written, so the write of a
+line that an agent returned dirty leaves memory with that data. The broadcast
+is sent only when 16 writeback entries are free, and the recall keeps 16
+entries for its data until it completes, one for each way of the set. Inv-Set
+data beyond 16 lines in one recall, which conforming agents never send, is
+dropped and logged as ERR_UNEXPECTED. The data of an agent that times out is
+lost, which the set loss flag covers.
 
 The line of an unreadable way may have been dirty in the LLC, and its data is
 lost. Every set recall therefore sets the loss flag of its set and logs

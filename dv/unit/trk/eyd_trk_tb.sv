@@ -10,7 +10,6 @@ module eyd_trk_tb;
   localparam int NumLines = 24;
   localparam int NumPoolSets = 8;
   localparam int QueueLimit = 800;
-  localparam int ErrQueueDepth = 4;
   localparam int DrainLimit = 30000;
   localparam int NumUnexpected = 8;
 
@@ -35,15 +34,20 @@ module eyd_trk_tb;
       .rst_n(rst_n)
   );
 
+  err_inc_t err_count;
+  logic     err_lost;
+
   eyd_trk_file #(
       .Sets   (Sets),
       .SliceId(SliceId)
   ) dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .trk  (trk),
-      .err  (err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .trk      (trk),
+      .err      (err),
+      .err_count(err_count),
+      .err_lost (err_lost)
   );
 
   // ==========================================================================
@@ -126,6 +130,11 @@ module eyd_trk_tb;
   err_event_t                  err_q         [        $];
 
   int                          cycle;
+
+  // counts and lost records expected at the tracker file outputs, by cycle
+  int                          exp_tmo_count [int];
+  int                          exp_unexp_count[int];
+  int                          exp_lost      [int];
   int                          seed;
   int                          cycles;
   bit                          drain;
@@ -401,7 +410,7 @@ module eyd_trk_tb;
     if (trk.vic_avail != (rsv > 0)) fail("vic_avail differs from model");
     if (trk.vic_avail && !rsv_free(int'(trk.vic_id))) fail("vic_id names a busy tracker");
 
-    // line buffer read of the previous cycle
+    // last line buffer read, held until the next one as a stalled W needs
     if (p_rd_valid) begin
       logic [LineParW-1:0] par;
       par = '0;
@@ -479,17 +488,29 @@ module eyd_trk_tb;
     return e;
   endfunction
 
-  function automatic err_event_t timeout_event(int t, bit [NumAgents-1:0] agents);
+  function automatic err_event_t timeout_event(int t, int a);
     err_event_t e;
     e              = '0;
     e.cls          = ERR_FWD_TIMEOUT;
     e.source_valid = 1'b1;
-    for (int a = NumAgents - 1; a >= 0; a--) if (agents[a]) e.source = SourceW'(a);
-    e.slice       = SliceId;
-    e.slice_valid = 1'b1;
-    e.addr        = {m_op[t].line, LineOffW'(0)};
-    e.syndrome    = 16'(agents);
+    e.source       = SourceW'(a);
+    e.slice        = SliceId;
+    e.slice_valid  = 1'b1;
+    e.addr         = {m_op[t].line, LineOffW'(0)};
+    e.syndrome     = 16'({SliceId, TrkW'(t)});
     return e;
+  endfunction
+
+  function automatic void expect_at(ref int q[int], input int at, input int n);
+    if (q.exists(at)) q[at] += n;
+    else q[at] = n;
+  endfunction
+
+  function automatic int take_at(ref int q[int], input int at);
+    int n;
+    n = q.exists(at) ? q[at] : 0;
+    if (q.exists(at)) q.delete(at);
+    return n;
   endfunction
 
   // which rule rejects a response, or -1 when it is accepted
@@ -584,22 +605,54 @@ module eyd_trk_tb;
       if (rsp_class >= 0) cov_unexp[rsp_class]++;
     end
 
-    // error queue: an unexpected response goes first and is dropped when the
-    // queue is full, a timeout event waits for a free cycle
-    err_space = err_q.size() < ErrQueueDepth;
+    // counts: every timeout agent three cycles and every unexpected response
+    // two cycles after the event, nothing in other classes
+    begin
+      int want_tmo;
+      int want_unexp;
+      int want_lost;
+      want_tmo   = take_at(exp_tmo_count, cycle);
+      want_unexp = take_at(exp_unexp_count, cycle);
+      want_lost  = take_at(exp_lost, cycle);
+      for (int c = 0; c < NumErrClasses; c++) begin
+        int want;
+        want = (c == int'(ERR_FWD_TIMEOUT)) ? want_tmo :
+            (c == int'(ERR_UNEXPECTED)) ? want_unexp : 0;
+        if (int'(err_count[c]) != want) begin
+          fail($sformatf("count of class %0d is %0d, model %0d", c, err_count[c], want));
+        end
+      end
+      if (err_lost != (want_lost != 0)) begin
+        fail($sformatf("lost record %0b, model %0b", err_lost, want_lost != 0));
+      end
+    end
+
+    // record register: an unexpected response goes first and its record is
+    // lost when the register is still full, a timeout record waits in its
+    // tracker and leaves one agent at a time
+    err_space = (err_q.size() == 0) || (err.valid && err.ready);
     if (err.valid != (err_q.size() > 0)) fail("err.valid differs from model");
     else if (err.valid && err.ev != err_q[0]) begin
       fail($sformatf("error event %s, model %s", err.ev.cls.name(), err_q[0].cls.name()));
     end
     if (err.valid && err.ready) void'(err_q.pop_front());
     if (rsp_class >= 0) begin
-      if (err_space) err_q.push_back(unexpected_event(p_rsp));
-      else cov_err_drop++;
+      expect_at(exp_unexp_count, cycle + 2, 1);
+      if (err_space) begin
+        err_q.push_back(unexpected_event(p_rsp));
+      end else begin
+        cov_err_drop++;
+        expect_at(exp_lost, cycle + 1, 1);
+      end
     end else if (err_space) begin
       for (int t = 0; t < NumTrackers; t++) begin
         if (m_tmo[t]) begin
-          err_q.push_back(timeout_event(t, m_tmo_agents[t]));
-          m_tmo[t] = 1'b0;
+          int a;
+          a = 0;
+          for (int k = NumAgents - 1; k >= 0; k--) if (m_tmo_agents[t][k]) a = k;
+          err_q.push_back(timeout_event(t, a));
+          m_tmo_agents[t][a] = 1'b0;
+          if (m_tmo_agents[t] == '0) m_tmo[t] = 1'b0;
           break;
         end
       end
@@ -647,6 +700,7 @@ module eyd_trk_tb;
       m_tmo[v]    = 1'b0;
       m_maskk[v]  = 1'b1;
       m_pend[v]   = p_vic_pend;
+      if (m_tmo[v]) expect_at(exp_lost, cycle + 1, 1);
       m_cmpl_op[v] = 1'b0;
       m_miss[v]   = '0;
       m_ownv[v]   = p_vic_ownv;
@@ -738,6 +792,7 @@ module eyd_trk_tb;
         m_masked[id]   = (o.kind == OPK_DMA) && o.dma_write;
         m_mask[id]     = trk.alloc_mask;
         m_maskk[id]    = 1'b1;
+        if (m_tmo[id]) expect_at(exp_lost, cycle + 1, 1);
         m_tmo[id]      = 1'b0;
         m_pend[id]     = '0;
         m_miss[id]     = '0;
@@ -785,6 +840,7 @@ module eyd_trk_tb;
           fence_next      = fence_next | still;
           m_tmo[t]        = 1'b1;
           m_tmo_agents[t] = still;
+          expect_at(exp_tmo_count, cycle + 3, $countones(still));
           m_st[t]         = M_CQ;
           m_qcyc[t]       = cycle;
           cov_timeout++;
@@ -936,13 +992,15 @@ module eyd_trk_tb;
     p_wake_valid      = trk.wake_valid;
     p_wake_ready      = trk.wake_ready;
     p_fence           = fence_c;
-    p_rd_valid        = c_rd_valid;
-    p_rd_id           = c_rd_id;
-    e_lb              = c_lb;
-    e_lbk             = c_lbk;
-    e_lbf             = c_lbf;
-    e_mask            = c_mask;
-    e_maskk           = c_maskk;
+    if (c_rd_valid) begin
+      p_rd_valid = 1'b1;
+      p_rd_id    = c_rd_id;
+      e_lb       = c_lb;
+      e_lbk      = c_lbk;
+      e_lbf      = c_lbf;
+      e_mask     = c_mask;
+      e_maskk    = c_maskk;
+    end
   endtask
 
   // ==========================================================================
@@ -1266,21 +1324,28 @@ module eyd_trk_tb;
       trk.rsp_msg   = unexpected_response();
     end
 
-    // line buffer read, expected bytes taken from the model now
+    // Line buffer read, expected bytes taken from the model now. As in P,
+    // only a running tracker is read, because only it can never be written
+    // in the same cycle.
     if (chance(500)) begin
       int id;
-      id              = rnd(NumTrackers);
-      trk.lb_rd_valid = 1'b1;
-      trk.lb_rd_id    = TrkW'(id);
-      c_rd_valid      = 1'b1;
-      c_rd_id         = id;
-      for (int b = 0; b < LineBytes; b++) begin
-        c_lb[b]  = m_lb[id][b];
-        c_lbk[b] = m_lbk[id][b];
-        c_lbf[b] = m_lbf[id][b];
+      int running[$];
+      for (int t = 0; t < NumTrackers; t++) if (m_st[t] == M_RUN) running.push_back(t);
+      if (running.size() > 0) id = running[rnd(running.size())];
+      else id = -1;
+      if (id >= 0) begin
+        trk.lb_rd_valid = 1'b1;
+        trk.lb_rd_id    = TrkW'(id);
+        c_rd_valid      = 1'b1;
+        c_rd_id         = id;
+        for (int b = 0; b < LineBytes; b++) begin
+          c_lb[b]  = m_lb[id][b];
+          c_lbk[b] = m_lbk[id][b];
+          c_lbf[b] = m_lbf[id][b];
+        end
+        c_mask  = m_mask[id];
+        c_maskk = m_maskk[id];
       end
-      c_mask  = m_mask[id];
-      c_maskk = m_maskk[id];
     end
 
     // backpressure
@@ -1367,6 +1432,9 @@ module eyd_trk_tb;
     repeat (n) @(posedge clk);
     @(negedge clk);
     model_reset();
+    exp_tmo_count.delete();
+    exp_unexp_count.delete();
+    exp_lost.delete();
     rst_n = 1'b1;
   endtask
 
