@@ -38,11 +38,13 @@ module eyd_trk_tb;
       .Sets   (Sets),
       .SliceId(SliceId)
   ) dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .trk  (trk),
-      .err  (err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .trk      (trk),
+      .err      (err),
+      .err_count(),
+      .err_lost ()
   );
 
   // ==========================================================================
@@ -611,7 +613,7 @@ module eyd_trk_tb;
       want_lost  = take_at(exp_lost, cycle);
       for (int c = 0; c < NumErrClasses; c++) begin
         int want;
-        want = (c == ERR_FWD_TIMEOUT) ? want_tmo : (c == ERR_UNEXPECTED) ? want_unexp : 0;
+        want = (c == int'(ERR_FWD_TIMEOUT)) ? want_tmo : (c == int'(ERR_UNEXPECTED)) ? want_unexp : 0;
         if (int'(dut.err_count[c]) != want) begin
           fail($sformatf("count of class %0d is %0d, model %0d", c, dut.err_count[c], want));
         end
