@@ -93,6 +93,7 @@ failures, not counted in that line. Single runs:
 | `make formal` | SymbiYosys tracker proof (outside CI) |
 | `make run-mutants` | the mutants of the enabled units |
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
+| `make area` | generic gate count per unit of one slice (outside CI) |
 
 The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
 0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
@@ -153,11 +154,11 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   their lines). The first draw was run once, within a minute, before the
   table was committed. m13 (`eyd_xbar`) is not run because its test,
   `mesi_random`, fails.
-- `make synth` has produced no result: the flow was still mapping the
-  Sets=256 slice (about 359,000 generic gates) after 24 minutes, so no slack,
-  area or worst-stage figure exists. The line buffer is built from flops
-  (36,864 bits), which inflates it. `make pnr`, coverage and formal in CI are
-  not built.
+- `make synth` has produced no result yet, so no slack, area or worst-stage
+  figure exists. The line buffer and the tracker payload now sit in macros;
+  `make area` counts 1,073,652 unoptimized generic gates and 38,632
+  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see
+  `syn/README.rst`). `make pnr`, coverage and formal in CI are not built.
 - Set recall data returned by agents (`OP_INV_SET_DATA`) is dropped, so a
   dirty line held by an agent is lost in a set recall.
 - A double-bit error on a dirty victim cannot be tested from the ports,
