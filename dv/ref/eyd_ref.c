@@ -181,6 +181,22 @@ static int       g_overflow;
 static uint64_t  g_fwd_line[256][EYD_NUM_AGENTS];
 static uint8_t   g_fwd_valid[256][EYD_NUM_AGENTS];
 
+/* set recalls announced by the testbench after a double-bit tag error */
+#define MAX_RECALLS  8
+#define MAX_SETS     2048
+typedef struct {
+  int      used;
+  int      slice;
+  int      set;
+  int      started;     /* first Inv-Set seen: lost lines wiped, loss flag set */
+  uint16_t waiting;     /* agents sent an Inv-Set and not yet acked */
+  int      nlost;
+  uint64_t lost[16];
+} recall_t;
+
+static recall_t  g_recall[MAX_RECALLS];
+static uint8_t   g_set_loss[EYD_NUM_SLICES][MAX_SETS];
+
 /* requester tags, by agent and tag */
 static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
 static uint8_t   g_req_valid[EYD_NUM_AGENTS][256];
@@ -357,7 +373,7 @@ static int finish(hyp_t *h, line_t *l) {
     memcpy(h->data, a->buf, EYD_LINE_BYTES);
     h->poison = a->got_poison;
     h->dirty = 0;
-    if (l->lost) {
+    if (l->lost || g_set_loss[slice_of(l->line << 6)][l->line & (uint64_t)(g_sets - 1)]) {
       h->poison = 1;
       h->dirty = 1;
     }
@@ -1042,6 +1058,83 @@ int eyd_ref_dma_beat(int port, const uint32_t *beat) {
 }
 
 /* ==========================================================================
+ * Set recall
+ * ========================================================================== */
+
+static recall_t *find_recall(int slice, int set) {
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].slice == slice && g_recall[i].set == set) return &g_recall[i];
+  return NULL;
+}
+
+/* The lines of the unreadable ways leave the LLC when the Inv-Set goes out,
+ * and the set loss flag poisons every later fill of the set. */
+static int inv_set_out(int agent, int tid, int slice, int set) {
+  if (((tid >> 6) & 3) != slice)
+    return fail("Inv-Set to agent %d names slice %d, its tracker 0x%02x is of slice %d", agent,
+                slice, tid, (tid >> 6) & 3);
+  recall_t *r = find_recall(slice, set);
+  if (!r) return fail("Inv-Set to agent %d for slice %d set %d, which has no unreadable entry",
+                      agent, slice, set);
+  if (!r->started) {
+    r->started = 1;
+    g_set_loss[slice][set] = 1;
+    for (int k = 0; k < r->nlost; k++) {
+      line_t *l = find_line(r->lost[k], 1);
+      for (int i = 0; i < l->nhyp; i++) {
+        hyp_t *h = &l->hyp[i];
+        if (h->act.on)
+          return fail("Inv-Set for line 0x%010llx while a transaction of it is live",
+                      (unsigned long long)(r->lost[k] << 6));
+        h->state = EYD_DIR_I;
+        h->owner = 0;
+        h->sharers = 0;
+        h->dirty = 0;
+        h->poison = 0;
+      }
+    }
+  }
+  if ((r->waiting >> agent) & 1) return fail("second Inv-Set to agent %d for slice %d set %d",
+                                             agent, slice, set);
+  r->waiting |= (uint16_t)(1u << agent);
+  return 0;
+}
+
+/* Inv-Set data goes to memory with its poison flag; the ack ends the agent's part */
+static int inv_set_answer(int agent, int opcode, int tid, uint64_t addr, int poison,
+                          const uint32_t *line) {
+  recall_t *r = NULL;
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].started && g_recall[i].slice == ((tid >> 6) & 3) &&
+        ((g_recall[i].waiting >> agent) & 1))
+      r = &g_recall[i];
+  if (!r) {
+    if ((g_rogue >> agent) & 1) {
+      g_rogue_dropped++;
+      return 0;
+    }
+    return fail("agent %d Inv-Set %s tid 0x%02x answers no Inv-Set sent to it", agent,
+                opcode == EYD_OP_INV_SET_DATA ? "data" : "ack", tid);
+  }
+  if (opcode == EYD_OP_INV_SET_ACK) {
+    r->waiting &= (uint16_t)~(1u << agent);
+    if (!r->waiting) memset(r, 0, sizeof *r);
+    return 0;
+  }
+  uint64_t ln = addr >> 6;
+  if (slice_of(addr) != r->slice || (int)(ln & (uint64_t)(g_sets - 1)) != r->set)
+    return fail("agent %d Inv-Set data for line 0x%010llx outside slice %d set %d", agent,
+                (unsigned long long)addr, r->slice, r->set);
+  uint8_t data[EYD_LINE_BYTES];
+  line_bytes(line, data);
+  line_t *l = find_line(ln, 1);
+  for (int i = 0; i < l->nhyp; i++)
+    if (!pool_add(&l->hyp[i], X_AW, 0, 0, 0, poison, 1, data, 0))
+      return fail("model limit: expected message pool full");
+  return 0;
+}
+
+/* ==========================================================================
  * Responses
  * ========================================================================== */
 
@@ -1114,6 +1207,10 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
   switch (plane) {
   case EYD_PLANE_RSP_IN:
     if (reserved_set(hdr) || (addr & 63)) return 0;
+    if (opcode == EYD_OP_INV_SET_DATA || opcode == EYD_OP_INV_SET_ACK) {
+      if (source != port || ((g_fence >> port) & 1)) return 0;
+      return inv_set_answer(port, opcode, o.tid, addr, o.poison, line);
+    }
     if (opcode != EYD_OP_INV_ACK && opcode != EYD_OP_DATA) {
       if ((g_rogue >> port) & 1) return 0;
       return fail("agent %d response opcode 0x%02x not modelled", port, opcode);
@@ -1135,6 +1232,8 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
   case EYD_PLANE_FWD_OUT:
     /* a fenced agent's forward queue may still drain what it held */
     if ((g_fence >> port) & 1) return 0;
+    if (opcode == EYD_OP_INV_SET)
+      return inv_set_out(port, o.tid, (int)bits(hdr, 88, 2), (int)bits(hdr, 90, 11));
     switch (opcode) {
     case EYD_OP_FWD_GETS: o.kind = X_FWD_GETS; break;
     case EYD_OP_FWD_GETM: o.kind = X_FWD_GETM; break;
@@ -1271,6 +1370,8 @@ void eyd_ref_init(int sets) {
   g_rogue = 0;
   g_rogue_dropped = 0;
   g_sets = sets;
+  memset(g_recall, 0, sizeof g_recall);
+  memset(g_set_loss, 0, sizeof g_set_loss);
   g_err[0] = 0;
   g_requests = g_checks = g_max_hyp = 0;
   g_overflow = 0;
@@ -1295,6 +1396,8 @@ void eyd_ref_reset(void) {
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
+  memset(g_recall, 0, sizeof g_recall);
+  memset(g_set_loss, 0, sizeof g_set_loss);
   g_fence = 0;
 }
 
@@ -1381,6 +1484,42 @@ int eyd_ref_config(int item, int index, uint64_t value) {
   case EYD_CFG_ACK_TID:
     g_ack_any_tid = value != 0;
     return 0;
+  case EYD_CFG_POISON: {
+    /* an uncorrectable data error poisons the line when it is next read */
+    line_t *l = find_line(value >> 6, 1);
+    int present = 0;
+    for (int i = 0; i < l->nhyp; i++)
+      if (l->hyp[i].state != EYD_DIR_I) {
+        l->hyp[i].poison = 1;
+        present = 1;
+      }
+    if (!present && !l->ignored)
+      return fail("data error injected into line 0x%010llx, which is not in the LLC",
+                  (unsigned long long)value);
+    return 0;
+  }
+  case EYD_CFG_TAG_LOST: {
+    int slice = slice_of(value);
+    int set = (int)((value >> 6) & (uint64_t)(g_sets - 1));
+    recall_t *r = find_recall(slice, set);
+    for (int i = 0; !r && i < MAX_RECALLS; i++)
+      if (!g_recall[i].used) {
+        r = &g_recall[i];
+        r->used = 1;
+        r->slice = slice;
+        r->set = set;
+      }
+    if (!r || r->nlost >= 16) return fail("model limit: too many unreadable directory entries");
+    if (r->started) return fail("directory entry made unreadable during a recall of its set");
+    r->lost[r->nlost++] = value >> 6;
+    return 0;
+  }
+  case EYD_CFG_LOSS_CLEAR:
+    for (int sl = 0; sl < EYD_NUM_SLICES; sl++)
+      for (int st = 0; st < g_sets && st < MAX_SETS; st++)
+        if ((index < 0 || index == sl) && ((int64_t)value < 0 || (uint64_t)st == value))
+          g_set_loss[sl][st] = 0;
+    return 0;
   }
   return fail("unknown configuration item %d", item);
 }
@@ -1408,6 +1547,10 @@ int eyd_ref_final(void) {
     if (g_burst[i].used)
       return fail("DMA burst on port %d tag 0x%02x never completed", g_burst[i].port,
                   g_burst[i].tid);
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].waiting)
+      return fail("recall of slice %d set %d still waits for Inv-Set acks of agents 0x%03x",
+                  g_recall[i].slice, g_recall[i].set, g_recall[i].waiting);
   return 0;
 }
 

@@ -14,7 +14,8 @@ typedef enum int {
   L2_MI_A,
   L2_EI_A,
   L2_SI_A,
-  L2_II_A
+  L2_II_A,
+  L2_IM_D_I
 } l2_state_e;
 
 typedef enum int {
@@ -165,6 +166,7 @@ class eyd_tb_agent;
   longint unsigned      error_responses;
   longint unsigned      latency_sum;
   longint unsigned      latency_max;
+  longint unsigned      inv_sets;
   bit                   stop;
 
   function new(int id, eyd_tb_tx req_tx, eyd_tb_tx rsp_tx, eyd_tb_golden golden,
@@ -205,6 +207,7 @@ class eyd_tb_agent;
     error_responses = 0;
     latency_sum = 0;
     latency_max = 0;
+    inv_sets = 0;
     foreach (dup_tid[t]) dup_tid[t] = 0;
     foreach (injected[f]) injected[f] = 0;
   endfunction
@@ -474,7 +477,7 @@ class eyd_tb_agent;
     end
     line = tid_line[t];
     st   = state(line);
-    if (st != L2_IS_D && st != L2_IS_D_I && st != L2_IM_D && st != L2_SM_D) begin
+    if (st != L2_IS_D && st != L2_IS_D_I && st != L2_IM_D && st != L2_SM_D && st != L2_IM_D_I) begin
       tb_error($sformatf("agent %0d got %s in state %s", id, m.show(), st.name()));
       return;
     end
@@ -531,6 +534,11 @@ class eyd_tb_agent;
           tb_error($sformatf("agent %0d GetM granted %0d", id, m.hdr.grant));
         set(line, L2_M);
         if (lines[line].store_pending) store_word(line);
+        // the set was recalled meanwhile: one store, then the line goes back
+        if (st == L2_IM_D_I) begin
+          set(line, L2_MI_A);
+          send_request(OP_PUTM, line);
+        end
       end
     endcase
     lines[line].store_pending = 0;
@@ -584,7 +592,7 @@ class eyd_tb_agent;
 
       OP_INV: begin
         case (st)
-          L2_I, L2_II_A, L2_IM_D, L2_IS_D_I: ;
+          L2_I, L2_II_A, L2_IM_D, L2_IS_D_I, L2_IM_D_I: ;
           L2_S: set(line, L2_I);
           L2_SI_A: set(line, L2_II_A);
           L2_IS_D: set(line, L2_IS_D_I);
@@ -608,7 +616,7 @@ class eyd_tb_agent;
 
       OP_FWD_GETS, OP_FWD_GETM: begin
         case (st)
-          L2_IS_D, L2_IS_D_I, L2_IM_D, L2_SM_D: begin
+          L2_IS_D, L2_IS_D_I, L2_IM_D, L2_SM_D, L2_IM_D_I: begin
             // the forward overtook our own data: answer it once the data is in
             if (lines[line].deferred)
               tb_error($sformatf("agent %0d second forward deferred on 0x%010h", id, line << 6));
@@ -633,8 +641,43 @@ class eyd_tb_agent;
         endcase
       end
 
+      OP_INV_SET: on_inv_set(m);
+
       default: tb_error($sformatf("agent %0d forward plane carried %s", id, m.show()));
     endcase
+  endfunction
+
+  // Every line of the named slice and set is given up. M data goes back in
+  // one Inv-Set data message per line, then one ack closes the recall.
+  function void on_inv_set(eyd_tb_msg m);
+    longint unsigned hit[$];
+    eyd_tb_msg       r;
+    foreach (lines[l])
+      if (slice_index(l << 6) == int'(m.hdr.inv_slice) &&
+          set_of(AddrW'(l << 6), sets) == SetW'(m.hdr.inv_set))
+        hit.push_back(l);
+    foreach (hit[i]) begin
+      longint unsigned line;
+      line = hit[i];
+      case (state(line))
+        L2_M, L2_MI_A: begin
+          r = make_msg(OP_INV_SET_DATA, id, int'(m.hdr.tid), line << 6);
+          r.line = lines[line].data;
+          r.hdr.poison = lines[line].poison;
+          rsp_tx.send(r);
+          lines[line].dirty = 0;
+          set(line, state(line) == L2_M ? L2_I : L2_II_A);
+        end
+        L2_S, L2_E: set(line, L2_I);
+        L2_EI_A, L2_SI_A: set(line, L2_II_A);
+        L2_IS_D: set(line, L2_IS_D_I);
+        L2_IM_D, L2_SM_D: set(line, L2_IM_D_I);
+        default: ;
+      endcase
+    end
+    inv_sets++;
+    r = make_msg(OP_INV_SET_ACK, id, int'(m.hdr.tid), 0);
+    rsp_tx.send(r);
   endfunction
 
   function void release_line(longint unsigned line);

@@ -17,7 +17,6 @@ virtual eyd_apb_if vif_apb;
 
 bit reset_request = 1'b1;
 longint unsigned first_open_cycle = 0;
-int sets = SetsLayout;
 
 // ============================================================================
 // Environment

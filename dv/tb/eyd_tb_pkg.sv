@@ -79,12 +79,16 @@ package eyd_tb_pkg;
   localparam int CfgSrcParts = 0;
   localparam int CfgFence = 1;
   localparam int CfgRogue = 2;
+  localparam int CfgPoison = 4;
+  localparam int CfgTagLost = 5;
+  localparam int CfgLossClear = 6;
 
   // ==========================================================================
   // Test status
   // ==========================================================================
 
   string test_name = "none";
+  int sets = SetsLayout;  // sets per slice of the block under test
   int errors = 0;
   string first_error = "";
   string phase = "start";
@@ -261,6 +265,7 @@ package eyd_tb_pkg;
   `include "eyd_tb_agent.svh"
   `include "eyd_tb_dma.svh"
   `include "eyd_tb_env.svh"
+  `include "eyd_tb_inject.svh"
   `include "eyd_tb_tests.svh"
 
 endpackage

@@ -2,6 +2,8 @@
 // tb_eyd_llc.sv : top-level testbench of eyd_llc
 // ============================================================================
 
+`include "eyd_tb_backdoor.sv"
+
 module tb_eyd_llc;
   import eyd_pkg::*;
   import eyd_tb_pkg::*;
@@ -307,6 +309,11 @@ module tb_eyd_llc;
       .pslverr       (apb_if.pslverr),
       .irq           (irq)
   );
+
+  // array error injection
+  eyd_tb_backdoor #(
+      .Sets(TbSets)
+  ) u_inject ();
 
   // ==========================================================================
   // Ports closed while in reset or sweeping
