@@ -254,7 +254,6 @@ The following table lists the findings.
        clears it.
      - ``proto_corner`` (dirty victim tag error cells), ``proto_table``
        (loss clear cell), ``mem_loss``, ``dr23_tag_error_dirty_reread``
-       (not yet written)
    * - DR-24
      - Found by the pipeline model. A woken replay enters stage A one cycle
        after a miss in P chose its line as victim. Replays do no same-line
@@ -278,3 +277,19 @@ The following table lists the findings.
        the pipeline and then proceeds.
      - pipeline model (``make model``), ``slice_victim_stale_park``,
        ``model_victim_stale_park``
+
+Loss Flag Test
+==============
+
+``dr23_tag_error_dirty_reread`` runs the case of DR-23 through ``eyd_llc``
+against the reference model. The block has no error injection of its own, so
+the testbench flips two bits in each of two directory entries of one set in
+the behavioral tag RAM model. One entry holds a line that an agent has in M
+and the other a line that is dirty in the LLC alone, while other agents hold
+further lines of the set in E and S and a third dirty line stays readable.
+
+The next request to the set must recall it with one Inv-Set to every agent,
+write the readable dirty line and the M data returned by Inv-Set data to
+memory, log ERR_TAG_DOUBLE and one ERR_SET_LOSS with the set and both ways,
+and poison every fill of the set, the lost dirty line included, until
+LOSS_CLEAR clears the flag. A fill after LOSS_CLEAR must be clean.
