@@ -157,7 +157,14 @@ once in P and issues its memory read. A dirty victim gets a writeback entry
 with its address at P, and its data follows from the W read. A victim with
 private copies also gets a reserved tracker, placed at the head of the victim
 line's chain and holding the victim's transient state, because its way now
-belongs to the new line. An operation on the victim line that is already
+belongs to the new line. Such a victim always takes a writeback entry, which
+holds the LLC copy (or nothing, when the copy is clean) and stays out of the
+write queue. The entry number travels in the victim tracker's op. Its
+completion releases the entry on the writeback data port: dirty owner data
+replaces the held copy, a lost owner poisons it, and a clean answer queues
+the held copy if it is dirty or frees the entry. Held entries are at most
+the four reserved trackers, and they keep reads of the line waiting like any
+other entry. An operation on the victim line that is already
 between A and P asks the tracker file at P whether a live victim tracker
 (or the one taken in the cycle before) now holds its line. If one does, the
 op is no longer the head and parks, and the victim tracker wakes it when it
@@ -237,7 +244,10 @@ A double-bit error in a directory entry starts a set recall. One reserved
 tracker heads every line of the set, the readable ways are evicted as usual,
 and an Inv-Set naming the slice and set goes to every unfenced agent. Each
 agent returns its dirty lines of that set, which are written to memory, and an
-ack. The set is then rewritten as invalid with fresh check bits and its loss
+ack. The tracker file passes each accepted Inv-Set data line to the writeback
+buffer, which takes it into one of 16 entries reserved when the broadcast
+was sent. The line is staged for a cycle and written while the pipeline is
+held for that cycle, because the buffer has one write port. The set is then rewritten as invalid with fresh check bits and its loss
 flag is set. The loss flag is kept beside the RRIP bits of the set.
 
 Top Level
@@ -258,6 +268,17 @@ port. A port issues a line read only after it has reserved space for its
 data. The register block holds the configuration (``cfg_t``), the fence
 vector, the error log and the interrupt, and drives each slice's maintenance
 port.
+
+Error events take two paths to the register block. Counts travel without
+backpressure: every ingress port and egress queue sends a one-cycle pulse
+with the class of each event, and every slice sends a registered count per
+class (``err_inc_t``), which adds its pipeline pulses to the per-agent
+timeout count of its tracker file. The aggregator sums all of them per class
+in one registered stage and adds the sum to the saturating counters. Records
+travel on valid-ready links with one holding register per source, merged
+round-robin into the capture and the log. A record that finds its holding
+register full is dropped and its source raises a lost pulse, which sets the
+log's overflow bit.
 
 Storage
 =======

@@ -385,6 +385,7 @@ package eyd_pkg;
     logic [WayW-1:0]      way;
     rsp_sum_t             rsp;
     logic                 poison;         // PutM data carried the poison flag
+    logic [WbIdW-1:0]     wb_id;          // victim recall: its held writeback entry
   } op_t;
 
   // ==========================================================================
@@ -446,6 +447,12 @@ package eyd_pkg;
     logic [15:0]        syndrome;
   } err_event_t;
 
+  // Events of each class in one cycle, from one slice. The widest case is
+  // every tracker of a slice timing out on every agent in one cycle.
+  localparam int unsigned ErrIncW = 10;
+
+  typedef logic [NumErrClasses-1:0][ErrIncW-1:0] err_inc_t;
+
   // ==========================================================================
   // Protocol engine decision, stage P
   // ==========================================================================
@@ -480,6 +487,7 @@ package eyd_pkg;
     logic                 merge_armed;    // this merge write follows its own read
     logic                 recall_ready;   // maintenance can take a set recall request
     logic                 victim_readable; // victim way decoded without a double-bit error
+    logic                 wb_recall_avail; // writeback entries free for a set recall's data
   } proto_in_t;
 
   typedef struct packed {
@@ -538,6 +546,14 @@ package eyd_pkg;
     logic                 set_invalidate; // rewrite the whole set as invalid
     logic                 maint_done;     // maintenance op finished
     logic                 maint_retry;    // maintenance op without a tracker must be reissued
+    // victim writeback held until the recall completes
+    logic                 wb_hold;        // new entry waits for its release
+    logic                 wb_dirty;       // held LLC copy differs from memory
+    logic                 wb_release;     // release the held entry of a victim op
+    logic                 wb_keep;        // release keeps the held LLC copy
+    // writeback entries reserved for Inv-Set data while a set recall runs
+    logic                 wb_reserve;
+    logic                 wb_unreserve;
   } proto_out_t;
 
   // ==========================================================================
