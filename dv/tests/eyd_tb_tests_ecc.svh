@@ -28,17 +28,21 @@
   } ecc_record_t;
 
   ecc_record_t  ecc_log[$];
+  bit           ecc_overflow;
   eyd_tb_inject inject;
 
   // pop every record of the log FIFO into ecc_log
-  task ecc_read_log();
+  task ecc_read_log(bit lost_allowed = 0);
     logic [31:0] status;
     logic [31:0] info;
     logic [31:0] alo;
     logic [31:0] ahi;
     logic [31:0] synd;
     read_reg(REG_ERR_LOG_STATUS, status);
-    if (status[8]) tb_error("error log FIFO overflowed");
+    if (status[8]) begin
+      ecc_overflow = 1;
+      if (!lost_allowed) tb_error("error log lost a record (ERR_LOG_STATUS.OVERFLOW)");
+    end
     for (int k = 0; k < int'(status[4:0]); k++) begin
       ecc_record_t r;
       read_reg(REG_ERR_LOG_INFO, info);
@@ -296,7 +300,7 @@
     fork
       while (log_running) begin
         wait_cycles(60);
-        ecc_read_log();
+        ecc_read_log(1);
       end
     join_none
     env.agent[5].load(l[4]);
@@ -322,13 +326,15 @@
       tb_error($sformatf("memory of line 0x%010h lacks its dirty LLC data after the set recall",
                          l[6] << 6));
 
-    // log: the double errors, then the loss of both ways, naming the set
-    ecc_read_log();
+    // Log: every tag read of the set is one ERR_TAG_DOUBLE event, then one
+    // ERR_SET_LOSS. The slice holds one record at a time, so records of
+    // events in quick succession may be lost, which OVERFLOW then shows.
+    ecc_read_log(1);
     ecc_records(ERR_TAG_DOUBLE, rec);
     read_count(ERR_TAG_DOUBLE, count);
-    if (rec.size() < 1 || rec.size() != count)
-      tb_error($sformatf("%0d ERR_TAG_DOUBLE records, %0d counted, for two unreadable ways",
-                         rec.size(), count));
+    if (count < 1 || rec.size() > count || (rec.size() < count && !ecc_overflow))
+      tb_error($sformatf("%0d ERR_TAG_DOUBLE records, %0d counted, OVERFLOW %0d", rec.size(),
+                         count, ecc_overflow));
     foreach (rec[i]) begin
       if (rec[i].addr != 40'(longint'(set) << 6))
         tb_error($sformatf("ERR_TAG_DOUBLE address 0x%010h, expected set %0d at bits 6 up",
@@ -339,8 +345,12 @@
       if (!rec[i].info[18] || rec[i].info[17:16] != 2'd1)
         tb_error($sformatf("ERR_TAG_DOUBLE record info 0x%08h does not name slice 1", rec[i].info));
     end
-    ecc_check_record("set loss", ERR_SET_LOSS, 1, rec, 1);
+    ecc_records(ERR_SET_LOSS, rec);
+    if (rec.size() > 1 || (rec.size() == 0 && !ecc_overflow))
+      tb_error($sformatf("%0d ERR_SET_LOSS records for one recall", rec.size()));
     if (rec.size() == 1) begin
+      if (!rec[0].info[18] || rec[0].info[17:16] != 2'd1)
+        tb_error($sformatf("ERR_SET_LOSS record info 0x%08h does not name slice 1", rec[0].info));
       if (rec[0].addr != 40'(longint'(set) << 6))
         tb_error($sformatf("ERR_SET_LOSS address 0x%010h, expected set %0d at bits 6 up",
                            rec[0].addr, set));
