@@ -41,8 +41,14 @@ enum txn_kind {
   K_DMA_RD,
   K_DMA_WR,
   K_EVICT,
-  K_SILENT
+  K_SILENT,
+  K_FLUSH,
+  K_INVAL
 };
+
+/* maintenance operations carry a source and an ordering key of their own */
+#define MAINT_SRC    31
+#define MAINT_ORDER  14
 
 enum exp_kind {
   X_DATA_RSP = 1,
@@ -135,6 +141,7 @@ typedef struct {
   uint8_t  write;
   uint8_t  stream;
   uint8_t  coherent;
+  uint8_t  refused;   /* answered with a DMA error, no line issued */
   uint32_t nlines;
   uint32_t beats_needed;
   uint32_t beats_got;
@@ -408,8 +415,15 @@ static int finish(hyp_t *h, line_t *l) {
       return 0;
     break;
   case K_EVICT:
+  case K_FLUSH:
     if (h->dirty)
       if (!pool_add(h, X_AW, 0, 0, 0, h->poison, 1, h->data, 0)) return 0;
+    h->state = EYD_DIR_I;
+    h->sharers = 0;
+    h->dirty = 0;
+    h->poison = 0;
+    break;
+  case K_INVAL:
     h->state = EYD_DIR_I;
     h->sharers = 0;
     h->dirty = 0;
@@ -435,8 +449,8 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
   /* an owner fenced earlier is a lost copy when the line is next used */
   int owner_fenced = owner_state && ((g_fence >> h->owner) & 1);
   if (owner_fenced && h->owner != r &&
-      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT ||
-       ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
+      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT || t->kind == K_FLUSH ||
+       t->kind == K_INVAL || ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
     a->on = 1;
     a->lost = 1;
     return finish(h, l);
@@ -563,6 +577,29 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
     memset(a, 0, sizeof *a);
     return 1;
 
+  case K_FLUSH:
+  case K_INVAL:
+    if (s == EYD_DIR_I) {
+      memset(a, 0, sizeof *a);
+      return 1;
+    }
+    if (s == EYD_DIR_S && h->sharers) {
+      a->on = 1;
+      a->need_ack = h->sharers;
+      for (int k = 0; k < EYD_NUM_AGENTS; k++)
+        if ((h->sharers >> k) & 1)
+          if (!pool_add(h, X_INV, k, 0, 0, 0, 0, NULL, t->id)) return 0;
+      return 1;
+    }
+    if (owner_state) {
+      a->on = 1;
+      a->data_from = (uint8_t)(h->owner + 1);
+      a->ack_ok = 1;
+      return pool_add(h, X_FWD_GETM, h->owner, 0, 0, 0, 0, NULL, t->id);
+    }
+    a->on = 1;
+    return finish(h, l);
+
   default:
     return 0;
   }
@@ -588,6 +625,9 @@ static int input_free(const hyp_t *h, const txn_t *t) {
     return s == EYD_DIR_V && h->dirty;
   case K_SILENT:
     return s == EYD_DIR_V && !h->dirty;
+  case K_FLUSH:
+  case K_INVAL:
+    return s == EYD_DIR_I || s == EYD_DIR_V || (s == EYD_DIR_S && !h->sharers);
   }
   return 0;
 }
@@ -890,7 +930,8 @@ static int add_agent_request(line_t *l, const txn_t *t) {
     int live = 0;
     for (int j = 0; j < h.npend; j++)
       if (h.pend[j].src == t->src) live = 1;
-    if (h.act.on && h.act.t.src == t->src && h.act.t.kind != K_EVICT) live = 1;
+    if (h.act.on && h.act.t.src == t->src && h.act.t.kind != K_EVICT && h.act.t.src != MAINT_SRC)
+      live = 1;
     int answered = 0;
     for (int j = 0; j < h.npool; j++)
       if ((h.pool[j].kind == X_DATA_RSP || h.pool[j].kind == X_PUT_ACK) && h.pool[j].dest == t->src)
@@ -985,10 +1026,8 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
     b->coherent = (uint8_t)bits(hdr, 87, 1);
     b->addr = addr;
     b->length = (uint32_t)len;
-    if (!((g_parts[EYD_NUM_AGENTS + dport] >> part) & 1)) {
-      b->used = 0;
-      return 0;
-    }
+    b->refused = !((g_parts[EYD_NUM_AGENTS + dport] >> part) & 1);
+    if (b->refused && !b->write) return 0;
     if (!b->write) return issue_burst_lines(b);
     b->beats_needed = (uint32_t)(((addr & 31) + (uint64_t)len + 31) / 32);
     b->bytes = (uint8_t *)calloc(b->beats_needed, 32);
@@ -1038,6 +1077,11 @@ int eyd_ref_dma_beat(int port, const uint32_t *beat) {
   b->beats_got++;
   if (b->beats_got < b->beats_needed) return 0;
   g_dma_open[port] = -1;
+  if (b->refused) {
+    free(b->bytes);
+    b->bytes = NULL;
+    return 0;
+  }
   return issue_burst_lines(b);
 }
 
@@ -1050,6 +1094,9 @@ static int dma_write_ack(int port, int tid, int poison) {
   burst_t *b = find_burst(port, tid);
   if (!b || !b->write) return fail("DMA write ack on port %d tag 0x%02x without a live write burst",
                                    port, tid);
+  if (b->refused)
+    return fail("DMA write ack on port %d tag 0x%02x for a burst with a forbidden partition", port,
+                tid);
   int any_poison = 0;
   for (uint32_t k = 0; k < b->nlines; k++) {
     line_t *l = find_line(b->lines[k], 1);
@@ -1167,6 +1214,14 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
 
   case EYD_PLANE_DMA_RSP:
     if (opcode == EYD_OP_DMA_WACK) return dma_write_ack(port, o.tid, o.poison);
+    if (opcode == EYD_OP_DMA_ERR) {
+      burst_t *b = find_burst(port, o.tid);
+      if (!b || !b->refused)
+        return fail("DMA error on port %d tag 0x%02x for a burst the model does not refuse", port,
+                    o.tid);
+      b->used = 0;
+      return 0;
+    }
     if (opcode != EYD_OP_DMA_RDATA)
       return fail("DMA port %d response opcode 0x%02x", port, opcode);
     {
@@ -1441,6 +1496,124 @@ int eyd_ref_line(uint64_t addr, uint32_t *line) {
   const hyp_t *h = &l->hyp[0];
   line_words(h->state == EYD_DIR_I ? l->mem : h->data, line);
   return l->nhyp > 1;
+}
+
+/* ==========================================================================
+ * Maintenance and directory read
+ * ========================================================================== */
+
+static int set_of_line(uint64_t line) {
+  return (int)(line & (uint64_t)(g_sets - 1));
+}
+
+static int maint_open(const hyp_t *h) {
+  for (int j = 0; j < h->npend; j++)
+    if (h->pend[j].src == MAINT_SRC) return 1;
+  return h->act.on && h->act.t.src == MAINT_SRC;
+}
+
+static int aw_open(const hyp_t *h) {
+  for (int j = 0; j < h->npool; j++)
+    if (h->pool[j].kind == X_AW) return 1;
+  return 0;
+}
+
+/* A command covers the lines the model holds at the time of the write.
+ * A line first used later is in I here, where the command has no effect. */
+int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next) {
+      if (l->ignored || !((slices >> slice_of(l->line << 6)) & 1)) continue;
+      if (!all && (l->line < first || l->line > last)) continue;
+      txn_t t;
+      memset(&t, 0, sizeof t);
+      t.kind = op ? K_INVAL : K_FLUSH;
+      t.src = MAINT_SRC;
+      t.order = MAINT_ORDER;
+      t.id = g_next_id++;
+      if (add_pending(l, &t)) return 1;
+    }
+  return 0;
+}
+
+/* At MAINT_STATUS.DONE every covered line has finished its operation, and
+ * the write of a flushed dirty line has been issued. */
+int eyd_ref_maint_done(void) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next) {
+      int open = 0;
+      for (int i = 0; i < l->nhyp && !open; i++) open = maint_open(&l->hyp[i]);
+      if (l->ignored || !open) continue;
+      hset_t out = {NULL, NULL, 0, 0};
+      for (int i = 0; i < l->nhyp; i++) {
+        hset_t all = {NULL, NULL, 0, 0};
+        if (l->hyp[i].act.on) {
+          hyp_t only = l->hyp[i];
+          hset_put(&all, &only, 1);
+        } else {
+          closure(&l->hyp[i], l, 0, &all);
+        }
+        for (int si = 0; si < all.n; si++)
+          if (!maint_open(&all.v[si]) && !aw_open(&all.v[si])) hset_add(&out, &all.v[si]);
+        hset_free(&all);
+      }
+      if (!out.n) {
+        char m[3000];
+        describe(m, sizeof m, l);
+        hset_free(&out);
+        return fail("maintenance of line 0x%010llx not complete at MAINT_STATUS.DONE; %s",
+                    (unsigned long long)(l->line << 6), m);
+      }
+      free(l->hyp);
+      free(out.key);
+      l->hyp = out.v;
+      l->nhyp = out.n;
+    }
+  return 0;
+}
+
+/* k-th line of one slice and set that some hypothesis holds, -1 past the end */
+long long eyd_ref_set_line(int slice, int set, int k) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next) {
+      if (l->ignored || slice_of(l->line << 6) != slice || set_of_line(l->line) != set) continue;
+      int held = 0;
+      for (int i = 0; i < l->nhyp; i++) held |= l->hyp[i].state != EYD_DIR_I;
+      if (held && k-- == 0) return (long long)l->line;
+    }
+  return -1;
+}
+
+/* Is one way seen by a directory read, or the absence of the line from its
+ * set, explained by some hypothesis? A clean V line may have left silently. */
+int eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, int sharers, int dirty,
+                      int poison) {
+  line_t *l = find_line(addr >> 6, 0);
+  if (!l) {
+    if (!present) return 0;
+    return fail("directory holds line 0x%010llx in state %d, the model never saw it",
+                (unsigned long long)addr, state);
+  }
+  if (l->ignored) return 0;
+  for (int i = 0; i < l->nhyp; i++) {
+    const hyp_t *h = &l->hyp[i];
+    if (h->act.on) continue;
+    if (!present) {
+      if (h->state == EYD_DIR_I || (h->state == EYD_DIR_V && !h->dirty)) return 0;
+      continue;
+    }
+    if (h->state != state || h->sharers != sharers || h->dirty != dirty || h->poison != poison)
+      continue;
+    if ((state == EYD_DIR_E || state == EYD_DIR_M) && h->owner != owner) continue;
+    return 0;
+  }
+  char m[3000];
+  describe(m, sizeof m, l);
+  if (!present)
+    return fail("directory lacks line 0x%010llx; %s", (unsigned long long)addr, m);
+  return fail("directory holds line 0x%010llx as state %d owner %d sharers 0x%03x dirty %d "
+              "poison %d; %s",
+              (unsigned long long)addr, state, owner, sharers, dirty, poison, m);
 }
 
 long eyd_ref_rogue_dropped(void) {

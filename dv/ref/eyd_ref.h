@@ -92,6 +92,11 @@ int         eyd_ref_config(int item, int index, uint64_t value);
 int         eyd_ref_final(void);
 int         eyd_ref_dir(uint64_t addr, int *state, int *owner, int *sharers, int *dirty, int *poison);
 int         eyd_ref_line(uint64_t addr, uint32_t *line);
+int         eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices);
+int         eyd_ref_maint_done(void);
+long long   eyd_ref_set_line(int slice, int set, int k);
+int         eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, int sharers,
+                              int dirty, int poison);
 int         eyd_ref_hypotheses(uint64_t addr);
 long        eyd_ref_rogue_dropped(void);
 const char *eyd_ref_error(void);

@@ -49,6 +49,28 @@ package eyd_tb_pkg;
     output int poison
   );
   import "DPI-C" function int eyd_ref_hypotheses(input longint addr);
+  import "DPI-C" function int eyd_ref_maint(
+    input int op,
+    input longint first,
+    input longint last,
+    input int all,
+    input int slices
+  );
+  import "DPI-C" function int eyd_ref_maint_done();
+  import "DPI-C" function longint eyd_ref_set_line(
+    input int slice,
+    input int set,
+    input int k
+  );
+  import "DPI-C" function int eyd_ref_dir_check(
+    input longint addr,
+    input int present,
+    input int state,
+    input int owner,
+    input int sharers,
+    input int dirty,
+    input int poison
+  );
   import "DPI-C" function longint eyd_ref_rogue_dropped();
   import "DPI-C" function string eyd_ref_error();
   import "DPI-C" function void eyd_ref_stats(
@@ -89,6 +111,11 @@ package eyd_tb_pkg;
   string first_error = "";
   string phase = "start";
   longint unsigned cycle = 0;
+  // port activity seen by the top module around each reset
+  logic irq_level = 1'b0;
+  longint unsigned reset_release_cycle = 0;
+  longint unsigned sweep_violations = 0;
+  string first_sweep_violation = "";
   // triage only (+PUT_ACK_HOME_TID): accept a home tracker ID in Put-Ack
   bit put_ack_home_tid = 0;
 

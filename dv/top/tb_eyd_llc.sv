@@ -339,6 +339,57 @@ module tb_eyd_llc;
   end
 
   // ==========================================================================
+  // Ports closed during the tag sweep
+  // ==========================================================================
+
+  // From the first edge with rst_n high until the agent and DMA inputs open,
+  // every input ready and every output valid must stay low. The inputs open
+  // together, within Sets + 32 cycles. Violations are counted for the reset
+  // tests to judge.
+  logic sweep_phase;
+
+  task automatic sweep_violation(string text);
+    eyd_tb_pkg::sweep_violations++;
+    if (eyd_tb_pkg::sweep_violations == 1) eyd_tb_pkg::first_sweep_violation = text;
+    if (eyd_tb_pkg::sweep_violations <= 5) $display("[%0d] sweep check: %s", eyd_tb_pkg::cycle, text);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_phase <= 1'b1;
+    end else begin
+      if (!rst_n_q) eyd_tb_pkg::reset_release_cycle <= eyd_tb_pkg::cycle;
+      if (sweep_phase) begin
+        if (|fwd_valid || |rsp_out_valid || |dma_rsp_valid || |m_axi_arvalid || |m_axi_awvalid ||
+            |m_axi_wvalid)
+          sweep_violation($sformatf(
+                          "output valid before the ports opened: fwd 0x%03h rsp_out 0x%03h dma 0x%01h ar 0x%01h aw 0x%01h w 0x%01h",
+                          fwd_valid,
+                          rsp_out_valid,
+                          dma_rsp_valid,
+                          m_axi_arvalid,
+                          m_axi_awvalid,
+                          m_axi_wvalid
+                          ));
+        if (|req_ready || |rsp_in_ready || |dma_req_ready) begin
+          sweep_phase <= 1'b0;
+          if (!(&req_ready && &rsp_in_ready && &dma_req_ready))
+            sweep_violation($sformatf(
+                            "inputs opened apart: req 0x%03h rsp_in 0x%03h dma 0x%01h",
+                            req_ready,
+                            rsp_in_ready,
+                            dma_req_ready
+                            ));
+        end
+        if (rst_n_q && eyd_tb_pkg::cycle - eyd_tb_pkg::reset_release_cycle == longint'(TbSets) + 33)
+          sweep_violation($sformatf("inputs still closed %0d cycles after reset", TbSets + 33));
+      end
+    end
+  end
+
+  always @(irq) eyd_tb_pkg::irq_level = irq;
+
+  // ==========================================================================
   // Test
   // ==========================================================================
 

@@ -2,4 +2,40 @@
 # maint_regs.mk : top-level tests of the maintenance and register group
 # ============================================================================
 
-DV_TESTS +=
+DV_TESTS += maint_flush_range maint_invalidate_range maint_flush_all maint_invalidate_all \
+            maint_all_cycles dir_read_compare part_way_masks src_quota_parts \
+            regs_reset_access err_log_irq reset_all_traffic
+
+# ============================================================================
+# Whole-cache maintenance at 2,048 sets
+# ============================================================================
+
+# maint_all_cycles on the full-size block, a second testbench binary. It is
+# not in TESTS, so CI does not build or run it.
+DV_FULL_OBJ := $(DV_BUILD)/obj_full
+DV_FULL_BIN := $(DV_FULL_OBJ)/Vtb_eyd_llc
+
+.PHONY: run-maint_all_cycles_full
+
+$(DV_FULL_BIN): $(DV_SOURCES)
+	@mkdir -p $(DV_FULL_OBJ)
+	@$(VERILATOR) $(DV_VFLAGS) +define+EYD_TB_FULL_SIZE -MAKEFLAGS "$(DV_MAKEFLAGS)" \
+	  --Mdir $(DV_FULL_OBJ) -o Vtb_eyd_llc \
+	  $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
+	  > $(DV_FULL_OBJ)/build.txt 2>&1 \
+	  || { grep -E '%Error' $(DV_FULL_OBJ)/build.txt | head -n 30; exit 1; }
+
+run-maint_all_cycles_full:
+	@mkdir -p $(DV_FULL_OBJ)
+	@flock $(DV_FULL_OBJ)/.lock $(MAKE) --no-print-directory $(DV_FULL_BIN) \
+	  || { echo "TEST FAILED maint_all_cycles_full: testbench build error"; exit 1; }
+	@log=$(DV_FULL_OBJ)-maint_all_cycles-$(SEED).txt; \
+	  $(DV_FULL_BIN) +TEST=maint_all_cycles +SEED=$(SEED) +TIMEOUT=4000000 \
+	    +verilator+rand+reset+2 +verilator+seed+$(SEED) > $$log 2>&1; \
+	  status=$$?; \
+	  grep -E '^RESULT ' $$log | sed 's/^RESULT maint_all_cycles:/RESULT maint_all_cycles_full:/'; \
+	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED maint_all_cycles$$' $$log; then \
+	    echo "TEST PASSED maint_all_cycles_full"; exit 0; \
+	  fi; \
+	  grep -E 'ERROR|%Error|%Fatal' $$log | head -n 10; \
+	  echo "TEST FAILED maint_all_cycles_full: see $$log"; exit 1
