@@ -843,7 +843,7 @@
     int          waits;
     int          unmapped;
     longint unsigned took;
-    logic [15:0] far[4];
+    logic [15:0] outside[4];
     logic [15:0] ro[12];
     int          bad[3];
     int          ops[4];
@@ -863,6 +863,9 @@
     for (int s = 0; s < NumSlices; s++)
       expect_reg(REG_SLICE_STATUS + 16'(4 * s), 32'h0100_0000, $sformatf("SLICE_STATUS[%0d] in the sweep", s));
     env.wait_sweep(2 * sets + 100);
+    if (sweep_violations != 0)
+      tb_error($sformatf("%0d port checks failed in reset and sweep, first: %s", sweep_violations,
+                         first_sweep_violation));
 
     phase = "reset values";
     expect_reg(REG_ID, 32'h4559_4401, "ID");
@@ -988,10 +991,10 @@
         expect_slverr(1'b0, 16'(a), '0, 4'h0, 3'b001, "unmapped read");
         expect_slverr(1'b1, 16'(a), 32'hFFFF_FFFF, 4'hF, 3'b001, "unmapped write");
       end
-    far = '{16'h0400, 16'h1000, 16'h8000, 16'hFFFC};
+    outside = '{16'h0400, 16'h1000, 16'h8000, 16'hFFFC};
     for (int i = 0; i < 4; i++) begin
-      expect_slverr(1'b0, far[i], '0, 4'h0, 3'b001, "read outside the map");
-      expect_slverr(1'b1, far[i], 32'h1, 4'hF, 3'b001, "write outside the map");
+      expect_slverr(1'b0, outside[i], '0, 4'h0, 3'b001, "read outside the map");
+      expect_slverr(1'b1, outside[i], 32'h1, 4'hF, 3'b001, "write outside the map");
     end
     ro = '{REG_ID, REG_CONFIG, REG_STATUS, REG_SCRUB_STATUS, REG_ERR_FIRST_ALO,
            REG_ERR_FIRST_AHI, REG_ERR_FIRST_SYND, REG_ERR_LOG_INFO, REG_ERR_LOG_ALO,
