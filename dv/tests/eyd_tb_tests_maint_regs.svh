@@ -670,6 +670,7 @@
       join_none
     end
     while (joined != 6) @(negedge env.clk_vif.clk);
+    for (int a = 0; a < 6; a++) wait_idle(a, 5000);
     check_partition_ways(slice, set, masks, "first phase");
 
     // partition 1 moves to ways 8 to 11 while all three keep going
@@ -687,6 +688,7 @@
     wait_cycles(300);
     write_reg(REG_PART_WAYS + 16'(4 * 1), 32'h0F00);
     while (joined != 6) @(negedge env.clk_vif.clk);
+    for (int a = 0; a < 6; a++) wait_idle(a, 5000);
     allowed = '{16'h0F0F, 16'h00F0, 16'hFF00};
     check_partition_ways(slice, set, allowed, "after the change");
 
@@ -1101,6 +1103,7 @@
     int                          classes[3];
     int                          agents [3];
     int                          got;
+    int                          polls;
 
     slice_lines(1, 64'h70_0000 >> 6, 24, l);
     bring_up();
@@ -1229,11 +1232,11 @@
     env.golden.fence(11);
     wait_cycles(8);
     write_reg(REG_FENCE_RELEASE, 32'h1 << 11);
-    got = 0;
+    polls = 0;
     do begin
       read_reg(REG_FENCE_RELEASE, value);
-      got++;
-    end while (value[11] && got < 40 * sets * NumWays);
+      polls++;
+    end while (value[11] && polls < 40 * sets * NumWays);
     env.golden.fenced[11] = 0;
     read_reg(REG_FENCE, value);
     if (value[11] || !value[16+11]) tb_error($sformatf("FENCE 0x%08h after the release of agent 11", value));
