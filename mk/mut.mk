@@ -14,8 +14,9 @@ TESTS += mutants
 # Mutants
 # ============================================================================
 
+# as many mutants at once as make test has job slots
 run-mutants:
-	@dv/mutants/run --enabled
+	+@MUT_JOBS=$(JOBS) dv/mutants/run --enabled
 
 # ============================================================================
 # Formal
@@ -23,6 +24,7 @@ run-mutants:
 
 FORMAL_RTL := rtl/pkg/eyd_pkg.sv rtl/if/eyd_trk_if.sv rtl/if/eyd_err_if.sv \
               rtl/common/eyd_fifo.sv rtl/common/eyd_ram_1r1w.sv \
+              rtl/common/eyd_ram_1r1w_mask.sv \
               rtl/slice/eyd_line_buf.sv $(sort $(wildcard rtl/slice/eyd_trk_*.sv))
 
 FORMAL_LIMIT ?= 600

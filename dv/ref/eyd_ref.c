@@ -141,7 +141,6 @@ typedef struct {
   uint8_t  write;
   uint8_t  stream;
   uint8_t  coherent;
-  uint8_t  refused;   /* answered with a DMA error, no line issued */
   uint32_t nlines;
   uint32_t beats_needed;
   uint32_t beats_got;
@@ -172,6 +171,8 @@ static int       g_sets = 2048;
 static line_t   *g_hash[HASH_SIZE];
 static burst_t   g_burst[MAX_BURSTS];
 static int       g_dma_open[EYD_NUM_DMA] = {-1, -1, -1, -1};
+static uint8_t   g_dma_refused[EYD_NUM_DMA];  /* data beats of a refused burst follow */
+static uint8_t   g_dma_err[EYD_NUM_DMA][256];  /* DMA errors owed, by port and tag */
 static uint32_t  g_next_id = 1;
 static uint8_t   g_parts[NUM_SOURCES];
 static uint16_t  g_fence;
@@ -1004,10 +1005,27 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
 
   if (port >= EYD_NUM_AGENTS) {
     int dport = port - EYD_NUM_AGENTS;
-    if (opcode != EYD_OP_DMA_READ && opcode != EYD_OP_DMA_WRITE)
-      return fail("DMA port %d request with opcode 0x%02x", dport, opcode);
+    g_dma_refused[dport] = 0;
+
+    /* a header that fails the opcode or source check is dropped unanswered */
+    if (opcode != EYD_OP_DMA_READ && opcode != EYD_OP_DMA_WRITE) {
+      g_dma_refused[dport] = 1;
+      return 0;
+    }
+    if (source != port) {
+      g_dma_refused[dport] = 1;
+      return 0;
+    }
+
+    /* later checks refuse the burst with a DMA error */
     int len = (int)bits(hdr, 72, 13);
-    if (len < 1 || len > 4096) return fail("DMA port %d length %d", dport, len);
+    if (reserved_set(hdr) || len < 1 || len > 4096 || addr + (uint64_t)len > (1ull << 40) ||
+        !((g_parts[port] >> part) & 1)) {
+      g_dma_refused[dport] = 1;
+      if (g_dma_err[dport][tid] == 255) return fail("model limit: DMA errors owed on one tag");
+      g_dma_err[dport][tid]++;
+      return 0;
+    }
     if (find_burst(dport, tid)) return fail("DMA port %d burst tag 0x%02x reused while live", dport, tid);
     int slot = -1;
     for (int i = 0; i < MAX_BURSTS; i++)
@@ -1026,8 +1044,6 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
     b->coherent = (uint8_t)bits(hdr, 87, 1);
     b->addr = addr;
     b->length = (uint32_t)len;
-    b->refused = !((g_parts[EYD_NUM_AGENTS + dport] >> part) & 1);
-    if (b->refused && !b->write) return 0;
     if (!b->write) return issue_burst_lines(b);
     b->beats_needed = (uint32_t)(((addr & 31) + (uint64_t)len + 31) / 32);
     b->bytes = (uint8_t *)calloc(b->beats_needed, 32);
@@ -1071,17 +1087,13 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
 int eyd_ref_dma_beat(int port, const uint32_t *beat) {
   int slot = port >= EYD_NUM_AGENTS ? g_dma_open[port - EYD_NUM_AGENTS] : g_dma_open[port];
   if (port >= EYD_NUM_AGENTS) port -= EYD_NUM_AGENTS;
+  if (slot < 0 && g_dma_refused[port]) return 0;
   if (slot < 0) return fail("DMA port %d data beat without an open write burst", port);
   burst_t *b = &g_burst[slot];
   for (int k = 0; k < 32; k++) b->bytes[b->beats_got * 32 + k] = (uint8_t)(beat[k >> 2] >> (8 * (k & 3)));
   b->beats_got++;
   if (b->beats_got < b->beats_needed) return 0;
   g_dma_open[port] = -1;
-  if (b->refused) {
-    free(b->bytes);
-    b->bytes = NULL;
-    return 0;
-  }
   return issue_burst_lines(b);
 }
 
@@ -1094,9 +1106,6 @@ static int dma_write_ack(int port, int tid, int poison) {
   burst_t *b = find_burst(port, tid);
   if (!b || !b->write) return fail("DMA write ack on port %d tag 0x%02x without a live write burst",
                                    port, tid);
-  if (b->refused)
-    return fail("DMA write ack on port %d tag 0x%02x for a burst with a forbidden partition", port,
-                tid);
   int any_poison = 0;
   for (uint32_t k = 0; k < b->nlines; k++) {
     line_t *l = find_line(b->lines[k], 1);
@@ -1215,11 +1224,10 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
   case EYD_PLANE_DMA_RSP:
     if (opcode == EYD_OP_DMA_WACK) return dma_write_ack(port, o.tid, o.poison);
     if (opcode == EYD_OP_DMA_ERR) {
-      burst_t *b = find_burst(port, o.tid);
-      if (!b || !b->refused)
-        return fail("DMA error on port %d tag 0x%02x for a burst the model does not refuse", port,
+      if (!g_dma_err[port][o.tid])
+        return fail("DMA error on port %d tag 0x%02x for a burst that passed every check", port,
                     o.tid);
-      b->used = 0;
+      g_dma_err[port][o.tid]--;
       return 0;
     }
     if (opcode != EYD_OP_DMA_RDATA)
@@ -1319,6 +1327,8 @@ void eyd_ref_init(int sets) {
     memset(&g_burst[i], 0, sizeof g_burst[i]);
   }
   for (int p = 0; p < EYD_NUM_DMA; p++) g_dma_open[p] = -1;
+  memset(g_dma_refused, 0, sizeof g_dma_refused);
+  memset(g_dma_err, 0, sizeof g_dma_err);
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
@@ -1347,6 +1357,8 @@ void eyd_ref_reset(void) {
     memset(&g_burst[i], 0, sizeof g_burst[i]);
   }
   for (int p = 0; p < EYD_NUM_DMA; p++) g_dma_open[p] = -1;
+  memset(g_dma_refused, 0, sizeof g_dma_refused);
+  memset(g_dma_err, 0, sizeof g_dma_err);
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
@@ -1463,6 +1475,10 @@ int eyd_ref_final(void) {
     if (g_burst[i].used)
       return fail("DMA burst on port %d tag 0x%02x never completed", g_burst[i].port,
                   g_burst[i].tid);
+  for (int p = 0; p < EYD_NUM_DMA; p++)
+    for (int t = 0; t < 256; t++)
+      if (g_dma_err[p][t])
+        return fail("refused DMA burst on port %d tag 0x%02x never got its DMA error", p, t);
   return 0;
 }
 
