@@ -142,6 +142,8 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Slice timing at 333 MHz, ASAP7 slow corner | no negative slack | not obtained | `make synth` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
+| Whole-cache flush of an idle block, four slices at once, command write to DONE | none stated | 5,712 cycles | `make test TEST=maint_all_cycles` |
+| Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 
 ## Known issues
 
