@@ -23,7 +23,7 @@
 
 #define MAX_PEND     24
 #define MAX_POOL     32
-#define MAX_HYP      64
+#define MAX_HYP      512
 #define MAX_DEPTH    2
 #define MAX_LEVELS   8
 #define MAX_STATES   512
@@ -41,8 +41,14 @@ enum txn_kind {
   K_DMA_RD,
   K_DMA_WR,
   K_EVICT,
-  K_SILENT
+  K_SILENT,
+  K_FLUSH,
+  K_INVAL
 };
+
+/* maintenance operations carry a source and an ordering key of their own */
+#define MAINT_SRC    31
+#define MAINT_ORDER  14
 
 enum exp_kind {
   X_DATA_RSP = 1,
@@ -183,6 +189,22 @@ static int       g_overflow;
 /* home tracker IDs seen on forwards, by slice tracker and agent */
 static uint64_t  g_fwd_line[256][EYD_NUM_AGENTS];
 static uint8_t   g_fwd_valid[256][EYD_NUM_AGENTS];
+
+/* set recalls announced by the testbench after a double-bit tag error */
+#define MAX_RECALLS  8
+#define MAX_SETS     2048
+typedef struct {
+  int      used;
+  int      slice;
+  int      set;
+  int      started;     /* first Inv-Set seen: lost lines wiped, loss flag set */
+  uint16_t waiting;     /* agents sent an Inv-Set and not yet acked */
+  int      nlost;
+  uint64_t lost[16];
+} recall_t;
+
+static recall_t  g_recall[MAX_RECALLS];
+static uint8_t   g_set_loss[EYD_NUM_SLICES][MAX_SETS];
 
 /* requester tags, by agent and tag */
 static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
@@ -360,7 +382,7 @@ static int finish(hyp_t *h, line_t *l) {
     memcpy(h->data, a->buf, EYD_LINE_BYTES);
     h->poison = a->got_poison;
     h->dirty = 0;
-    if (l->lost) {
+    if (l->lost || g_set_loss[slice_of(l->line << 6)][l->line & (uint64_t)(g_sets - 1)]) {
       h->poison = 1;
       h->dirty = 1;
     }
@@ -411,8 +433,15 @@ static int finish(hyp_t *h, line_t *l) {
       return 0;
     break;
   case K_EVICT:
+  case K_FLUSH:
     if (h->dirty)
       if (!pool_add(h, X_AW, 0, 0, 0, h->poison, 1, h->data, 0)) return 0;
+    h->state = EYD_DIR_I;
+    h->sharers = 0;
+    h->dirty = 0;
+    h->poison = 0;
+    break;
+  case K_INVAL:
     h->state = EYD_DIR_I;
     h->sharers = 0;
     h->dirty = 0;
@@ -438,8 +467,8 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
   /* an owner fenced earlier is a lost copy when the line is next used */
   int owner_fenced = owner_state && ((g_fence >> h->owner) & 1);
   if (owner_fenced && h->owner != r &&
-      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT ||
-       ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
+      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT || t->kind == K_FLUSH ||
+       t->kind == K_INVAL || ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
     a->on = 1;
     a->lost = 1;
     return finish(h, l);
@@ -566,6 +595,29 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
     memset(a, 0, sizeof *a);
     return 1;
 
+  case K_FLUSH:
+  case K_INVAL:
+    if (s == EYD_DIR_I) {
+      memset(a, 0, sizeof *a);
+      return 1;
+    }
+    if (s == EYD_DIR_S && h->sharers) {
+      a->on = 1;
+      a->need_ack = h->sharers;
+      for (int k = 0; k < EYD_NUM_AGENTS; k++)
+        if ((h->sharers >> k) & 1)
+          if (!pool_add(h, X_INV, k, 0, 0, 0, 0, NULL, t->id)) return 0;
+      return 1;
+    }
+    if (owner_state) {
+      a->on = 1;
+      a->data_from = (uint8_t)(h->owner + 1);
+      a->ack_ok = 1;
+      return pool_add(h, X_FWD_GETM, h->owner, 0, 0, 0, 0, NULL, t->id);
+    }
+    a->on = 1;
+    return finish(h, l);
+
   default:
     return 0;
   }
@@ -591,6 +643,9 @@ static int input_free(const hyp_t *h, const txn_t *t) {
     return s == EYD_DIR_V && h->dirty;
   case K_SILENT:
     return s == EYD_DIR_V && !h->dirty;
+  case K_FLUSH:
+  case K_INVAL:
+    return s == EYD_DIR_I || s == EYD_DIR_V || (s == EYD_DIR_S && !h->sharers);
   }
   return 0;
 }
@@ -736,7 +791,7 @@ static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index,
 
 /* states reachable by serving, unseen, requests that needed nobody */
 static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
-  int *plain = (int *)calloc(MAX_STATES, sizeof(int));   /* predecessors other than DMA writes */
+  int *plain = (int *)calloc(MAX_STATES, sizeof(int));   /* predecessors other than DMA lines */
   int  first = 0;
   hyp_t root = *h;
 
@@ -746,15 +801,17 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
     for (int si = first; si < last; si++) {
       for (int i = 0; i < all->v[si].npend; i++) {
         txn_t t = all->v[si].pend[i];
-        int dma_write = t.kind == K_DMA_WR;
+        /* A DMA read is not counted either, because its data may wait in the
+         * port's reorder buffer behind earlier lines of its burst. */
+        int dma_line = t.kind == K_DMA_WR || t.kind == K_DMA_RD;
         if (!first_of_key(&all->v[si], i) || !input_free(&all->v[si], &t)) continue;
-        if (!dma_write && plain[si] >= MAX_DEPTH) continue;
+        if (!dma_line && plain[si] >= MAX_DEPTH) continue;
         if (all->n >= MAX_STATES) break;
         hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
         *n = all->v[si];
         pend_del(n, i);
         if (start(n, l, &t) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
-          plain[all->n - 1] = plain[si] + !dma_write;
+          plain[all->n - 1] = plain[si] + !dma_line;
         free(n);
       }
 
@@ -893,7 +950,8 @@ static int add_agent_request(line_t *l, const txn_t *t) {
     int live = 0;
     for (int j = 0; j < h.npend; j++)
       if (h.pend[j].src == t->src) live = 1;
-    if (h.act.on && h.act.t.src == t->src && h.act.t.kind != K_EVICT) live = 1;
+    if (h.act.on && h.act.t.src == t->src && h.act.t.kind != K_EVICT && h.act.t.src != MAINT_SRC)
+      live = 1;
     int answered = 0;
     for (int j = 0; j < h.npool; j++)
       if ((h.pool[j].kind == X_DATA_RSP || h.pool[j].kind == X_PUT_ACK) && h.pool[j].dest == t->src)
@@ -1068,6 +1126,83 @@ int eyd_ref_dma_beat(int port, const uint32_t *beat) {
 }
 
 /* ==========================================================================
+ * Set recall
+ * ========================================================================== */
+
+static recall_t *find_recall(int slice, int set) {
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].slice == slice && g_recall[i].set == set) return &g_recall[i];
+  return NULL;
+}
+
+/* The lines of the unreadable ways leave the LLC when the Inv-Set goes out,
+ * and the set loss flag poisons every later fill of the set. */
+static int inv_set_out(int agent, int tid, int slice, int set) {
+  if (((tid >> 6) & 3) != slice)
+    return fail("Inv-Set to agent %d names slice %d, its tracker 0x%02x is of slice %d", agent,
+                slice, tid, (tid >> 6) & 3);
+  recall_t *r = find_recall(slice, set);
+  if (!r) return fail("Inv-Set to agent %d for slice %d set %d, which has no unreadable entry",
+                      agent, slice, set);
+  if (!r->started) {
+    r->started = 1;
+    g_set_loss[slice][set] = 1;
+    for (int k = 0; k < r->nlost; k++) {
+      line_t *l = find_line(r->lost[k], 1);
+      for (int i = 0; i < l->nhyp; i++) {
+        hyp_t *h = &l->hyp[i];
+        if (h->act.on)
+          return fail("Inv-Set for line 0x%010llx while a transaction of it is live",
+                      (unsigned long long)(r->lost[k] << 6));
+        h->state = EYD_DIR_I;
+        h->owner = 0;
+        h->sharers = 0;
+        h->dirty = 0;
+        h->poison = 0;
+      }
+    }
+  }
+  if ((r->waiting >> agent) & 1) return fail("second Inv-Set to agent %d for slice %d set %d",
+                                             agent, slice, set);
+  r->waiting |= (uint16_t)(1u << agent);
+  return 0;
+}
+
+/* Inv-Set data goes to memory with its poison flag; the ack ends the agent's part */
+static int inv_set_answer(int agent, int opcode, int tid, uint64_t addr, int poison,
+                          const uint32_t *line) {
+  recall_t *r = NULL;
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].started && g_recall[i].slice == ((tid >> 6) & 3) &&
+        ((g_recall[i].waiting >> agent) & 1))
+      r = &g_recall[i];
+  if (!r) {
+    if ((g_rogue >> agent) & 1) {
+      g_rogue_dropped++;
+      return 0;
+    }
+    return fail("agent %d Inv-Set %s tid 0x%02x answers no Inv-Set sent to it", agent,
+                opcode == EYD_OP_INV_SET_DATA ? "data" : "ack", tid);
+  }
+  if (opcode == EYD_OP_INV_SET_ACK) {
+    r->waiting &= (uint16_t)~(1u << agent);
+    if (!r->waiting) memset(r, 0, sizeof *r);
+    return 0;
+  }
+  uint64_t ln = addr >> 6;
+  if (slice_of(addr) != r->slice || (int)(ln & (uint64_t)(g_sets - 1)) != r->set)
+    return fail("agent %d Inv-Set data for line 0x%010llx outside slice %d set %d", agent,
+                (unsigned long long)addr, r->slice, r->set);
+  uint8_t data[EYD_LINE_BYTES];
+  line_bytes(line, data);
+  line_t *l = find_line(ln, 1);
+  for (int i = 0; i < l->nhyp; i++)
+    if (!pool_add(&l->hyp[i], X_AW, 0, 0, 0, poison, 1, data, 0))
+      return fail("model limit: expected message pool full");
+  return 0;
+}
+
+/* ==========================================================================
  * Responses
  * ========================================================================== */
 
@@ -1140,6 +1275,10 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
   switch (plane) {
   case EYD_PLANE_RSP_IN:
     if (reserved_set(hdr) || (addr & 63)) return 0;
+    if (opcode == EYD_OP_INV_SET_DATA || opcode == EYD_OP_INV_SET_ACK) {
+      if (source != port || ((g_fence >> port) & 1)) return 0;
+      return inv_set_answer(port, opcode, o.tid, addr, o.poison, line);
+    }
     if (opcode != EYD_OP_INV_ACK && opcode != EYD_OP_DATA) {
       if ((g_rogue >> port) & 1) return 0;
       return fail("agent %d response opcode 0x%02x not modelled", port, opcode);
@@ -1161,6 +1300,8 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
   case EYD_PLANE_FWD_OUT:
     /* a fenced agent's forward queue may still drain what it held */
     if ((g_fence >> port) & 1) return 0;
+    if (opcode == EYD_OP_INV_SET)
+      return inv_set_out(port, o.tid, (int)bits(hdr, 88, 2), (int)bits(hdr, 90, 11));
     switch (opcode) {
     case EYD_OP_FWD_GETS: o.kind = X_FWD_GETS; break;
     case EYD_OP_FWD_GETM: o.kind = X_FWD_GETM; break;
@@ -1306,6 +1447,8 @@ void eyd_ref_init(int sets) {
   g_rogue = 0;
   g_rogue_dropped = 0;
   g_sets = sets;
+  memset(g_recall, 0, sizeof g_recall);
+  memset(g_set_loss, 0, sizeof g_set_loss);
   g_err[0] = 0;
   g_requests = g_checks = g_max_hyp = 0;
   g_overflow = 0;
@@ -1332,6 +1475,8 @@ void eyd_ref_reset(void) {
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
+  memset(g_recall, 0, sizeof g_recall);
+  memset(g_set_loss, 0, sizeof g_set_loss);
   g_fence = 0;
 }
 
@@ -1418,6 +1563,42 @@ int eyd_ref_config(int item, int index, uint64_t value) {
   case EYD_CFG_ACK_TID:
     g_ack_any_tid = value != 0;
     return 0;
+  case EYD_CFG_POISON: {
+    /* an uncorrectable data error poisons the line when it is next read */
+    line_t *l = find_line(value >> 6, 1);
+    int present = 0;
+    for (int i = 0; i < l->nhyp; i++)
+      if (l->hyp[i].state != EYD_DIR_I) {
+        l->hyp[i].poison = 1;
+        present = 1;
+      }
+    if (!present && !l->ignored)
+      return fail("data error injected into line 0x%010llx, which is not in the LLC",
+                  (unsigned long long)value);
+    return 0;
+  }
+  case EYD_CFG_TAG_LOST: {
+    int slice = slice_of(value);
+    int set = (int)((value >> 6) & (uint64_t)(g_sets - 1));
+    recall_t *r = find_recall(slice, set);
+    for (int i = 0; !r && i < MAX_RECALLS; i++)
+      if (!g_recall[i].used) {
+        r = &g_recall[i];
+        r->used = 1;
+        r->slice = slice;
+        r->set = set;
+      }
+    if (!r || r->nlost >= 16) return fail("model limit: too many unreadable directory entries");
+    if (r->started) return fail("directory entry made unreadable during a recall of its set");
+    r->lost[r->nlost++] = value >> 6;
+    return 0;
+  }
+  case EYD_CFG_LOSS_CLEAR:
+    for (int sl = 0; sl < EYD_NUM_SLICES; sl++)
+      for (int st = 0; st < g_sets && st < MAX_SETS; st++)
+        if ((index < 0 || index == sl) && ((int64_t)value < 0 || (uint64_t)st == value))
+          g_set_loss[sl][st] = 0;
+    return 0;
   }
   return fail("unknown configuration item %d", item);
 }
@@ -1445,6 +1626,10 @@ int eyd_ref_final(void) {
     if (g_burst[i].used)
       return fail("DMA burst on port %d tag 0x%02x never completed", g_burst[i].port,
                   g_burst[i].tid);
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].waiting)
+      return fail("recall of slice %d set %d still waits for Inv-Set acks of agents 0x%03x",
+                  g_recall[i].slice, g_recall[i].set, g_recall[i].waiting);
   for (int p = 0; p < EYD_NUM_DMA; p++)
     for (int t = 0; t < 256; t++)
       if (g_dma_err[p][t])
@@ -1482,6 +1667,124 @@ int eyd_ref_line(uint64_t addr, uint32_t *line) {
   const hyp_t *h = &l->hyp[0];
   line_words(h->state == EYD_DIR_I ? l->mem : h->data, line);
   return l->nhyp > 1;
+}
+
+/* ==========================================================================
+ * Maintenance and directory read
+ * ========================================================================== */
+
+static int set_of_line(uint64_t line) {
+  return (int)(line & (uint64_t)(g_sets - 1));
+}
+
+static int maint_open(const hyp_t *h) {
+  for (int j = 0; j < h->npend; j++)
+    if (h->pend[j].src == MAINT_SRC) return 1;
+  return h->act.on && h->act.t.src == MAINT_SRC;
+}
+
+static int aw_open(const hyp_t *h) {
+  for (int j = 0; j < h->npool; j++)
+    if (h->pool[j].kind == X_AW) return 1;
+  return 0;
+}
+
+/* A command covers the lines the model holds at the time of the write.
+ * A line first used later is in I here, where the command has no effect. */
+int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next) {
+      if (l->ignored || !((slices >> slice_of(l->line << 6)) & 1)) continue;
+      if (!all && (l->line < first || l->line > last)) continue;
+      txn_t t;
+      memset(&t, 0, sizeof t);
+      t.kind = op ? K_INVAL : K_FLUSH;
+      t.src = MAINT_SRC;
+      t.order = MAINT_ORDER;
+      t.id = g_next_id++;
+      if (add_pending(l, &t)) return 1;
+    }
+  return 0;
+}
+
+/* At MAINT_STATUS.DONE every covered line has finished its operation, and
+ * the write of a flushed dirty line has been issued. */
+int eyd_ref_maint_done(void) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next) {
+      int open = 0;
+      for (int i = 0; i < l->nhyp && !open; i++) open = maint_open(&l->hyp[i]);
+      if (l->ignored || !open) continue;
+      hset_t out = {NULL, NULL, 0, 0};
+      for (int i = 0; i < l->nhyp; i++) {
+        hset_t all = {NULL, NULL, 0, 0};
+        if (l->hyp[i].act.on) {
+          hyp_t only = l->hyp[i];
+          hset_put(&all, &only, 1);
+        } else {
+          closure(&l->hyp[i], l, 0, &all);
+        }
+        for (int si = 0; si < all.n; si++)
+          if (!maint_open(&all.v[si]) && !aw_open(&all.v[si])) hset_add(&out, &all.v[si]);
+        hset_free(&all);
+      }
+      if (!out.n) {
+        char m[3000];
+        describe(m, sizeof m, l);
+        hset_free(&out);
+        return fail("maintenance of line 0x%010llx not complete at MAINT_STATUS.DONE; %s",
+                    (unsigned long long)(l->line << 6), m);
+      }
+      free(l->hyp);
+      free(out.key);
+      l->hyp = out.v;
+      l->nhyp = out.n;
+    }
+  return 0;
+}
+
+/* k-th line of one slice and set that some hypothesis holds, -1 past the end */
+long long eyd_ref_set_line(int slice, int set, int k) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next) {
+      if (l->ignored || slice_of(l->line << 6) != slice || set_of_line(l->line) != set) continue;
+      int held = 0;
+      for (int i = 0; i < l->nhyp; i++) held |= l->hyp[i].state != EYD_DIR_I;
+      if (held && k-- == 0) return (long long)l->line;
+    }
+  return -1;
+}
+
+/* Is one way seen by a directory read, or the absence of the line from its
+ * set, explained by some hypothesis? A clean V line may have left silently. */
+int eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, int sharers, int dirty,
+                      int poison) {
+  line_t *l = find_line(addr >> 6, 0);
+  if (!l) {
+    if (!present) return 0;
+    return fail("directory holds line 0x%010llx in state %d, the model never saw it",
+                (unsigned long long)addr, state);
+  }
+  if (l->ignored) return 0;
+  for (int i = 0; i < l->nhyp; i++) {
+    const hyp_t *h = &l->hyp[i];
+    if (h->act.on) continue;
+    if (!present) {
+      if (h->state == EYD_DIR_I || (h->state == EYD_DIR_V && !h->dirty)) return 0;
+      continue;
+    }
+    if (h->state != state || h->sharers != sharers || h->dirty != dirty || h->poison != poison)
+      continue;
+    if ((state == EYD_DIR_E || state == EYD_DIR_M) && h->owner != owner) continue;
+    return 0;
+  }
+  char m[3000];
+  describe(m, sizeof m, l);
+  if (!present)
+    return fail("directory lacks line 0x%010llx; %s", (unsigned long long)addr, m);
+  return fail("directory holds line 0x%010llx as state %d owner %d sharers 0x%03x dirty %d "
+              "poison %d; %s",
+              (unsigned long long)addr, state, owner, sharers, dirty, poison, m);
 }
 
 long eyd_ref_rogue_dropped(void) {
