@@ -156,9 +156,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   (`a_release_held`) in slice 0, a few cycles after the last Inv-Ack of a
   dirty S victim while a second victim's write has just gone out. The
   directed case `victim_dirty_s_two_acks` does not reproduce it.
-- `fence_release_keeps_other_fenced` fails in the reference model, which
-  grants S to a GetS on a line whose owner is fenced. The block grants E, as
-  the specification states.
 - Mutants: five of the 28 rows run survive (m06, m26 against `slice_smoke`;
   m10, m18, m30 against `mem_axi`, which killed them before an edit moved
   their lines). The first draw was run once, within a minute, before the
