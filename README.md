@@ -172,9 +172,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   readable in the LLC: a later GetS is answered poisoned at hit latency with
   no AXI read, where the specification invalidates the line and re-reads it.
   Shown by `dr21_write_fails_twice`.
-- The reference model does not model set recalls (Inv-Set, Inv-Set data and
-  ack), so no top-level test with an agent holding lines can drive a double
-  bit tag error against it.
 - When an agent is fenced while one of its own requests is in flight, the
   reference model stops checking that line, because either outcome is
   allowed. The egress timeout tests also leave the error responses to the
