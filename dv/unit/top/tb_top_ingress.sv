@@ -448,8 +448,10 @@ module tb_top_ingress;
                                      addr);
               // alternate parity and source errors
               in_parity[dd] = tb_parity(in_data[dd]) ^ ((k % 2 == 0) ? 8'h01 : 8'h00);
-              if (k % 2 == 1) in_data[dd] = tb_hdr(dd == DReq ? OP_GETS : OP_INV_ACK, 4'd3,
-                                                   8'(k), 3'd0, addr);
+              if (k % 2 == 1) begin
+                in_data[dd] = tb_hdr(dd == DReq ? OP_GETS : OP_INV_ACK,
+                                     4'((AgentPort + 1) % NumAgents), 8'(k), 3'd0, addr);
+              end
               if (k % 2 == 1) in_parity[dd] = tb_parity(in_data[dd]);
               in_last[dd]   = 1'b1;
               @(posedge clk);
