@@ -436,34 +436,25 @@ module tb_top_ingress;
       got_fire[d].delete();
       got_lost[d] = 0;
     end
-    fork
+    // both planes in the same cycles, parity and source errors alternating
+    @(negedge clk);
+    for (int k = 0; k < n; k++) begin
       for (int d = 0; d < 2; d++) begin
-        automatic int dd = d;
-        fork
-          begin
-            @(negedge clk);
-            for (int k = 0; k < n; k++) begin
-              in_valid[dd]  = 1'b1;
-              in_data[dd]   = tb_hdr(dd == DReq ? OP_GETS : OP_INV_ACK, AgentPort, 8'(k), 3'd0,
-                                     addr);
-              // alternate parity and source errors
-              in_parity[dd] = tb_parity(in_data[dd]) ^ ((k % 2 == 0) ? 8'h01 : 8'h00);
-              if (k % 2 == 1) begin
-                in_data[dd] = tb_hdr(dd == DReq ? OP_GETS : OP_INV_ACK,
-                                     4'((AgentPort + 1) % NumAgents), 8'(k), 3'd0, addr);
-              end
-              if (k % 2 == 1) in_parity[dd] = tb_parity(in_data[dd]);
-              in_last[dd]   = 1'b1;
-              @(posedge clk);
-              if (!in_ready[dd]) fail($sformatf("burst: plane %0d not ready in beat %0d", dd, k));
-              @(negedge clk);
-            end
-            in_valid[dd] = 1'b0;
-          end
-        join_none
+        logic [3:0] src;
+        src          = (k % 2 == 0) ? 4'(AgentPort) : 4'((AgentPort + 1) % NumAgents);
+        in_valid[d]  = 1'b1;
+        in_data[d]   = tb_hdr(d == DReq ? OP_GETS : OP_INV_ACK, src, 8'(k), 3'd0, addr);
+        in_parity[d] = tb_parity(in_data[d]) ^ ((k % 2 == 0) ? 8'h01 : 8'h00);
+        in_last[d]   = 1'b1;
       end
-      wait fork;
-    join
+      @(posedge clk);
+      for (int d = 0; d < 2; d++) begin
+        if (!in_ready[d]) fail($sformatf("burst: plane %0d not ready in beat %0d", d, k));
+      end
+      @(negedge clk);
+    end
+    in_valid[DReq] = 1'b0;
+    in_valid[DRsp] = 1'b0;
     settle();
     for (int d = 0; d < 2; d++) begin
       int parity_n;
