@@ -157,7 +157,14 @@ once in P and issues its memory read. A dirty victim gets a writeback entry
 with its address at P, and its data follows from the W read. A victim with
 private copies also gets a reserved tracker, placed at the head of the victim
 line's chain and holding the victim's transient state, because its way now
-belongs to the new line. An operation on the victim line that is already
+belongs to the new line. Such a victim always takes a writeback entry, which
+holds the LLC copy (or nothing, when the copy is clean) and stays out of the
+write queue. The entry number travels in the victim tracker's op. Its
+completion releases the entry on the writeback data port: dirty owner data
+replaces the held copy, a lost owner poisons it, and a clean answer queues
+the held copy if it is dirty or frees the entry. Held entries are at most
+the four reserved trackers, and they keep reads of the line waiting like any
+other entry. An operation on the victim line that is already
 between A and P asks the tracker file at P whether a live victim tracker
 (or the one taken in the cycle before) now holds its line. If one does, the
 op is no longer the head and parks, and the victim tracker wakes it when it
@@ -237,7 +244,10 @@ A double-bit error in a directory entry starts a set recall. One reserved
 tracker heads every line of the set, the readable ways are evicted as usual,
 and an Inv-Set naming the slice and set goes to every unfenced agent. Each
 agent returns its dirty lines of that set, which are written to memory, and an
-ack. The set is then rewritten as invalid with fresh check bits and its loss
+ack. The tracker file passes each accepted Inv-Set data line to the writeback
+buffer, which takes it into one of 16 entries reserved when the broadcast
+was sent. The line is staged for a cycle and written while the pipeline is
+held for that cycle, because the buffer has one write port. The set is then rewritten as invalid with fresh check bits and its loss
 flag is set. The loss flag is kept beside the RRIP bits of the set.
 
 Top Level
@@ -273,8 +283,9 @@ log's overflow bit.
 Storage
 =======
 
-Every RAM sits behind a wrapper (``eyd_ram_1rw``, ``eyd_ram_1r1w``) with a
-behavioural model for simulation and a macro mapping for layout. The
+Every RAM sits behind a wrapper (``eyd_ram_1rw``, ``eyd_ram_1r1w``,
+``eyd_ram_1r1w_mask`` with a lane write mask) with a behavioural model for
+simulation and a macro mapping for layout. The
 following table lists the storage of one slice at full size.
 
 ==================== =============================================== ====== ===========
@@ -283,7 +294,8 @@ RAM                  Organization                                    Ports  Bits
 Tag and directory    2,048 sets of 16 entries of 48 bits + 7 check   1R1W   1.8 M
 RRIP and loss flag   2,048 sets of 16 x 2 bits + 1                   1R1W   67 K
 Data                 2 banks of 16,384 lines of 8 x 72 bits          1RW    18.9 M
-Line buffer          64 lines with parity and byte mask              1R1W   38 K
+Line buffer          64 lines of 64 lanes of 9 bits, lane mask       1R1W   37 K
+Tracker payload      64 entries of 33 bits                           1R1W   2 K
 Fill buffer          64 lines with parity and poison                 1R1W   34 K
 Writeback buffer     48 lines with addresses and poison              1R1W   27 K
 ==================== =============================================== ====== ===========
