@@ -85,6 +85,7 @@ module eyd_trk_file
   logic        [NumTrackers-1:0][  SourceW-1:0] source_q;
   logic        [NumTrackers-1:0]                recall_q;
   payload_t    [  NumRsvTrk-1:0]                rsv_payload_q;
+  logic        [  NumRsvTrk-1:0][    WbIdW-1:0] rsv_wb_id_q;
   logic        [NumTrackers-1:0]                masked_q;
   logic        [NumTrackers-1:0][NumAgents-1:0] pending_q;
   logic        [NumTrackers-1:0][NumAgents-1:0] missing_q;
@@ -540,6 +541,10 @@ module eyd_trk_file
     trk.wake_op.dma_full_mask = wake_payload.dma_full_mask;
     trk.wake_op.maint_op      = wake_payload.maint_op;
     trk.wake_op.poison        = wake_payload.poison;
+
+    // only a victim tracker, always a reserved one, holds a writeback entry
+    trk.wake_op.wb_id         = (wake_head.trk < TrkW'(NumReqTrk))
+                                ? '0 : rsv_wb_id_q[RsvW'(wake_head.trk - TrkW'(NumReqTrk))];
   end
 
   // ==========================================================================
@@ -805,6 +810,7 @@ module eyd_trk_file
         recall_q[i]      <= is_recall(vic_q_op);
         masked_q[i]      <= 1'b0;
         if (i >= NumReqTrk) rsv_payload_q[i-NumReqTrk] <= payload_of(vic_q_op);
+        if (i >= NumReqTrk) rsv_wb_id_q[i-NumReqTrk] <= vic_q_op.wb_id;
         owner_valid_q[i] <= vic_q_owner_valid;
         owner_q[i]       <= vic_q_owner;
         set_q[i]         <= vic_q_set;
