@@ -536,6 +536,13 @@ module eyd_trk_tb;
         return -1;
       end
       OP_INV_SET_ACK: return is_recall(t) ? -1 : 6;
+      // Inv-Set data of the recalled set goes on to memory and is neither
+      // accepted nor unexpected
+      OP_INV_SET_DATA: begin
+        if (is_recall(t) && m.addr[LineOffW+:$clog2(Sets)] == m_op[t].line[$clog2(Sets)-1:0])
+          return -3;
+        return 7;
+      end
       default: return 7;
     endcase
   endfunction
