@@ -11,7 +11,7 @@ module slice_tb;
   localparam int unsigned Watchdog = 30000;
   localparam int unsigned HitBudget = 7;
   localparam int unsigned RspWait = 3000;
-  localparam int unsigned RecallHold = 1500;
+  localparam int unsigned RecallHold = 800;
 
   // Egress, ingress and the crossbar put at least three cycles between a
   // response leaving the slice and the same agent's next request. The
