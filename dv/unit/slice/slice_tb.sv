@@ -936,6 +936,7 @@ module slice_tb;
   // A masked DMA write misses on a line whose memory read returns SLVERR.
   // The merged line is poisoned, and a later GetS hit returns it poisoned.
   localparam logic [AddrW-1:0] LineDmaPoison = AddrW'({26'd48, 8'd86, 6'd0});
+  localparam logic [AddrW-1:0] LineDmaPoisonOther = AddrW'({26'd50, 8'd86, 6'd0});
 
   task automatic run_dma_poison();
     dma_line_t        msg;
@@ -949,6 +950,7 @@ module slice_tb;
     msg.coherent = 1'b1;
     msg.port     = 2'd1;
     msg.slot     = DmaSlotW'(9);
+    msg.part     = 3'd1;
     msg.line     = line_of(LineDmaPoison);
     msg.mask     = 64'h0000_0000_00ff_0000;
     msg.data     = data;
@@ -961,9 +963,23 @@ module slice_tb;
     end
     if (dma_rsp_q.size() == 0) fail("dma_poison: no DMA write ack");
     else void'(dma_rsp_q.pop_front());
-    get("dma_poison_read", 0, OP_GETS, '0, LineDmaPoison, GRANT_E, latency, 1);
+    get("dma_poison_read", 0, OP_GETS, 3'd1, LineDmaPoison, GRANT_E, latency, 1);
     put_s("dma_poison_puts", 0, LineDmaPoison);
-    get("dma_poison_reread", 1, OP_GETS, '0, LineDmaPoison, GRANT_E, latency, 1);
+    get("dma_poison_reread", 1, OP_GETS, 3'd1, LineDmaPoison, GRANT_E, latency, 1);
+    put_s("dma_poison_puts_again", 1, LineDmaPoison);
+
+    // a miss in the one-way partition evicts the dirty line, poisoned in memory
+    get("dma_poison_evict", 2, OP_GETS, 3'd1, LineDmaPoisonOther, GRANT_E, latency);
+    waited = 0;
+    while (u_mem.write_count(line_of(LineDmaPoison)) == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (u_mem.write_count(line_of(LineDmaPoison)) != 1)
+      fail($sformatf("%0d writes of the evicted poisoned line, expected 1",
+                     u_mem.write_count(line_of(LineDmaPoison))));
+    else if (!u_mem.peek_poison(line_of(LineDmaPoison)))
+      fail("evicted line written without poison");
     idle(50);
     if (axi_err_events != 1)
       fail($sformatf("%0d AXI read error events, expected 1", axi_err_events));
