@@ -284,15 +284,26 @@ module slice_tb;
   bit                          fast_answers;
   bit                          auto_copy;
 
+  // an agent that is granted one of these lines writes it at once
+  logic            [LineW-1:0] write_on_grant [NumAgents] [logic [LineAddrW-1:0]];
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (rsp_valid && rsp_ready) begin
         rsp_q.push_back(rsp_msg);
         rsp_cycle_q.push_back(cycle);
         if (auto_copy && (rsp_msg.opcode == OP_DATA_RSP)) begin
-          copy[rsp_msg.dest][rsp_msg.addr[AddrW-1:LineOffW]]       = rsp_msg.data;
-          copy_dirty[rsp_msg.dest][rsp_msg.addr[AddrW-1:LineOffW]] = 1'b0;
-          data_seen[rsp_msg.dest][rsp_msg.addr[AddrW-1:LineOffW]]  = cycle;
+          logic [LineAddrW-1:0] line;
+          line                       = rsp_msg.addr[AddrW-1:LineOffW];
+          copy[rsp_msg.dest][line]       = rsp_msg.data;
+          copy_dirty[rsp_msg.dest][line] = 1'b0;
+          data_seen[rsp_msg.dest][line]  = cycle;
+          if (write_on_grant[rsp_msg.dest].exists(line) && (rsp_msg.grant == GRANT_M)) begin
+            copy[rsp_msg.dest][line]       = write_on_grant[rsp_msg.dest][line];
+            copy_dirty[rsp_msg.dest][line] = 1'b1;
+            expect_line[line]              = write_on_grant[rsp_msg.dest][line];
+            write_on_grant[rsp_msg.dest].delete(line);
+          end
         end
       end
 
@@ -1126,7 +1137,9 @@ module slice_tb;
     send(make_msg(OP_GETM, 2, tid_z, PartTwo, z, 1'b0, 1'b0, '0), accepted);
     wait_held(0, 1, name);
 
-    // agent 2 then agent 0 ask for L0, agent 2 will hold the victim recall
+    // agent 2 then agent 0 ask for L0, agent 2 writes L0 and will hold the
+    // victim recall, so a copy of L0 read from memory would be stale
+    write_on_grant[2][line_of(l0)] = agent_line(line_of(l0), 200 + round);
     hold_on[2]   = 1;
     hold_line[2] = line_of(l0);
     tid_a        = next_tid++;

@@ -158,11 +158,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
 - `dma_modes` and `reset_mid_traffic` fail: Data and DMA read data of a line
   written by DMA differ from the reference model. The cause has not been
   found.
-- Mutants: five of the 28 rows run survive (m06, m26 against `slice_smoke`;
-  m10, m18, m30 against `mem_axi`, which killed them before an edit moved
-  their lines). The first draw was run once, within a minute, before the
-  table was committed. m13 (`eyd_xbar`) is not run because its test,
-  `mesi_random`, fails.
+- Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
+  eqy run). The fix removal r02 (DR-25) survives `slice_victim_stale_park`,
+  so that test still does not show its fault (see `dv/mutants/README.rst`).
+  m13 (`eyd_xbar`) is not run because its test, `mesi_random`, fails.
 - `make synth` has produced no result: the flow was still mapping the
   Sets=256 slice (about 359,000 generic gates) after 24 minutes, so no slack,
   area or worst-stage figure exists. The line buffer is built from flops
@@ -182,9 +181,9 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   Data go out.
 - `make formal` is a bounded check of depth 15 in a restricted environment
   (no stalls, victims, fences or timeouts driven). It is not in CI.
-- `slice_victim_replay` and `slice_victim_stale_park` also pass on the design
-  without the fix for the faults they are named after, so they do not show
-  those faults. The pipeline model does.
+- `slice_victim_stale_park` passes on a copy of the design without the fix
+  of DR-25 (fix removal r02), so it does not show that fault. The pipeline
+  model does. `slice_victim_replay` fails without the fix of DR-24 (r01).
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
 - A whole-cache maintenance op over 2,048 sets takes about 400,000 cycles,
