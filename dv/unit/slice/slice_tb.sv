@@ -301,7 +301,6 @@ module slice_tb;
           if (write_on_grant[rsp_msg.dest].exists(line) && (rsp_msg.grant == GRANT_M)) begin
             copy[rsp_msg.dest][line]       = write_on_grant[rsp_msg.dest][line];
             copy_dirty[rsp_msg.dest][line] = 1'b1;
-            expect_line[line]              = write_on_grant[rsp_msg.dest][line];
             write_on_grant[rsp_msg.dest].delete(line);
           end
         end
@@ -1160,6 +1159,7 @@ module slice_tb;
       join_none
     end
     take_data({name, " l0 to agent 2"}, 2, tid_a, l0, GRANT_M, seen);
+    expect_line[line_of(l0)] = agent_line(line_of(l0), 200 + round);
     if (round == 0) begin
       delta = int'(seen - start);
       send(make_msg(OP_GETM, 1, tid_c, PartTwo, l1, 1'b0, 1'b0, '0), accepted);
