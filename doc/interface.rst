@@ -415,6 +415,34 @@ the following table. "Write memory" writes the line with ``wuser`` equal to
 A victim's own transient state is kept by its victim tracker, because its
 way already holds the new line.
 
+Victim Writeback
+----------------
+
+An eviction writes memory at most once. A victim whose line no unfenced agent
+holds (V, S whose sharers are all fenced, or E and M whose owner is fenced)
+is written when it is chosen, if d is set or its owner is fenced. A victim
+with live holders is recalled first, and its write, if any, is issued after
+the recall completes, that is after the last Inv-Ack or Data of the recall is
+taken on ``rsp_in`` or the forward timeout has fenced the missing holders.
+No write for that eviction is issued before. The following table gives the
+write of a recalled victim.
+
+=========== ================================ ==================================
+Victim      Answers                          Write to memory
+=========== ================================ ==================================
+E, M        o's Data with ``dirty`` = 1      o's data, ``wuser`` = Data poison
+E, M        o's clean Data or Inv-Ack, d = 1 the LLC copy, ``wuser`` = p
+E, M        o's clean Data or Inv-Ack, d = 0 none
+E, M        timeout or fence of o            the LLC copy, ``wuser`` = 1
+S           every Inv-Ack or timeout, d = 1  the LLC copy, ``wuser`` = p
+S           every Inv-Ack or timeout, d = 0  none
+=========== ================================ ==================================
+
+The data beats of a write with ``wuser`` = 1 are undefined. A memory read of
+the victim line, by any operation ordered after the eviction, is issued only
+after the write has its OKAY response or has been recorded as lost, or,
+where no write is made, after the recall has completed.
+
 Responses and Transient States
 ------------------------------
 
@@ -787,7 +815,8 @@ or resource.
      - recorded in a free order, none lost from status or counters
    * - A fence and a request of the fenced agent in flight
      - the request completes normally or with an error response, as the
-       fence reached the slice before or after its response was sent
+       fence reached the slice after or before its response was sent. A miss
+       decides at the points that `Fences`_ gives
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value
@@ -812,6 +841,9 @@ ignored. The burst is split into one line operation for every line it touches,
 each with a 64-bit byte mask of the bytes it covers. Line operations are
 routed to their slices by the hash of `Address Mapping`_ and run as in
 `DMA Lines on Stable States`_.
+A line operation of a write burst is issued as soon as every data beat that
+covers the line has been taken. It can therefore be ordered in its slice, and
+seen by later requests to the line, before the last beat of the burst arrives.
 A burst that runs past the top of the 40-bit address space is a format error.
 
 Responses
@@ -879,14 +911,21 @@ An agent is fenced by a forward timeout, an egress timeout or a write of
   new forward, Inv or Inv-Set is sent to it.
 * Every tracker waiting for the agent completes as its own timeout would
   (DR-01). A line that it owns in E or M is completed from the LLC copy and
-  poisoned with d set, and so is a line it owns that is used later.
+  poisoned with d set, and so is a line it owns that is used later. A later
+  request runs as on V after the lost copy, so a GetS is granted E.
 * A tracker whose requester is fenced still collects every answer, writes the
   returned data and a directory state that reflects them, leaves the
   requester out, and sends the requester an error response. An owner that
   gave up its copy leaves V, dirty if the data was dirty. After a Fwd-GetS
-  the old owner keeps its copy, so the line ends in S with Sh = {o}. A miss
-  whose requester is fenced before its Data response is sent ends in V with
-  the memory data. A Put of a fenced agent writes no data.
+  the old owner keeps its copy, so the line ends in S with Sh = {o}. A Put of
+  a fenced agent writes no data.
+* A miss whose requester is fenced, with the fence in force in the slice,
+  before the last R beat of its memory read is taken ends in V with the
+  memory data and sends the requester an error response. A Data response of
+  a miss that has been offered on ``rsp_out`` is never withdrawn by a later
+  fence. The line then stays in E or M with the fenced requester as owner, so
+  its next use handles it as a lost copy. Between the last R beat and that
+  offer either outcome is correct.
 * Every later request of the agent gets an error response with ERR_FENCED.
   Its responses are dropped with ERR_FENCED.
 * The forward-plane egress of the agent discards its messages, including
@@ -901,7 +940,9 @@ agent has been reset with an empty cache. The release sweep runs in every
 slice. It waits until no tracker names the agent, removes the agent from
 every sharer vector (an S line left without sharers becomes V), handles
 every line still recorded as owned by the agent as a lost copy (V, d = 1,
-p = 1), and then clears the fence. The first message that the agent sends
+p = 1), and then clears the fence. Only the agents being released are
+swept. An agent that stays fenced keeps its sharer bits and owner fields,
+so a line it owns in E or M is still handled as a lost copy when next used. The first message that the agent sends
 after ``FENCE.RELEASED`` is set is handled as from any unfenced agent.
 
 Error Outcomes
@@ -1020,10 +1061,22 @@ so the home recalls the whole set. One reserved tracker takes the head of
 every line of the set, and requests to the set wait. The recall waits until
 every earlier transaction of the set has completed, evicts the readable ways
 as usual and then sends one Inv-Set naming the slice and set to every
-unfenced agent. Each agent answers as `Agent Obligations`_ states. Returned Inv-Set data
-is written to memory with its poison flag. When every ack has arrived, or the
-forward timeout has fenced the missing agents, the set is rewritten as
-invalid with fresh check bits.
+unfenced agent. Each agent answers as `Agent Obligations`_ states. When every
+ack has arrived, or the forward timeout has fenced the missing agents, the set
+is rewritten as invalid with fresh check bits.
+
+Inv-Set data is accepted from an agent whose ack has not yet arrived, for a
+line of the recalled set, and is written to memory with ``wuser`` equal to its
+poison flag (set also when its parity fails). The write is issued after any
+earlier write of the line, such as the writeback of a readable dirty way
+before the broadcast, and a memory read of the line waits for it as for any
+dirty writeback. Every Inv-Set data message is written, so the write of a
+line that an agent returned dirty leaves memory with that data. The broadcast
+is sent only when 16 writeback entries are free, and the recall keeps 16
+entries for its data until it completes, one for each way of the set. Inv-Set
+data beyond 16 lines in one recall, which conforming agents never send, is
+dropped and logged as ERR_UNEXPECTED. The data of an agent that times out is
+lost, which the set loss flag covers.
 
 The line of an unreadable way may have been dirty in the LLC, and its data is
 lost. Every set recall therefore sets the loss flag of its set and logs
