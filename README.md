@@ -162,7 +162,8 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   grants S to a GetS on a line whose owner is fenced. The block grants E, as
   the specification states.
 - Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
-  eqy run). The fix removal r02 (DR-25) survives `slice_victim_stale_park`,
+  eqy run). m26 survives its new test `slice_dma_poison`. The fix removal
+  r02 (DR-25) survives `slice_victim_stale_park`,
   so that test still does not show its fault (see `dv/mutants/README.rst`).
   m13 (`eyd_xbar`) is not run because its test, `mesi_random`, fails.
 - `make synth` has produced no result yet, so no slack, area or worst-stage
