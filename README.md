@@ -162,9 +162,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   grants S to a GetS on a line whose owner is fenced. The block grants E, as
   the specification states.
 - Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
-  eqy run). m26 survives its new test `slice_dma_poison`. The fix removal
-  r02 (DR-25) survives `slice_victim_stale_park`,
-  so that test still does not show its fault (see `dv/mutants/README.rst`).
+  eqy run). m26 survives its new test `slice_dma_poison`. The fix removals
+  r01 (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
+  `slice_victim_stale_park`, so those tests still do not show their faults
+  (see `dv/mutants/README.rst`).
   m13 (`eyd_xbar`) is not run because its test, `mesi_random`, fails.
 - `make synth` has produced no result yet, so no slack, area or worst-stage
   figure exists. The line buffer and the tracker payload now sit in macros;
@@ -195,9 +196,9 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   full-mask DMA write miss over a dirty victim reads memory and merges.
 - `make formal` is a bounded check of depth 15 in a restricted environment
   (no stalls, victims, fences or timeouts driven). It is not in CI.
-- `slice_victim_stale_park` passes on a copy of the design without the fix
-  of DR-25 (fix removal r02), so it does not show that fault. The pipeline
-  model does. `slice_victim_replay` fails without the fix of DR-24 (r01).
+- `slice_victim_replay` and `slice_victim_stale_park` pass on copies of the
+  design without the fixes of DR-24 and DR-25 (fix removals r01 and r02), so
+  they do not show those faults. The pipeline model does.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
 - A whole-cache maintenance op over 2,048 sets takes about 400,000 cycles,
