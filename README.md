@@ -103,6 +103,7 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make run-mutants` | the mutants of the enabled units and the fix removals |
 | `make test-plan` | every test with the build it needs |
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
+| `make area` | generic gate count per unit of one slice (outside CI) |
 
 The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
 0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
@@ -142,6 +143,8 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Slice timing at 333 MHz, ASAP7 slow corner | no negative slack | not obtained | `make synth` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
+| Whole-cache flush of an idle block, four slices at once, command write to DONE | none stated | 5,712 cycles | `make test TEST=maint_all_cycles` |
+| Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 
 ## Known issues
 
@@ -155,32 +158,41 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   keeps the line serialized, but the extra write is visible on AXI. Shown by
   `slice_victim_recall_wb` and by `mesi_random`, `dr17_full_load_no_timeout`,
   `model_victim_replay` and `rogue_agents`, which fail on it.
-- `dma_modes` and `reset_mid_traffic` fail: Data and DMA read data of a line
-  written by DMA differ from the reference model. The cause has not been
-  found.
+- `fence_release_keeps_other_fenced` fails in the reference model, which
+  grants S to a GetS on a line whose owner is fenced. The block grants E, as
+  the specification states.
 - Mutants: five of the 28 rows run survive (m06, m26 against `slice_smoke`;
   m10, m18, m30 against `mem_axi`, which killed them before an edit moved
   their lines). The first draw was run once, within a minute, before the
   table was committed. m13 (`eyd_xbar`) is not run because its test,
   `mesi_random`, fails.
-- `make synth` has produced no result: the flow was still mapping the
-  Sets=256 slice (about 359,000 generic gates) after 24 minutes, so no slack,
-  area or worst-stage figure exists. The line buffer is built from flops
-  (36,864 bits), which inflates it. `make pnr`, coverage and formal in CI are
-  not built.
+- `make synth` has produced no result yet, so no slack, area or worst-stage
+  figure exists. The line buffer and the tracker payload now sit in macros;
+  `make area` counts 1,073,652 unoptimized generic gates and 38,632
+  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see
+  `syn/README.rst`). `make pnr`, coverage and formal in CI are not built.
 - Set recall data returned by agents (`OP_INV_SET_DATA`) is dropped, so a
   dirty line held by an agent is lost in a set recall.
+- A flushed line whose write and its poisoned repeat both fail stays
+  readable in the LLC: a later GetS is answered poisoned at hit latency with
+  no AXI read, where the specification invalidates the line and re-reads it.
+  Shown by `dr21_write_fails_twice`.
+- The reference model does not model set recalls (Inv-Set, Inv-Set data and
+  ack), so no top-level test with an agent holding lines can drive a double
+  bit tag error against it.
+- When an agent is fenced while one of its own requests is in flight, the
+  reference model stops checking that line, because either outcome is
+  allowed. The egress timeout tests also leave the error responses to the
+  fenced agent unchecked, because the testbench learns of the fence a few
+  cycles after the block.
 - A double-bit error on a dirty victim cannot be tested from the ports,
   because no port injects array errors; it is covered only by `proto_corner`.
 - Error counters are exact, but log records are not all kept: each source
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
-- Deviations from the specification taken in the protocol engine: a
-  full-mask DMA write miss over a dirty victim reads memory and merges; the
-  release sweep removes every fenced agent, not only the released ones; a
-  fence that arrives after a fill has left the fill buffer still lets its
-  Data go out.
+- Deviation from the specification taken in the protocol engine: a
+  full-mask DMA write miss over a dirty victim reads memory and merges.
 - `make formal` is a bounded check of depth 15 in a restricted environment
   (no stalls, victims, fences or timeouts driven). It is not in CI.
 - `slice_victim_replay` and `slice_victim_stale_park` also pass on the design
