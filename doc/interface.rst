@@ -941,9 +941,10 @@ slice. It waits until no tracker names the agent, removes the agent from
 every sharer vector (an S line left without sharers becomes V), handles
 every line still recorded as owned by the agent as a lost copy (V, d = 1,
 p = 1), and then clears the fence. Only the agents being released are
-swept. An agent that stays fenced keeps its sharer bits and owner fields,
-so a line it owns in E or M is still handled as a lost copy when next used. The first message that the agent sends
-after ``FENCE.RELEASED`` is set is handled as from any unfenced agent.
+swept. An agent that stays fenced keeps its sharer bits and owner fields, so
+a line it owns in E or M is still handled as a lost copy when next used. The
+first message that the agent sends after ``FENCE.RELEASED`` is set is
+handled as from any unfenced agent.
 
 Error Outcomes
 ==============

@@ -321,10 +321,12 @@ Bits    Field      Type Reset      Description
 Patrol Scrubber
 ===============
 
-Each slice has a patrol scrubber that reads one line (set and way) every
-INTERVAL cycles, in set and way order. An invalid way costs a pipeline slot
-but no data array read. A single-bit data error is corrected and written back
-and a double-bit error poisons the line.
+Each slice has a patrol scrubber that takes one step every INTERVAL cycles,
+in set and way order. A step reads the directory of the next set, or reads the
+data of one valid way of the set read last. Invalid ways and ways in a
+transient state are not visited, so a set with n valid ways takes n + 1 steps
+and an empty set takes one. A single-bit data error is corrected and written
+back and a double-bit error poisons the line.
 
 SCRUB_CTRL (0x00E0)
 -------------------
