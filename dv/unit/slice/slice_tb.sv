@@ -11,7 +11,7 @@ module slice_tb;
   localparam int unsigned Watchdog = 30000;
   localparam int unsigned HitBudget = 7;
   localparam int unsigned RspWait = 3000;
-  localparam int unsigned RecallHold = 1500;
+  localparam int unsigned RecallHold = 800;
 
   // Egress, ingress and the crossbar put at least three cycles between a
   // response leaving the slice and the same agent's next request. The
@@ -284,15 +284,25 @@ module slice_tb;
   bit                          fast_answers;
   bit                          auto_copy;
 
+  // an agent that is granted one of these lines writes it at once
+  logic            [LineW-1:0] write_on_grant [NumAgents] [logic [LineAddrW-1:0]];
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (rsp_valid && rsp_ready) begin
         rsp_q.push_back(rsp_msg);
         rsp_cycle_q.push_back(cycle);
         if (auto_copy && (rsp_msg.opcode == OP_DATA_RSP)) begin
-          copy[rsp_msg.dest][rsp_msg.addr[AddrW-1:LineOffW]]       = rsp_msg.data;
-          copy_dirty[rsp_msg.dest][rsp_msg.addr[AddrW-1:LineOffW]] = 1'b0;
-          data_seen[rsp_msg.dest][rsp_msg.addr[AddrW-1:LineOffW]]  = cycle;
+          logic [LineAddrW-1:0] line;
+          line                       = rsp_msg.addr[AddrW-1:LineOffW];
+          copy[rsp_msg.dest][line]       = rsp_msg.data;
+          copy_dirty[rsp_msg.dest][line] = 1'b0;
+          data_seen[rsp_msg.dest][line]  = cycle;
+          if (write_on_grant[rsp_msg.dest].exists(line) && (rsp_msg.grant == GRANT_M)) begin
+            copy[rsp_msg.dest][line]       = write_on_grant[rsp_msg.dest][line];
+            copy_dirty[rsp_msg.dest][line] = 1'b1;
+            write_on_grant[rsp_msg.dest].delete(line);
+          end
         end
       end
 
@@ -1013,6 +1023,7 @@ module slice_tb;
   // A masked DMA write misses on a line whose memory read returns SLVERR.
   // The merged line is poisoned, and a later GetS hit returns it poisoned.
   localparam logic [AddrW-1:0] LineDmaPoison = AddrW'({26'd48, 8'd86, 6'd0});
+  localparam logic [AddrW-1:0] LineDmaPoisonOther = AddrW'({26'd50, 8'd86, 6'd0});
 
   task automatic run_dma_poison();
     dma_line_t        msg;
@@ -1026,6 +1037,7 @@ module slice_tb;
     msg.coherent = 1'b1;
     msg.port     = 2'd1;
     msg.slot     = DmaSlotW'(9);
+    msg.part     = 3'd1;
     msg.line     = line_of(LineDmaPoison);
     msg.mask     = 64'h0000_0000_00ff_0000;
     msg.data     = data;
@@ -1038,9 +1050,23 @@ module slice_tb;
     end
     if (dma_rsp_q.size() == 0) fail("dma_poison: no DMA write ack");
     else void'(dma_rsp_q.pop_front());
-    get("dma_poison_read", 0, OP_GETS, '0, LineDmaPoison, GRANT_E, latency, 1);
+    get("dma_poison_read", 0, OP_GETS, 3'd1, LineDmaPoison, GRANT_E, latency, 1);
     put_s("dma_poison_puts", 0, LineDmaPoison);
-    get("dma_poison_reread", 1, OP_GETS, '0, LineDmaPoison, GRANT_E, latency, 1);
+    get("dma_poison_reread", 1, OP_GETS, 3'd1, LineDmaPoison, GRANT_E, latency, 1);
+    put_s("dma_poison_puts_again", 1, LineDmaPoison);
+
+    // a miss in the one-way partition evicts the dirty line, poisoned in memory
+    get("dma_poison_evict", 2, OP_GETS, 3'd1, LineDmaPoisonOther, GRANT_E, latency);
+    waited = 0;
+    while (u_mem.write_count(line_of(LineDmaPoison)) == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (u_mem.write_count(line_of(LineDmaPoison)) != 1)
+      fail($sformatf("%0d writes of the evicted poisoned line, expected 1",
+                     u_mem.write_count(line_of(LineDmaPoison))));
+    else if (!u_mem.peek_poison(line_of(LineDmaPoison)))
+      fail("evicted line written without poison");
     idle(50);
     if (axi_err_events != 1)
       fail($sformatf("%0d AXI read error events, expected 1", axi_err_events));
@@ -1187,7 +1213,9 @@ module slice_tb;
     send(make_msg(OP_GETM, 2, tid_z, PartTwo, z, 1'b0, 1'b0, '0), accepted);
     wait_held(0, 1, name);
 
-    // agent 2 then agent 0 ask for L0, agent 2 will hold the victim recall
+    // agent 2 then agent 0 ask for L0, agent 2 writes L0 and will hold the
+    // victim recall, so a copy of L0 read from memory would be stale
+    write_on_grant[2][line_of(l0)] = agent_line(line_of(l0), 200 + round);
     hold_on[2]   = 1;
     hold_line[2] = line_of(l0);
     tid_a        = next_tid++;
@@ -1208,6 +1236,7 @@ module slice_tb;
       join_none
     end
     take_data({name, " l0 to agent 2"}, 2, tid_a, l0, GRANT_M, seen);
+    expect_line[line_of(l0)] = agent_line(line_of(l0), 200 + round);
     if (round == 0) begin
       delta = int'(seen - start);
       send(make_msg(OP_GETM, 1, tid_c, PartTwo, l1, 1'b0, 1'b0, '0), accepted);

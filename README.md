@@ -156,11 +156,12 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   (`a_release_held`) in slice 0, a few cycles after the last Inv-Ack of a
   dirty S victim while a second victim's write has just gone out. The
   directed case `victim_dirty_s_two_acks` does not reproduce it.
-- Mutants: five of the 28 rows run survive (m06, m26 against `slice_smoke`;
-  m10, m18, m30 against `mem_axi`, which killed them before an edit moved
-  their lines). The first draw was run once, within a minute, before the
-  table was committed. m13 (`eyd_xbar`) is not run because its test,
-  `mesi_random`, fails.
+- Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
+  eqy run). m26 survives its new test `slice_dma_poison`. The fix removals
+  r01 (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
+  `slice_victim_stale_park`, so those tests still do not show their faults
+  (see `dv/mutants/README.rst`).
+  m13 (`eyd_xbar`) is not run because its test, `mesi_random`, fails.
 - `make synth` has produced no result yet, so no slack, area or worst-stage
   figure exists. The line buffer and the tracker payload now sit in macros;
   `make area` counts 1,073,652 unoptimized generic gates and 38,632
@@ -187,9 +188,9 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   full-mask DMA write miss over a dirty victim reads memory and merges.
 - `make formal` is a bounded check of depth 15 in a restricted environment
   (no stalls, victims, fences or timeouts driven). It is not in CI.
-- `slice_victim_replay` and `slice_victim_stale_park` also pass on the design
-  without the fix for the faults they are named after, so they do not show
-  those faults. The pipeline model does.
+- `slice_victim_replay` and `slice_victim_stale_park` pass on copies of the
+  design without the fixes of DR-24 and DR-25 (fix removals r01 and r02), so
+  they do not show those faults. The pipeline model does.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
 - A whole-cache maintenance op over 2,048 sets takes about 400,000 cycles,
