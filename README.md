@@ -158,8 +158,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   area or worst-stage figure exists. The line buffer is built from flops
   (36,864 bits), which inflates it. `make pnr`, coverage and formal in CI are
   not built.
-- Set recall data returned by agents (`OP_INV_SET_DATA`) is dropped, so a
-  dirty line held by an agent is lost in a set recall.
+- Set recall data (`OP_INV_SET_DATA`) is written to memory through writeback
+  entries that the recall reserves. Its slice case `slice_set_recall_data`
+  has not been run yet, and no top-level test drives a set recall, because no
+  port injects tag errors.
 - A double-bit error on a dirty victim cannot be tested from the ports,
   because no port injects array errors; it is covered only by `proto_corner`.
 - Error events are dropped, with a sticky overflow bit where one exists, when
