@@ -128,7 +128,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.957 | `make test TEST=perf_hit_throughput` |
 | Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
-| Two rogue agents, longest conforming request | 4,000 cycles | 1,071 cycles (test fails on another cause, see below) | `make test TEST=rogue_agents SEED=1` |
+| Two rogue agents, longest conforming request | 4,000 cycles | 1,068 cycles | `make test TEST=rogue_agents SEED=1` |
 | Slice timing at 333 MHz, ASAP7 slow corner | no negative slack | not obtained | `make synth` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
@@ -138,13 +138,6 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- Victim writeback order: a dirty victim that has a private owner is written
-  to memory at eviction and again after the owner's Data, and a dirty S victim
-  is written before its Inv-Acks arrive. The specification writes once, after
-  the answers. Memory ends with the right data because the victim tracker
-  keeps the line serialized, but the extra write is visible on AXI. Shown by
-  `slice_victim_recall_wb` and by `mesi_random`, `dr17_full_load_no_timeout`,
-  `model_victim_replay` and `rogue_agents`, which fail on it.
 - `dma_modes` and `reset_mid_traffic` fail: Data and DMA read data of a line
   written by DMA differ from the reference model. The cause has not been
   found.
