@@ -321,10 +321,12 @@ Bits    Field      Type Reset      Description
 Patrol Scrubber
 ===============
 
-Each slice has a patrol scrubber that reads one line (set and way) every
-INTERVAL cycles, in set and way order. An invalid way costs a pipeline slot
-but no data array read. A single-bit data error is corrected and written back
-and a double-bit error poisons the line.
+Each slice has a patrol scrubber that takes one step every INTERVAL cycles,
+in set and way order. A step reads the directory of the next set, or reads the
+data of one valid way of the set read last. Invalid ways and ways in a
+transient state are not visited, so a set with n valid ways takes n + 1 steps
+and an empty set takes one. A single-bit data error is corrected and written
+back and a double-bit error poisons the line.
 
 SCRUB_CTRL (0x00E0)
 -------------------
@@ -490,7 +492,10 @@ Counting Rule
 
 Status bits and counters see every event exactly once, however many events
 happen in one cycle and from however many ports, slices and units. A forward
-timeout is one event for each agent that it fences. Events are counted
+timeout is one event for each agent that it fences. A message that fails at
+ingress is one event, of the first failing check. One tag read or one data
+read of an operation is one event however many ways or words it corrects,
+and it has the class of a double error if any of them is uncorrectable. Events are counted
 without their records, because every port, egress queue and slice passes the
 number of events of each class on to the counters in every cycle. A counter
 and a status bit reflect an event no later than eight cycles after the cycle

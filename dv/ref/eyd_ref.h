@@ -41,7 +41,10 @@ enum eyd_cfg_item {
   EYD_CFG_SRC_PARTS = 0,
   EYD_CFG_FENCE     = 1,
   EYD_CFG_ROGUE     = 2,
-  EYD_CFG_ACK_TID   = 3
+  EYD_CFG_ACK_TID   = 3,
+  EYD_CFG_POISON    = 4,  /* value: line address whose data was made uncorrectable */
+  EYD_CFG_TAG_LOST  = 5,  /* value: line address whose directory entry was made unreadable */
+  EYD_CFG_LOSS_CLEAR = 6  /* index: slice or -1, value: set or -1 */
 };
 
 /* opcodes, as in eyd_pkg */
@@ -92,6 +95,11 @@ int         eyd_ref_config(int item, int index, uint64_t value);
 int         eyd_ref_final(void);
 int         eyd_ref_dir(uint64_t addr, int *state, int *owner, int *sharers, int *dirty, int *poison);
 int         eyd_ref_line(uint64_t addr, uint32_t *line);
+int         eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices);
+int         eyd_ref_maint_done(void);
+long long   eyd_ref_set_line(int slice, int set, int k);
+int         eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, int sharers,
+                              int dirty, int poison);
 int         eyd_ref_hypotheses(uint64_t addr);
 long        eyd_ref_rogue_dropped(void);
 const char *eyd_ref_error(void);
