@@ -168,8 +168,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see
   `syn/README.rst`). `make pnr`, coverage and formal in CI are not built.
 - Set recall data (`OP_INV_SET_DATA`) is written to memory through writeback
-  entries that the recall reserves. Its slice case `slice_set_recall_data`
-  has not been run yet.
+  entries that the recall reserves, shown at slice level only
+  (`slice_set_recall_data`). Inv-Set data beyond 16 lines in one recall, which
+  only a misbehaving agent sends, is dropped with ERR_UNEXPECTED, and a
+  misbehaving agent can write any line of the recalled set this way.
 - A flushed line whose write and its poisoned repeat both fail stays
   readable in the LLC: a later GetS is answered poisoned at hit latency with
   no AXI read, where the specification invalidates the line and re-reads it.
