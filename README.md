@@ -139,7 +139,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.957 | `make test TEST=perf_hit_throughput` |
 | Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
-| Two rogue agents, longest conforming request | 4,000 cycles | 1,101 cycles, before the writeback fix (test fails on another cause, see below) | `make test TEST=rogue_agents SEED=3` |
+| Two rogue agents, longest conforming request | 4,000 cycles | 1,068 cycles | `make test TEST=rogue_agents SEED=1` |
 | Slice timing at 333 MHz, ASAP7 slow corner | no negative slack | not obtained | `make synth` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
@@ -151,28 +151,34 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- `mesi_random` (seed 7), `rogue_agents` (seed 3) and
-  `dr17_full_load_no_timeout` stop on the writeback buffer checker
-  (`a_release_held`) in slice 0, a few cycles after the last Inv-Ack of a
-  dirty S victim while a second victim's write has just gone out. The
-  directed case `victim_dirty_s_two_acks` does not reproduce it.
+- `mesi_random_s2` to `_s7` and `rogue_agents_s2` to `_s5` are still listed
+  under the old victim writeback cause; they have not been run since the fix.
+- `fence_release_keeps_other_fenced` fails in the reference model, which
+  grants S to a GetS on a line whose owner is fenced. The block grants E, as
+  the specification states.
 - Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
   eqy run). m26 survives its new test `slice_dma_poison`. The fix removals
   r01 (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
   `slice_victim_stale_park`, so those tests still do not show their faults
   (see `dv/mutants/README.rst`).
-  m13 (`eyd_xbar`) is not run because its test, `mesi_random`, fails.
+  m13 (`eyd_xbar`) has not been run against `mesi_random`, which now passes.
 - `make synth` has produced no result yet, so no slack, area or worst-stage
   figure exists. The line buffer and the tracker payload now sit in macros;
   `make area` counts 1,073,652 unoptimized generic gates and 38,632
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see
   `syn/README.rst`). `make pnr`, coverage and formal in CI are not built.
-- Set recall data returned by agents (`OP_INV_SET_DATA`) is dropped, so a
-  dirty line held by an agent is lost in a set recall.
+- Set recall data (`OP_INV_SET_DATA`) is written to memory through writeback
+  entries that the recall reserves, shown at slice level only
+  (`slice_set_recall_data`). Inv-Set data beyond 16 lines in one recall, which
+  only a misbehaving agent sends, is dropped with ERR_UNEXPECTED, and a
+  misbehaving agent can write any line of the recalled set this way.
 - A flushed line whose write and its poisoned repeat both fail stays
   readable in the LLC: a later GetS is answered poisoned at hit latency with
   no AXI read, where the specification invalidates the line and re-reads it.
   Shown by `dr21_write_fails_twice`.
+- The reference model does not model set recalls (Inv-Set, Inv-Set data and
+  ack), so no top-level test with an agent holding lines can drive a double
+  bit tag error against it.
 - When an agent is fenced while one of its own requests is in flight, the
   reference model stops checking that line, because either outcome is
   allowed. The egress timeout tests also leave the error responses to the
