@@ -144,6 +144,8 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
 | Whole-cache flush of an idle block, four slices at once, command write to DONE | none stated | 5,712 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
+| Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
+| Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
 
 ## Known issues
 
@@ -190,7 +192,9 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   those faults. The pipeline model does.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
-- A whole-cache maintenance op over 2,048 sets takes about 400,000 cycles,
-  and lines installed in a set after the op has read it are not covered.
+- Lines installed in a set after a whole-cache maintenance op has read it
+  are not covered by the op. No test checks this case.
+- `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
+  (`build/dv/obj_full`) and is not run by CI.
 - Both streaming figures are exactly 0.500 lines per cycle; what bounds them
   was not analysed.
