@@ -23,7 +23,7 @@
 
 #define MAX_PEND     24
 #define MAX_POOL     32
-#define MAX_HYP      64
+#define MAX_HYP      512
 #define MAX_DEPTH    2
 #define MAX_LEVELS   8
 #define MAX_STATES   512
@@ -142,6 +142,7 @@ typedef struct {
   uint8_t  stream;
   uint8_t  coherent;
   uint32_t nlines;
+  uint32_t issued;  /* lines handed to their slices so far */
   uint32_t beats_needed;
   uint32_t beats_got;
   uint64_t addr;
@@ -188,6 +189,22 @@ static int       g_overflow;
 /* home tracker IDs seen on forwards, by slice tracker and agent */
 static uint64_t  g_fwd_line[256][EYD_NUM_AGENTS];
 static uint8_t   g_fwd_valid[256][EYD_NUM_AGENTS];
+
+/* set recalls announced by the testbench after a double-bit tag error */
+#define MAX_RECALLS  8
+#define MAX_SETS     2048
+typedef struct {
+  int      used;
+  int      slice;
+  int      set;
+  int      started;     /* first Inv-Set seen: lost lines wiped, loss flag set */
+  uint16_t waiting;     /* agents sent an Inv-Set and not yet acked */
+  int      nlost;
+  uint64_t lost[16];
+} recall_t;
+
+static recall_t  g_recall[MAX_RECALLS];
+static uint8_t   g_set_loss[EYD_NUM_SLICES][MAX_SETS];
 
 /* requester tags, by agent and tag */
 static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
@@ -365,7 +382,7 @@ static int finish(hyp_t *h, line_t *l) {
     memcpy(h->data, a->buf, EYD_LINE_BYTES);
     h->poison = a->got_poison;
     h->dirty = 0;
-    if (l->lost) {
+    if (l->lost || g_set_loss[slice_of(l->line << 6)][l->line & (uint64_t)(g_sets - 1)]) {
       h->poison = 1;
       h->dirty = 1;
     }
@@ -774,7 +791,7 @@ static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index,
 
 /* states reachable by serving, unseen, requests that needed nobody */
 static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
-  int *plain = (int *)calloc(MAX_STATES, sizeof(int));   /* predecessors other than DMA writes */
+  int *plain = (int *)calloc(MAX_STATES, sizeof(int));   /* predecessors other than DMA lines */
   int  first = 0;
   hyp_t root = *h;
 
@@ -784,15 +801,17 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
     for (int si = first; si < last; si++) {
       for (int i = 0; i < all->v[si].npend; i++) {
         txn_t t = all->v[si].pend[i];
-        int dma_write = t.kind == K_DMA_WR;
+        /* A DMA read is not counted either, because its data may wait in the
+         * port's reorder buffer behind earlier lines of its burst. */
+        int dma_line = t.kind == K_DMA_WR || t.kind == K_DMA_RD;
         if (!first_of_key(&all->v[si], i) || !input_free(&all->v[si], &t)) continue;
-        if (!dma_write && plain[si] >= MAX_DEPTH) continue;
+        if (!dma_line && plain[si] >= MAX_DEPTH) continue;
         if (all->n >= MAX_STATES) break;
         hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
         *n = all->v[si];
         pend_del(n, i);
         if (start(n, l, &t) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
-          plain[all->n - 1] = plain[si] + !dma_write;
+          plain[all->n - 1] = plain[si] + !dma_line;
         free(n);
       }
 
@@ -963,11 +982,18 @@ static burst_t *find_burst(int port, int tid) {
   return NULL;
 }
 
+/* A line of a write burst is handed to its slice as soon as every beat that
+ * covers it has been taken, so it may be ordered before the burst ends. A read
+ * burst hands over every line at its header. */
 static int issue_burst_lines(burst_t *b) {
   uint64_t first = b->addr >> 6;
   uint64_t last = (b->addr + b->length - 1) >> 6;
+  uint64_t end = b->addr + b->length;
+  uint64_t have = b->write ? (b->addr & ~31ull) + 32ull * b->beats_got : end;
   b->nlines = (uint32_t)(last - first + 1);
-  for (uint64_t ln = first; ln <= last; ln++) {
+  for (uint64_t ln = first + b->issued; ln <= last; ln++) {
+    uint64_t line_end = (ln + 1) << 6;
+    if ((line_end < end ? line_end : end) > have) break;
     uint32_t k = (uint32_t)(ln - first);
     txn_t t;
     memset(&t, 0, sizeof t);
@@ -979,7 +1005,7 @@ static int issue_burst_lines(burst_t *b) {
     t.id = g_next_id++;
     for (int byte = 0; byte < EYD_LINE_BYTES; byte++) {
       uint64_t a = (ln << 6) + (uint64_t)byte;
-      if (a >= b->addr && a < b->addr + b->length) {
+      if (a >= b->addr && a < end) {
         t.mask |= 1ull << byte;
         if (b->write) t.data[byte] = b->bytes[a - (b->addr & ~31ull)];
       }
@@ -987,10 +1013,13 @@ static int issue_burst_lines(burst_t *b) {
     t.full = t.mask == ~0ull;
     b->lines[k] = ln;
     b->ids[k] = t.id;
+    b->issued++;
     if (add_pending(find_line(ln, 1), &t)) return 1;
   }
-  free(b->bytes);
-  b->bytes = NULL;
+  if (b->issued == b->nlines) {
+    free(b->bytes);
+    b->bytes = NULL;
+  }
   return 0;
 }
 
@@ -1092,9 +1121,85 @@ int eyd_ref_dma_beat(int port, const uint32_t *beat) {
   burst_t *b = &g_burst[slot];
   for (int k = 0; k < 32; k++) b->bytes[b->beats_got * 32 + k] = (uint8_t)(beat[k >> 2] >> (8 * (k & 3)));
   b->beats_got++;
-  if (b->beats_got < b->beats_needed) return 0;
-  g_dma_open[port] = -1;
+  if (b->beats_got == b->beats_needed) g_dma_open[port] = -1;
   return issue_burst_lines(b);
+}
+
+/* ==========================================================================
+ * Set recall
+ * ========================================================================== */
+
+static recall_t *find_recall(int slice, int set) {
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].slice == slice && g_recall[i].set == set) return &g_recall[i];
+  return NULL;
+}
+
+/* The lines of the unreadable ways leave the LLC when the Inv-Set goes out,
+ * and the set loss flag poisons every later fill of the set. */
+static int inv_set_out(int agent, int tid, int slice, int set) {
+  if (((tid >> 6) & 3) != slice)
+    return fail("Inv-Set to agent %d names slice %d, its tracker 0x%02x is of slice %d", agent,
+                slice, tid, (tid >> 6) & 3);
+  recall_t *r = find_recall(slice, set);
+  if (!r) return fail("Inv-Set to agent %d for slice %d set %d, which has no unreadable entry",
+                      agent, slice, set);
+  if (!r->started) {
+    r->started = 1;
+    g_set_loss[slice][set] = 1;
+    for (int k = 0; k < r->nlost; k++) {
+      line_t *l = find_line(r->lost[k], 1);
+      for (int i = 0; i < l->nhyp; i++) {
+        hyp_t *h = &l->hyp[i];
+        if (h->act.on)
+          return fail("Inv-Set for line 0x%010llx while a transaction of it is live",
+                      (unsigned long long)(r->lost[k] << 6));
+        h->state = EYD_DIR_I;
+        h->owner = 0;
+        h->sharers = 0;
+        h->dirty = 0;
+        h->poison = 0;
+      }
+    }
+  }
+  if ((r->waiting >> agent) & 1) return fail("second Inv-Set to agent %d for slice %d set %d",
+                                             agent, slice, set);
+  r->waiting |= (uint16_t)(1u << agent);
+  return 0;
+}
+
+/* Inv-Set data goes to memory with its poison flag; the ack ends the agent's part */
+static int inv_set_answer(int agent, int opcode, int tid, uint64_t addr, int poison,
+                          const uint32_t *line) {
+  recall_t *r = NULL;
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].started && g_recall[i].slice == ((tid >> 6) & 3) &&
+        ((g_recall[i].waiting >> agent) & 1))
+      r = &g_recall[i];
+  if (!r) {
+    if ((g_rogue >> agent) & 1) {
+      g_rogue_dropped++;
+      return 0;
+    }
+    return fail("agent %d Inv-Set %s tid 0x%02x answers no Inv-Set sent to it", agent,
+                opcode == EYD_OP_INV_SET_DATA ? "data" : "ack", tid);
+  }
+  if (opcode == EYD_OP_INV_SET_ACK) {
+    r->waiting &= (uint16_t)~(1u << agent);
+    if (!r->waiting) memset(r, 0, sizeof *r);
+    return 0;
+  }
+  uint64_t ln = addr >> 6;
+  if (slice_of(addr) != r->slice || (int)(ln & (uint64_t)(g_sets - 1)) != r->set)
+    return fail("agent %d Inv-Set data for line 0x%010llx outside slice %d set %d", agent,
+                (unsigned long long)addr, r->slice, r->set);
+  uint8_t data[EYD_LINE_BYTES];
+  line_bytes(line, data);
+  line_t *l = find_line(ln, 1);
+  for (int i = 0; i < l->nhyp; i++)
+    if (!pool_add(&l->hyp[i], X_AW, 0, 0, 0, poison, 1, data, 0))
+      return fail("model limit: expected message pool full");
+  return 0;
 }
 
 /* ==========================================================================
@@ -1170,6 +1275,10 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
   switch (plane) {
   case EYD_PLANE_RSP_IN:
     if (reserved_set(hdr) || (addr & 63)) return 0;
+    if (opcode == EYD_OP_INV_SET_DATA || opcode == EYD_OP_INV_SET_ACK) {
+      if (source != port || ((g_fence >> port) & 1)) return 0;
+      return inv_set_answer(port, opcode, o.tid, addr, o.poison, line);
+    }
     if (opcode != EYD_OP_INV_ACK && opcode != EYD_OP_DATA) {
       if ((g_rogue >> port) & 1) return 0;
       return fail("agent %d response opcode 0x%02x not modelled", port, opcode);
@@ -1191,6 +1300,8 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
   case EYD_PLANE_FWD_OUT:
     /* a fenced agent's forward queue may still drain what it held */
     if ((g_fence >> port) & 1) return 0;
+    if (opcode == EYD_OP_INV_SET)
+      return inv_set_out(port, o.tid, (int)bits(hdr, 88, 2), (int)bits(hdr, 90, 11));
     switch (opcode) {
     case EYD_OP_FWD_GETS: o.kind = X_FWD_GETS; break;
     case EYD_OP_FWD_GETM: o.kind = X_FWD_GETM; break;
@@ -1336,6 +1447,8 @@ void eyd_ref_init(int sets) {
   g_rogue = 0;
   g_rogue_dropped = 0;
   g_sets = sets;
+  memset(g_recall, 0, sizeof g_recall);
+  memset(g_set_loss, 0, sizeof g_set_loss);
   g_err[0] = 0;
   g_requests = g_checks = g_max_hyp = 0;
   g_overflow = 0;
@@ -1362,6 +1475,8 @@ void eyd_ref_reset(void) {
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
+  memset(g_recall, 0, sizeof g_recall);
+  memset(g_set_loss, 0, sizeof g_set_loss);
   g_fence = 0;
 }
 
@@ -1448,6 +1563,42 @@ int eyd_ref_config(int item, int index, uint64_t value) {
   case EYD_CFG_ACK_TID:
     g_ack_any_tid = value != 0;
     return 0;
+  case EYD_CFG_POISON: {
+    /* an uncorrectable data error poisons the line when it is next read */
+    line_t *l = find_line(value >> 6, 1);
+    int present = 0;
+    for (int i = 0; i < l->nhyp; i++)
+      if (l->hyp[i].state != EYD_DIR_I) {
+        l->hyp[i].poison = 1;
+        present = 1;
+      }
+    if (!present && !l->ignored)
+      return fail("data error injected into line 0x%010llx, which is not in the LLC",
+                  (unsigned long long)value);
+    return 0;
+  }
+  case EYD_CFG_TAG_LOST: {
+    int slice = slice_of(value);
+    int set = (int)((value >> 6) & (uint64_t)(g_sets - 1));
+    recall_t *r = find_recall(slice, set);
+    for (int i = 0; !r && i < MAX_RECALLS; i++)
+      if (!g_recall[i].used) {
+        r = &g_recall[i];
+        r->used = 1;
+        r->slice = slice;
+        r->set = set;
+      }
+    if (!r || r->nlost >= 16) return fail("model limit: too many unreadable directory entries");
+    if (r->started) return fail("directory entry made unreadable during a recall of its set");
+    r->lost[r->nlost++] = value >> 6;
+    return 0;
+  }
+  case EYD_CFG_LOSS_CLEAR:
+    for (int sl = 0; sl < EYD_NUM_SLICES; sl++)
+      for (int st = 0; st < g_sets && st < MAX_SETS; st++)
+        if ((index < 0 || index == sl) && ((int64_t)value < 0 || (uint64_t)st == value))
+          g_set_loss[sl][st] = 0;
+    return 0;
   }
   return fail("unknown configuration item %d", item);
 }
@@ -1475,6 +1626,10 @@ int eyd_ref_final(void) {
     if (g_burst[i].used)
       return fail("DMA burst on port %d tag 0x%02x never completed", g_burst[i].port,
                   g_burst[i].tid);
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].waiting)
+      return fail("recall of slice %d set %d still waits for Inv-Set acks of agents 0x%03x",
+                  g_recall[i].slice, g_recall[i].set, g_recall[i].waiting);
   for (int p = 0; p < EYD_NUM_DMA; p++)
     for (int t = 0; t < 256; t++)
       if (g_dma_err[p][t])
