@@ -464,18 +464,14 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
   memset(a, 0, sizeof *a);
   a->t = *t;
 
-  /* an owner fenced earlier is a lost copy when the line is next used, and
-   * the operation then runs as on V */
+  /* an owner fenced earlier is a lost copy when the line is next used */
   int owner_fenced = owner_state && ((g_fence >> h->owner) & 1);
   if (owner_fenced && h->owner != r &&
       (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT || t->kind == K_FLUSH ||
        t->kind == K_INVAL || ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
-    h->state = EYD_DIR_V;
-    h->owner = 0;
-    h->dirty = 1;
-    h->poison = 1;
-    s = EYD_DIR_V;
-    owner_state = 0;
+    a->on = 1;
+    a->lost = 1;
+    return finish(h, l);
   }
 
   switch (t->kind) {
@@ -630,11 +626,6 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
 /* a transaction that completes without waiting for anyone */
 static int input_free(const hyp_t *h, const txn_t *t) {
   int s = h->state;
-
-  /* a request meeting a fenced owner runs as on V */
-  if ((s == EYD_DIR_E || s == EYD_DIR_M) && ((g_fence >> h->owner) & 1) && h->owner != t->src &&
-      (t->kind == K_GETS || t->kind == K_GETM))
-    s = EYD_DIR_V;
   switch (t->kind) {
   case K_PUTS:
   case K_PUTM:
