@@ -111,26 +111,33 @@ OpenROAD-flow-scripts with the ASAP7 platform.
 
 ## Features
 
-The following table lists each unit and what its own tests show. A unit test
-checks the unit alone against expected values computed in its testbench.
+The following table lists each unit and the tests that show it. A unit test
+checks the unit alone against expected values computed in its testbench. A
+top-level test runs through the ports of `eyd_llc` against the reference
+model.
 
 | Unit | State | Shown by |
 | --- | --- | --- |
 | Shared package, interfaces, register header | complete | `regs_header` |
 | Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner` |
-| Maintenance sequencer and patrol scrub | built | `proto_maint` |
-| Tracker file and line buffer | built | `trk_unit`, `make formal` |
+| Maintenance sequencer, release sweep and patrol scrub | built | `proto_maint`, `slice_maint_flush` |
+| Tracker file, line buffer RAM, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `make formal` |
 | Data array, writeback buffer, lost-line table, AXI master, fill path | built | `mem_*` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` |
+| Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
-| Whole block `eyd_llc` | elaborates, runs directed and random traffic | `top_llc`, `top_llc_traffic`, the tests of `dv/tests` |
-| Reference model, L2 agent, DMA master, AXI memory model | built | `ref_model_selftest` |
+| Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
+| Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
+| Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
+| Array errors through the ports (tag and data RAM models flipped by the testbench) | built, six tests fail | `ecc_*`, `dr23_tag_error_dirty_reread` |
+| Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
+| Reference model, L2 agent, DMA master, AXI memory model, RAM error injection | built | `ref_model_selftest` |
 | Rogue agent modes of the L2 agent model | built | `rogue_agents` |
 
 ## Measured results
 
 Each figure below names the make target that measured it, with SEED=1 and
-256 sets per slice. Targets are the requirements' figures.
+256 sets per slice unless stated. Targets are the requirements' figures.
 
 | Measurement | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -139,7 +146,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.957 | `make test TEST=perf_hit_throughput` |
 | Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
-| Two rogue agents, longest conforming request | 4,000 cycles | 1,068 cycles | `make test TEST=rogue_agents SEED=1` |
+| Two rogue agents, longest conforming request | 4,000 cycles | 1,047 cycles | `make test TEST=rogue_agents SEED=3` |
 | Slice timing at 333 MHz, ASAP7 slow corner | no negative slack | not obtained | `make synth` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
@@ -147,47 +154,70 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
+| `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 19.7 minutes wall, 137 CPU-minutes | `bash .ci/run` |
 
 ## Known issues
 
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- `mesi_random_s2` to `_s7` and `rogue_agents_s2` to `_s5` are still listed
-  under the old victim writeback cause; they have not been run since the fix.
-- `fence_release_keeps_other_fenced` fails in the reference model, which
-  grants S to a GetS on a line whose owner is fenced. The block grants E, as
-  the specification states.
-- Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
-  eqy run). m26 survives its new test `slice_dma_poison`. The fix removals
-  r01 (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
-  `slice_victim_stale_park`, so those tests still do not show their faults
-  (see `dv/mutants/README.rst`).
-  m13 (`eyd_xbar`) has not been run against `mesi_random`, which now passes.
-- `make synth` has produced no result yet, so no slack, area or worst-stage
-  figure exists. The line buffer and the tracker payload now sit in macros;
-  `make area` counts 1,073,652 unoptimized generic gates and 38,632
-  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see
-  `syn/README.rst`). `make pnr`, coverage and formal in CI are not built.
-- Set recall data (`OP_INV_SET_DATA`) is written to memory through writeback
-  entries that the recall reserves, shown at slice level only
-  (`slice_set_recall_data`). Inv-Set data beyond 16 lines in one recall, which
-  only a misbehaving agent sends, is dropped with ERR_UNEXPECTED, and a
-  misbehaving agent can write any line of the recalled set this way.
+- Data error records put the SECDED word index in syndrome bits 11:8, where
+  the way belongs, instead of 14:12 (`ecc_data_single_hit`,
+  `ecc_data_double_hit`, `ecc_scrub_latent`). The correction and poison
+  outcomes of these tests are right.
+- A double-bit error on a dirty victim is logged with the address of the
+  miss that evicted it, not the victim's (`ecc_dirty_victim_double`). The
+  victim is written with `wuser` poison and reads back poisoned, as
+  specified.
+- A partial DMA write over a line poisoned by a double-bit data error is
+  acknowledged clean and the line then reads unpoisoned with zero data, and
+  a full DMA write over it is acknowledged poisoned (`ecc_dma_poison`). This
+  is silent data corruption.
+- ERR_TAG_DOUBLE and ERR_SET_LOSS records carry an operation's line address
+  instead of the set index at bits 16:6 (`dr23_tag_error_dirty_reread`). The
+  set recall itself, the Inv-Set data written to memory and the loss flag
+  behave as specified in that test.
 - A flushed line whose write and its poisoned repeat both fail stays
   readable in the LLC: a later GetS is answered poisoned at hit latency with
-  no AXI read, where the specification invalidates the line and re-reads it.
-  Shown by `dr21_write_fails_twice`.
-- The reference model does not model set recalls (Inv-Set, Inv-Set data and
-  ack), so no top-level test with an agent holding lines can drive a double
-  bit tag error against it.
+  no AXI read, where the specification invalidates the line and re-reads it
+  (`dr21_write_fails_twice`).
+- `mem_wb_order` fails. The writeback buffer now marks an older entry of a
+  line stale when a newer entry of that line is queued to write, not when it
+  is allocated, so an older entry whose data arrives after the newer entry's
+  is written last. In the slice, data of two entries of one line is believed
+  to arrive in allocation order, because a victim's held entry keeps its
+  line at the head of the chain, but this was not shown.
+- `fence_release_keeps_other_fenced` fails in the reference model, which
+  answers a GetS to a line whose owner is fenced with a poisoned Data(S),
+  where the block and the specification grant E. A model change that granted
+  E made `rogue_agents` fail at seeds 1, 2 and 4, where the block orders the
+  GetS before the fence reaches its slice and completes it as a poisoned
+  Data(S), which the specification also allows. The model does not yet keep
+  both outcomes open.
+- Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
+  eqy run). m26 survives its test `slice_dma_poison`. The fix removals r01
+  (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
+  `slice_victim_stale_park`, so those tests do not show their faults; the
+  pipeline model does (see `dv/mutants/README.rst`). m13 (`eyd_xbar`) has not
+  been run against `mesi_random`.
+- `make synth` has produced no result, so no slack, area or worst-stage
+  figure exists. The flow's ABC mapping of the flat Sets=256 slice was still
+  running after more than two hours. The line buffer and the tracker payload
+  now sit in macros; `make area` counts 1,138,856 unoptimized generic gates
+  and 38,639 flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457
+  (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
+  built.
+- `make test` takes 19.7 minutes on 8 cores, against an aim of ten. The two
+  testbench builds of the whole block take about 19 minutes each when they
+  run beside the other builds.
+- Inv-Set data beyond 16 lines in one recall, which only a misbehaving agent
+  sends, is dropped with ERR_UNEXPECTED, and a misbehaving agent can write
+  any line of the recalled set this way.
 - When an agent is fenced while one of its own requests is in flight, the
   reference model stops checking that line, because either outcome is
   allowed. The egress timeout tests also leave the error responses to the
   fenced agent unchecked, because the testbench learns of the fence a few
   cycles after the block.
-- A double-bit error on a dirty victim cannot be tested from the ports,
-  because no port injects array errors; it is covered only by `proto_corner`.
 - Error counters are exact, but log records are not all kept: each source
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
@@ -196,9 +226,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   full-mask DMA write miss over a dirty victim reads memory and merges.
 - `make formal` is a bounded check of depth 15 in a restricted environment
   (no stalls, victims, fences or timeouts driven). It is not in CI.
-- `slice_victim_replay` and `slice_victim_stale_park` pass on copies of the
-  design without the fixes of DR-24 and DR-25 (fix removals r01 and r02), so
-  they do not show those faults. The pipeline model does.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
 - Lines installed in a set after a whole-cache maintenance op has read it
