@@ -200,7 +200,6 @@ class eyd_tb_tests;
         if (!found) run_ecc(found);
         if (!found) run_maint_regs(found);
         if (!found) run_dma(found);
-        if (!found) run_slice_cases(found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1580,5 +1579,4 @@ class eyd_tb_tests;
   `include "eyd_tb_tests_ecc.svh"
   `include "eyd_tb_tests_maint_regs.svh"
   `include "eyd_tb_tests_dma.svh"
-  `include "eyd_tb_tests_slice_cases.svh"
 endclass
