@@ -307,7 +307,8 @@ module slice_tb;
       end
 
       if (dma_rsp_valid && dma_rsp_ready) begin
-        if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict", "slice_dma_poison"})
+        if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict",
+                              "slice_dma_poison", "slice_buf_parity_poison"})
           dma_rsp_q.push_back(dma_rsp_msg);
         else fail("unexpected DMA response");
       end
@@ -316,6 +317,10 @@ module slice_tb;
         if (axi_err_on && (err_ev.cls == ERR_AXI_READ) &&
             (err_ev.addr[AddrW-1:LineOffW] == u_mem.err_line)) begin
           axi_err_events++;
+        end else if ((test_name inside {"slice_dma_poison", "slice_buf_parity_poison"}) &&
+                     (err_ev.cls == ERR_BUF_PARITY) &&
+                     (err_ev.addr[AddrW-1:LineOffW] == buf_err_line)) begin
+          buf_err_events++;
         end else if ((test_name == "slice_set_recall_data") &&
                      (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
           if (err_ev.cls == ERR_SET_LOSS) set_loss_events++;
@@ -437,6 +442,20 @@ module slice_tb;
   int unsigned axi_err_events;
   int unsigned tag_double_events;
   int unsigned set_loss_events;
+  int unsigned buf_err_events;
+
+  // array writes of the set of buf_err_line, and how many were poisoned
+  logic [LineAddrW-1:0] buf_err_line;
+  int unsigned          buf_line_writes;
+  int unsigned          buf_line_poisoned;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_data_if.pipe_valid && u_dut.u_data_if.pipe_write &&
+        (u_dut.u_data_if.pipe_set[7:0] == buf_err_line[7:0])) begin
+      buf_line_writes++;
+      if (u_dut.u_data_if.pipe_wpoison) buf_line_poisoned++;
+    end
+  end
   int unsigned stall_cycles;
   int unsigned set_bypasses;
 
@@ -1070,6 +1089,71 @@ module slice_tb;
     idle(50);
     if (axi_err_events != 1)
       fail($sformatf("%0d AXI read error events, expected 1", axi_err_events));
+
+    // a clean fill merged under a bad line buffer group
+    buf_parity_write();
+    if (buf_line_writes != 1)
+      fail($sformatf("buf_parity: %0d array writes of the merged line, expected 1",
+                     buf_line_writes));
+    else if (buf_line_poisoned != 1) fail("buf_parity: merged line written without poison");
+  endtask
+
+  // A masked DMA write misses on a line whose memory read is clean, but one
+  // whole group of the write fails parity in the line buffer. One
+  // ERR_BUF_PARITY is expected.
+  localparam logic [AddrW-1:0] LineBufParity = AddrW'({26'd51, 8'd92, 6'd0});
+  localparam logic [AddrW-1:0] LineBufParityOther = AddrW'({26'd52, 8'd92, 6'd0});
+
+  task automatic buf_parity_write();
+    dma_line_t        msg;
+    logic [LineW-1:0] data;
+    int unsigned      waited;
+    buf_err_line  = line_of(LineBufParity);
+    data          = agent_line(buf_err_line, 10);
+    msg           = '0;
+    msg.write     = 1'b1;
+    msg.coherent  = 1'b1;
+    msg.port      = 2'd1;
+    msg.slot      = DmaSlotW'(10);
+    msg.part      = 3'd1;
+    msg.line      = buf_err_line;
+    msg.mask      = 64'h0000_0000_0000_0ff0;
+    msg.data      = data;
+    msg.parity    = line_parity(data);
+    msg.parity[2] = !msg.parity[2];
+    dma_send(msg);
+    waited = 0;
+    while (dma_rsp_q.size() == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (dma_rsp_q.size() == 0) fail("buf_parity: no DMA write ack");
+    else void'(dma_rsp_q.pop_front());
+    idle(20);
+    $display("[%0d] buf_parity: %0d array writes of set %0d, %0d poisoned, %0d parity events",
+             cycle, buf_line_writes, buf_err_line[7:0], buf_line_poisoned, buf_err_events);
+    if (buf_err_events != 1)
+      fail($sformatf("buf_parity: %0d ERR_BUF_PARITY events, expected 1", buf_err_events));
+  endtask
+
+  // The line is then read back and evicted. Both must carry the poison.
+  task automatic run_buf_parity_poison();
+    int unsigned latency;
+    int unsigned waited;
+    buf_parity_write();
+    get("buf_parity_read", 0, OP_GETS, 3'd1, LineBufParity, GRANT_E, latency, 1);
+    put_s("buf_parity_puts", 0, LineBufParity);
+    get("buf_parity_evict", 1, OP_GETS, 3'd1, LineBufParityOther, GRANT_E, latency);
+    waited = 0;
+    while (u_mem.write_count(line_of(LineBufParity)) == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (u_mem.write_count(line_of(LineBufParity)) != 1)
+      fail($sformatf("buf_parity: %0d writes of the evicted line, expected 1",
+                     u_mem.write_count(line_of(LineBufParity))));
+    else if (!u_mem.peek_poison(line_of(LineBufParity)))
+      fail("buf_parity: evicted line written without poison");
   endtask
 
   // Line flushes of a range, run through the maintenance port
@@ -1336,6 +1420,10 @@ module slice_tb;
     stall_cycles   = 0;
     set_bypasses   = 0;
     axi_err_events = 0;
+    buf_err_events = 0;
+    buf_err_line   = '1;
+    buf_line_writes   = 0;
+    buf_line_poisoned = 0;
     next_tid       = 8'h10;
     answers_sent   = 0;
     fast_answers   = 0;
@@ -1370,6 +1458,8 @@ module slice_tb;
       run_dma_poison();
     end else if (test_name == "slice_maint_flush") begin
       run_maint_flush();
+    end else if (test_name == "slice_buf_parity_poison") begin
+      run_buf_parity_poison();
     end else if (axi_err_on) begin
       // a read error poisons the fill, and the line stays poisoned in the LLC
       get("gets_slverr", 0, OP_GETS, '0, {u_mem.err_line, 6'd0}, GRANT_E, latency, 1);
@@ -1413,6 +1503,7 @@ module slice_tb;
         (test_name != "slice_dma_shared") && (test_name != "slice_dma_evict") &&
         (test_name != "slice_victim_recall_wb") && (test_name != "slice_set_recall_data") &&
         (test_name != "slice_maint_flush") &&
+        (test_name != "slice_buf_parity_poison") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end
