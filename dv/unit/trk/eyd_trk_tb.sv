@@ -91,6 +91,7 @@ module eyd_trk_tb;
   bit                        m_maskk     [NumTrackers];
   bit                        m_tmo       [NumTrackers];
   bit        [NumAgents-1:0] m_tmo_agents[NumTrackers];
+  bit                        m_vic       [NumTrackers];
   bit        [          7:0] m_lb        [NumTrackers] [LineBytes];
   bit                        m_lbk       [NumTrackers] [LineBytes];
   bit                        m_lbf       [NumTrackers] [LineBytes];
@@ -202,6 +203,7 @@ module eyd_trk_tb;
   int cov_ack, cov_data, cov_data_masked, cov_set_ack, cov_timeout, cov_fence_missing;
   int cov_clean_cmpl, cov_set_wake, cov_set_now, cov_res_wake, cov_res_now, cov_head_wait;
   int cov_chain_wake, cov_wake_stall, cov_two_free, cov_err_stall, cov_bad_parity, cov_err_drop;
+  int cov_query_hit, cov_query_retiring, cov_query_own;
   int cov_unexp[NumUnexpected];
 
   // ==========================================================================
@@ -297,6 +299,7 @@ module eyd_trk_tb;
       m_li[t]    = 0;
       m_mask[t]  = '0;
       m_maskk[t] = 1'b0;
+      m_vic[t]   = 1'b0;
       for (int b = 0; b < LineBytes; b++) m_lbk[t][b] = 1'b0;
     end
     for (int k = 0; k < NumLines; k++) chain[k].delete();
@@ -472,7 +475,8 @@ module eyd_trk_tb;
     end
     if (t >= NumReqTrk) res_ev[RES_VICTIM_TRK] = 1'b1;
     chain_remove(t);
-    m_st[t] = M_FREE;
+    m_st[t]  = M_FREE;
+    m_vic[t] = 1'b0;
   endfunction
 
   function automatic err_event_t unexpected_event(msg_t m);
@@ -551,6 +555,82 @@ module eyd_trk_tb;
     return cycle + ((cfg.fwd_timeout == 0) ? 1 : int'(cfg.fwd_timeout));
   endfunction
 
+  // ==========================================================================
+  // Victim lookup of the op in P
+  // ==========================================================================
+
+  function automatic bit retiring_now(int t);
+    return (p_upd_valid && (p_upd_action == TRK_RETIRE) && (p_upd_id == t))
+           || (p_fill_valid && (p_fill_id == t));
+  endfunction
+
+  // The lookup draws from a stream of its own, so that adding it left the
+  // stimulus of every other input as it was for a given seed.
+  int query_seed;
+
+  function automatic int query_rnd(int n);
+    return (n <= 1) ? 0 : int'($unsigned($random(query_seed)) % n);
+  endfunction
+
+  function automatic bit query_chance(int per_mille);
+    return query_rnd(1000) < per_mille;
+  endfunction
+
+  // Mostly the line of a victim tracker, and most often of one that retires
+  // in this cycle, since a retiring victim must no longer be seen.
+  task automatic drive_vic_query();
+    int                   victims[$];
+    int                   target;
+    logic [LineAddrW-1:0] line;
+    target = -1;
+    for (int t = NumReqTrk; t < NumTrackers; t++) begin
+      if ((m_st[t] != M_FREE) && m_vic[t]) victims.push_back(t);
+    end
+    if (p_upd_valid && (p_upd_action == TRK_RETIRE) && m_vic[p_upd_id] && query_chance(800)) begin
+      target = p_upd_id;
+    end else if ((victims.size() != 0) && query_chance(600)) begin
+      target = victims[query_rnd(victims.size())];
+    end else if (p_vic_valid && query_chance(500)) begin
+      target = p_vic_id;
+    end
+    if (target < 0) line = lines[query_rnd(NumLines)];
+    else if (target == p_vic_id && p_vic_valid && m_st[target] == M_FREE) line = p_vic_op.line;
+    else line = m_op[target].line;
+    trk.vic_query_line      = line;
+    trk.vic_query_trk_valid = query_chance(600);
+    trk.vic_query_trk       = ((target >= 0) && query_chance(250)) ? TrkW'(target)
+                                                                    : TrkW'(query_rnd(NumTrackers));
+  endtask
+
+  // Live victim trackers and the one taken in the cycle before count, except
+  // the asking op's own tracker and a victim retiring in this cycle.
+  task automatic check_vic_query();
+    bit want;
+    bit own;
+    bit retiring;
+    want     = 1'b0;
+    own      = 1'b0;
+    retiring = 1'b0;
+    if (p_vic_valid && (p_vic_op.line == trk.vic_query_line)) begin
+      if (trk.vic_query_trk_valid && (int'(trk.vic_query_trk) == p_vic_id)) own = 1'b1;
+      else want = 1'b1;
+    end
+    for (int t = NumReqTrk; t < NumTrackers; t++) begin
+      if ((m_st[t] != M_FREE) && m_vic[t] && (m_op[t].line == trk.vic_query_line)) begin
+        if (retiring_now(t)) retiring = 1'b1;
+        else if (trk.vic_query_trk_valid && (int'(trk.vic_query_trk) == t)) own = 1'b1;
+        else want = 1'b1;
+      end
+    end
+    if (trk.vic_query_hit != want) begin
+      fail($sformatf("vic_query_hit %0b for line %h, model %0b%s", trk.vic_query_hit,
+                     trk.vic_query_line, want, retiring ? " (victim retiring)" : ""));
+    end
+    if (want) cov_query_hit++;
+    if (retiring && !want) cov_query_retiring++;
+    if (own && !want) cov_query_own++;
+  endtask
+
   task automatic model_step();
     bit [NumAgents-1:0] fence_c;
     bit [NumAgents-1:0] fence_next;
@@ -596,6 +676,7 @@ module eyd_trk_tb;
     end
 
     check_outputs();
+    check_vic_query();
 
     cq_any    = 1'b0;
     queue_any = 1'b0;
@@ -700,6 +781,7 @@ module eyd_trk_tb;
         chain[k].push_front(v);
       end
       m_st[v]     = M_WAIT;
+      m_vic[v]    = 1'b1;
       m_op[v]     = p_vic_op;
       m_li[v]     = k;
       m_masked[v] = 1'b0;
@@ -1273,6 +1355,8 @@ module eyd_trk_tb;
       end
     end
 
+    drive_vic_query();
+
     // victim taken in P
     if (!drain && trk.vic_avail && chance(150)) begin
       int k;
@@ -1455,6 +1539,7 @@ module eyd_trk_tb;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
     if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
     void'($urandom(seed));
+    query_seed = seed;
 
     for (int k = 0; k < NumPoolSets; k++) pool_sets[k] = SetW'((k * 293 + 3) % Sets);
     for (int k = 0; k < NumLines; k++) begin
@@ -1532,14 +1617,18 @@ module eyd_trk_tb;
       if (cov_two_free == 0) missing = {missing, " two_frees"};
       if (cov_err_stall == 0) missing = {missing, " err_stall"};
       if (cov_bad_parity == 0) missing = {missing, " bad_parity"};
+      if (cov_query_hit == 0) missing = {missing, " victim_query"};
+      if (cov_query_retiring == 0) missing = {missing, " victim_query_retiring"};
+      if (cov_query_own == 0) missing = {missing, " victim_query_own"};
       for (int i = 0; i < NumUnexpected; i++) begin
         if (cov_unexp[i] == 0) missing = {missing, $sformatf(" unexpected_%0d", i)};
       end
       $display(
-          "coverage: err_drop %0d alloc %0d chained %0d dup %0d quota %0d victim %0d/%0d/%0d ack %0d data %0d/%0d timeout %0d fence %0d set %0d/%0d res %0d/%0d head %0d unexpected %0d %0d %0d %0d %0d %0d %0d %0d",
+          "coverage: err_drop %0d alloc %0d chained %0d dup %0d quota %0d victim %0d/%0d/%0d ack %0d data %0d/%0d timeout %0d fence %0d set %0d/%0d res %0d/%0d head %0d query %0d/%0d/%0d unexpected %0d %0d %0d %0d %0d %0d %0d %0d",
           cov_err_drop, cov_alloc, cov_chained, cov_dup, cov_quota_block, cov_vic, cov_vic_chain,
           cov_vic_head_free, cov_ack, cov_data, cov_data_masked, cov_timeout, cov_fence_missing,
-          cov_set_wake, cov_set_now, cov_res_wake, cov_res_now, cov_head_wait, cov_unexp[0],
+          cov_set_wake, cov_set_now, cov_res_wake, cov_res_now, cov_head_wait, cov_query_hit,
+          cov_query_retiring, cov_query_own, cov_unexp[0],
           cov_unexp[1], cov_unexp[2], cov_unexp[3], cov_unexp[4], cov_unexp[5], cov_unexp[6],
           cov_unexp[7]);
       if (!failed && missing != "") fail({"stimulus never reached:", missing});
