@@ -71,10 +71,12 @@ $(eval $(call slice_tb_run,slice_axi_err,+axi_err +rd_err_line=c28))
 # the agent answers in the cycle after its data leaves the slice
 $(eval $(call slice_tb_run,slice_put_race,+turn=0))
 
-# a woken GetM meets a victim picked in the cycle before, over +-10 cycles
+# a woken GetM meets a victim picked in the cycle before, over +-10 cycles, with
+# a masked DMA write whose merge slots hold the replay back by two cycles
 $(eval $(call slice_tb_run,slice_victim_replay,))
 
-# the owner answers a victim recall at once, with 0 to 6 cycles between requests
+# an op parked behind a victim whose owner answers the recall at once, with 0
+# to 6 cycles between requests
 $(eval $(call slice_tb_run,slice_victim_stale_park,))
 
 # coherent byte-masked DMA writes over an M copy and into a one-way partition

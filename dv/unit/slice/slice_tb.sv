@@ -308,7 +308,8 @@ module slice_tb;
 
       if (dma_rsp_valid && dma_rsp_ready) begin
         if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict",
-                              "slice_dma_poison", "slice_buf_parity_poison"})
+                              "slice_dma_poison", "slice_buf_parity_poison",
+                              "slice_victim_replay"})
           dma_rsp_q.push_back(dma_rsp_msg);
         else fail("unexpected DMA response");
       end
@@ -489,6 +490,40 @@ module slice_tb;
           u_dut.u_pipe_p.pout.trk_action, u_dut.u_pipe_p.pout.dir_write,
           u_dut.u_pipe_p.pout.vic_trk_alloc, u_dut.u_pipe_p.pout.mem_read,
           u_dut.u_pipe_p.pout.fwd_valid, u_dut.u_pipe_p.pout.rsp_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Victim head check at P
+  // ==========================================================================
+
+  // A victim tracker chosen at P heads its line until its own completion
+  // retires at P. An op that may start a transaction on that line and
+  // reaches P in between must park behind the victim. The op in P in the
+  // cycle after the retirement is free to proceed.
+  logic [TrkW-1:0] victim_trk [logic [LineAddrW-1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      victim_trk.delete();
+    end else if (u_dut.p_valid && u_dut.pipe_adv) begin
+      op_t                  op;
+      logic [LineAddrW-1:0] retired[$];
+      op = u_dut.p_op;
+      if (op.trk_valid && (op.kind inside {OPK_REQ, OPK_DMA, OPK_REPLAY}) &&
+          victim_trk.exists(op.line) && (victim_trk[op.line] != op.trk) &&
+          (u_dut.u_pipe_p.pout.trk_action != TRK_PARK_HEAD)) begin
+        fail($sformatf("op of tracker %0d on line %h passed P while victim tracker %0d heads it",
+                       op.trk, op.line, victim_trk[op.line]));
+      end
+      if (op.trk_valid && (op.kind == OPK_COMPLETE) &&
+          (u_dut.u_pipe_p.pout.trk_action == TRK_RETIRE)) begin
+        foreach (victim_trk[line]) if (victim_trk[line] == op.trk) retired.push_back(line);
+        foreach (retired[i]) victim_trk.delete(retired[i]);
+      end
+      if (u_dut.u_pipe_p.pout.vic_trk_alloc) begin
+        victim_trk[u_dut.u_pipe_p.vic_line] = u_dut.u_trk_if.vic_id;
+      end
     end
   end
 
@@ -1309,13 +1344,22 @@ module slice_tb;
     send(make_msg(OP_GETM, 0, tid_b, PartTwo, l0, 1'b0, 1'b0, '0), accepted);
     start = accepted;
 
-    // the miss on L1 around the Data(M) L0 to agent 2
+    // The miss on L1 goes around the Data(M) L0 to agent 2, with a masked
+    // DMA write to another set in the same cycle. The DMA write enters A
+    // right after the miss, and its merge slots hold the woken GetM L0 back
+    // by two cycles, so in some round the replay enters A just after the
+    // miss chose L0 as its victim in P.
     if (round != 0) begin
       fork
         begin
           longint unsigned issued;
           while (cycle + 1 < start + longint'(int'(delta) + offset)) idle(1);
           send(make_msg(OP_GETM, 1, tid_c, PartTwo, l1, 1'b0, 1'b0, '0), issued);
+        end
+        begin
+          while (cycle + 1 < start + longint'(int'(delta) + offset)) idle(1);
+          dma_write({name, " dma"}, '0, round_line(23, round + 60), 64'h0000_0000_0000_ff00,
+                    round + 60);
         end
       join_none
     end
