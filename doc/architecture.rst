@@ -114,7 +114,10 @@ data array has its data at the W edge. A write that depends on a merge (a
 byte-masked DMA write to a present line, or a scrub or correction write-back)
 takes three slots: the read, one slot that the arbiter leaves empty, and the
 write. No other operation can reach P between the read and the write of that
-way.
+way. The read is checked in D2 in the cycle in which its write is in P, so a
+double-bit error or line buffer parity error that it finds goes straight into
+the write. The write then sets the poison bit of the line, and the DMA write
+ack it sends is poisoned.
 
 Fills
 -----

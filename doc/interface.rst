@@ -550,9 +550,11 @@ M copy. A lost copy is an owner that timed out or was fenced, whether this is fo
 by the waiting tracker, by a later operation on the line or by a release
 sweep. A lost copy sets d together with p, so the eviction writes the poison to memory with
 ``wuser``. A write of every byte (PutM, owner Data, full-mask DMA write) takes
-the poison flag of the new data, and a partial DMA write keeps p. A clean
-poisoned line is dropped on eviction without a write, because memory still
-holds its last good data.
+the poison flag of the new data, and a partial DMA write keeps p. A partial
+DMA write whose read of the line finds a double-bit error leaves the line
+poisoned, and its write ack carries the poison flag. A clean poisoned line is
+dropped on eviction without a write, because memory still holds its last good
+data.
 
 The dirty bit means that the LLC copy differs from memory. It is set by PutM,
 by dirty owner Data, by a DMA write, by a lost copy and by a fill poisoned

@@ -21,7 +21,7 @@ interface eyd_data_if
   logic [LineW-1:0]     rd_data;
   logic                 rd_corrected;
   logic                 rd_double;
-  logic [15:0]          rd_syndrome;
+  logic [DataWordIdxW+DataCheckW-1:0] rd_syndrome;  // {word, SECDED syndrome}
 
   // fill write to the bank the pipeline leaves free
   logic                 fill_valid;

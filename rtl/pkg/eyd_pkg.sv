@@ -280,12 +280,13 @@ package eyd_pkg;
     return r + 1;
   endfunction
 
-  localparam int unsigned DirCheckW   = secded_check_w(DirEntryW);
-  localparam int unsigned DirCodeW    = DirEntryW + DirCheckW;
-  localparam int unsigned DataWordW   = 64;
-  localparam int unsigned DataCheckW  = secded_check_w(DataWordW);
-  localparam int unsigned DataCodeW   = DataWordW + DataCheckW;
-  localparam int unsigned LineCodeW   = (LineW / DataWordW) * DataCodeW;
+  localparam int unsigned DirCheckW    = secded_check_w(DirEntryW);
+  localparam int unsigned DirCodeW     = DirEntryW + DirCheckW;
+  localparam int unsigned DataWordW    = 64;
+  localparam int unsigned DataCheckW   = secded_check_w(DataWordW);
+  localparam int unsigned DataCodeW    = DataWordW + DataCheckW;
+  localparam int unsigned LineCodeW    = (LineW / DataWordW) * DataCodeW;
+  localparam int unsigned DataWordIdxW = $clog2(LineW / DataWordW);
 
   // ==========================================================================
   // Address mapping

@@ -159,7 +159,7 @@ module eyd_data_array
     data.rd_syndrome = '0;
     for (int w = WordsPerLine - 1; w >= 0; w--) begin
       if (word_syndrome[w] != '0) begin
-        data.rd_syndrome = 16'({3'(w), word_syndrome[w]});
+        data.rd_syndrome = {DataWordIdxW'(w), word_syndrome[w]};
       end
     end
   end

@@ -29,6 +29,9 @@ module eyd_pipe_p
   input logic       [NumWays-1:0]            p_tag_double_ways,
   input logic       [       15:0]            p_tag_syndrome,
 
+  // poison found by the merge read, now in D2
+  input logic merge_read_poison,
+
   // set produced for the bypass
   output logic                                  prod_valid,
   output logic       [     SetW-1:0]            prod_set,
@@ -92,10 +95,12 @@ module eyd_pipe_p
     return kind inside {OPK_REQ, OPK_DMA, OPK_REPLAY, OPK_MAINT};
   endfunction
 
-  logic       fire;
-  proto_in_t  pin;
-  proto_out_t pout;
-  logic       merge_write;
+  logic            fire;
+  proto_in_t       pin;
+  proto_out_t      pout;
+  logic            merge_write;
+  logic [WayW-1:0] merge_way;
+  logic            merge_poison;
 
   assign fire = p_valid && pipe_adv;
 
@@ -224,6 +229,7 @@ module eyd_pipe_p
     if (pout.set_invalidate) new_entries = '0;
     if (pout.vic_dir_write) new_entries[vic_way] = pout.vic_dir_entry;
     if (pout.dir_write) new_entries[pout.dir_way] = pout.dir_entry;
+    if (merge_poison) new_entries[merge_way].poison = 1'b1;
   end
 
   // new lines are inserted one step short of the eviction value
@@ -238,9 +244,11 @@ module eyd_pipe_p
   assign new_loss = (p_loss || p_tag_double) && !loss_clear;
 
   // A set with an unreadable way is never rewritten from its decoded copy,
-  // only invalidated whole once its recall is over.
+  // only invalidated whole once its recall is over. Every merge write on a
+  // hit writes the set, so that only the poison bit waits on the D2 read.
   assign tag_write  = pout.set_invalidate ||
-                      ((pout.dir_write || pout.vic_dir_write || p_tag_single) && !p_tag_double);
+                      ((pout.dir_write || pout.vic_dir_write || p_tag_single ||
+                        (merge_write && hit)) && !p_tag_double);
   assign rrip_write = alloc_way || (pout.rrip_touch && hit) || (new_loss != p_loss);
 
   // ==========================================================================
@@ -380,9 +388,13 @@ module eyd_pipe_p
   // The merge write two slots behind its read lands on the way the read saw.
   logic            merge_armed;
   logic [TrkW-1:0] merge_trk;
-  logic [WayW-1:0] merge_way;
 
   assign merge_write = merge_armed && (p_op.kind == OPK_MERGE_WR) && (p_op.trk == merge_trk);
+
+  // The read is in D2 while its merge write is in P. A double-bit error or a
+  // line buffer parity error found there poisons the line in this write,
+  // because the merged data goes to the array as a poisoned (zero) line.
+  assign merge_poison = merge_write && hit && merge_read_poison;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -415,6 +427,7 @@ module eyd_pipe_p
     ctl.vic_trk        = trk.vic_id;
     ctl.array_read     = pout.array_read;
     ctl.array_write    = pout.array_write && ((p_op.kind != OPK_MERGE_WR) || merge_write);
+    ctl.array_victim   = !hit;
     ctl.array_dsrc     = merge_write ? DSRC_MERGE : pout.array_dsrc;
     ctl.merge_capture  = pout.merge_pending;
     ctl.lb_read        = lb_read;
@@ -430,7 +443,7 @@ module eyd_pipe_p
     ctl.rsp_poison     = pout.rsp_poison;
     ctl.rsp_dsrc       = pout.rsp_dsrc;
     ctl.dma_rsp_valid  = pout.dma_rsp_valid;
-    ctl.dma_rsp_poison = pout.dma_rsp_poison;
+    ctl.dma_rsp_poison = pout.dma_rsp_poison || merge_poison;
     ctl.dma_rsp_error  = pout.dma_rsp_error;
     ctl.dma_rsp_dsrc   = pout.dma_rsp_dsrc;
     ctl.wb_data        = pout.wb_alloc || pout.wb_release;
@@ -502,6 +515,11 @@ module eyd_pipe_p
   // Errors and fences
   // ==========================================================================
 
+  // set index at bits 16:6
+  logic [AddrW-1:0] set_addr;
+
+  assign set_addr = AddrW'({p_set, LineOffW'(0)});
+
   always_comb begin
     tag_err_valid             = fire && (p_tag_single || p_tag_double);
     tag_err_ev                = '0;
@@ -510,7 +528,7 @@ module eyd_pipe_p
     tag_err_ev.source_valid   = 1'b0;
     tag_err_ev.slice          = SliceId;
     tag_err_ev.slice_valid    = 1'b1;
-    tag_err_ev.addr           = {p_op.line, LineOffW'(0)};
+    tag_err_ev.addr           = p_tag_double ? set_addr : {p_op.line, LineOffW'(0)};
     tag_err_ev.syndrome       = p_tag_syndrome;
 
     // the loss flag of the set goes up, syndrome holds the unreadable ways
@@ -520,7 +538,7 @@ module eyd_pipe_p
     loss_err_ev.source        = SourceNone;
     loss_err_ev.slice         = SliceId;
     loss_err_ev.slice_valid   = 1'b1;
-    loss_err_ev.addr          = {p_op.line, LineOffW'(0)};
+    loss_err_ev.addr          = set_addr;
     loss_err_ev.syndrome      = p_tag_double_ways;
 
     proto_err_valid           = fire && pout.err_valid;

@@ -15,6 +15,7 @@ package eyd_pipe_pkg;
     // data array in W
     logic                 array_read;
     logic                 array_write;
+    logic                 array_victim;
     data_src_e            array_dsrc;
     logic                 merge_capture;
     logic                 lb_read;

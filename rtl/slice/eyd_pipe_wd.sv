@@ -31,6 +31,9 @@ module eyd_pipe_wd
   output logic          dma_push,
   output dma_line_rsp_t dma_msg,
 
+  // merge read result toward the merge write in P
+  output logic merge_read_poison,
+
   // errors
   output logic       data_err_valid,
   output err_event_t data_err_ev,
@@ -47,15 +50,17 @@ module eyd_pipe_wd
 
   // Only groups written whole are checked, because a partly written group
   // keeps stale bytes and their stale parity.
-  function automatic logic parity_bad(logic [LineW-1:0] line, logic [LineParW-1:0] parity,
-                                      logic [LineBytes-1:0] mask);
-    logic bad;
-    bad = 1'b0;
+  function automatic logic [LineParW-1:0] parity_fails(logic [LineW-1:0] line,
+                                                        logic [LineParW-1:0] parity,
+                                                        logic [LineBytes-1:0] mask);
+    logic [LineParW-1:0] fails;
     for (int g = 0; g < LineParW; g++) begin
-      if ((mask[4*g+:4] == 4'hf) && ((^line[32*g+:32]) != parity[g])) bad = 1'b1;
+      fails[g] = (mask[4*g+:4] == 4'hf) && ((^line[32*g+:32]) != parity[g]);
     end
-    return bad;
+    return fails;
   endfunction
+
+  localparam int unsigned ReadSyndW = DataWordIdxW + DataCheckW;
 
   // ==========================================================================
   // W: data array access
@@ -92,7 +97,7 @@ module eyd_pipe_wd
   assign w_fb_data   = w_fresh ? mem.fb_rd_data : fb_hold;
   assign w_fb_poison = w_fresh ? mem.fb_rd_poison : fb_hold_poison;
   assign w_fmrg_data = byte_merge(w_fb_data, trk.lb_rd_data, trk.lb_rd_mask);
-  assign w_lb_bad    = parity_bad(trk.lb_rd_data, trk.lb_rd_parity, trk.lb_rd_mask);
+  assign w_lb_bad    = parity_fails(trk.lb_rd_data, trk.lb_rd_parity, trk.lb_rd_mask) != '0;
 
   always_comb begin
     case (w_ctl.array_dsrc)
@@ -171,18 +176,19 @@ module eyd_pipe_wd
   // D2: data sources
   // ==========================================================================
 
-  logic             fire;
-  logic             array_valid;
-  logic             array_corrected;
-  logic             array_double;
-  logic [     15:0] array_syndrome;
-  logic             held_valid;
-  logic             held_corrected;
-  logic             held_double;
-  logic [     15:0] held_syndrome;
-  logic             lb_bad;
-  logic [LineW-1:0] array_merge;
-  logic [LineW-1:0] fill_merge;
+  logic                 fire;
+  logic                 array_valid;
+  logic                 array_corrected;
+  logic                 array_double;
+  logic [ReadSyndW-1:0] array_syndrome;
+  logic                 held_valid;
+  logic                 held_corrected;
+  logic                 held_double;
+  logic [ReadSyndW-1:0] held_syndrome;
+  logic [ LineParW-1:0] lb_fails;
+  logic                 lb_bad;
+  logic [    LineW-1:0] array_merge;
+  logic [    LineW-1:0] fill_merge;
 
   assign fire = d2_valid && pipe_adv;
 
@@ -208,7 +214,8 @@ module eyd_pipe_wd
   assign array_corrected = array_valid && (w_fresh ? data.rd_corrected : held_corrected);
   assign array_double    = array_valid && (w_fresh ? data.rd_double : held_double);
   assign array_syndrome  = w_fresh ? data.rd_syndrome : held_syndrome;
-  assign lb_bad          = d2_ctl.lb_read && parity_bad(d2_lb_data, d2_lb_parity, d2_lb_mask);
+  assign lb_fails        = parity_fails(d2_lb_data, d2_lb_parity, d2_lb_mask);
+  assign lb_bad          = d2_ctl.lb_read && (lb_fails != '0);
   assign array_merge     = byte_merge(data.rd_data, d2_lb_data, d2_lb_mask);
   assign fill_merge      = byte_merge(d2_fb_data, d2_lb_data, d2_lb_mask);
 
@@ -314,24 +321,39 @@ module eyd_pipe_wd
 
   // Kept for the merge write two slots behind. A scrub rewrites only a
   // corrected line; a line with a double-bit error is left for its readers.
+  logic capture;
+  logic capture_poison;
+
+  assign capture        = fire && d2_ctl.merge_capture;
+  assign capture_poison = (d2_ctl.op.kind != OPK_SCRUB) && (array_double || lb_bad);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       merge_needed <= 1'b0;
-    end else if (fire && d2_ctl.merge_capture) begin
+    end else if (capture) begin
       merge_needed <= (d2_ctl.op.kind == OPK_SCRUB) ? (array_corrected && !array_double) : 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fire && d2_ctl.merge_capture) begin
+    if (capture) begin
       merge_data   <= (d2_ctl.op.kind == OPK_SCRUB) ? data.rd_data : array_merge;
-      merge_poison <= (d2_ctl.op.kind != OPK_SCRUB) && (array_double || lb_bad);
+      merge_poison <= capture_poison;
     end
   end
+
+  // The merge write is in P in the cycle of the capture, so P takes the
+  // poison straight from the read.
+  assign merge_read_poison = capture ? capture_poison : merge_poison;
 
   // ==========================================================================
   // Errors
   // ==========================================================================
+
+  // a miss reads the victim way, so its error names the victim line
+  logic [LineAddrW-1:0] err_line;
+
+  assign err_line = d2_ctl.array_victim ? d2_ctl.vic_line : d2_ctl.op.line;
 
   always_comb begin
     data_err_valid          = fire && (array_corrected || array_double);
@@ -340,8 +362,10 @@ module eyd_pipe_wd
     data_err_ev.source      = d2_ctl.op.source;
     data_err_ev.slice       = SliceId;
     data_err_ev.slice_valid = 1'b1;
-    data_err_ev.addr        = {d2_ctl.op.line, LineOffW'(0)};
-    data_err_ev.syndrome    = array_syndrome;
+    data_err_ev.addr        = {err_line, LineOffW'(0)};
+    // word at bits 14:12, way at 11:8
+    data_err_ev.syndrome    = 16'({array_syndrome[DataCheckW+:DataWordIdxW], d2_ctl.way,
+                                   array_syndrome[DataCheckW-1:0]});
 
     buf_err_valid           = fire && lb_bad;
     buf_err_ev              = '0;
@@ -351,6 +375,7 @@ module eyd_pipe_wd
     buf_err_ev.slice        = SliceId;
     buf_err_ev.slice_valid  = 1'b1;
     buf_err_ev.addr         = {d2_ctl.op.line, LineOffW'(0)};
+    buf_err_ev.syndrome     = lb_fails;
   end
 
 endmodule

@@ -56,6 +56,7 @@ module eyd_tag_pipe
   localparam int unsigned SetIdxW = $clog2(Sets);
   localparam int unsigned TagRowW = NumWays * DirCodeW;
   localparam int unsigned RripRowW = NumWays * RripW + 1;
+  localparam int unsigned SyndWayLsb = 8;
 
   // ==========================================================================
   // Reset sweep
@@ -254,12 +255,12 @@ module eyd_tag_pipe
   assign t2_single  = !t2_tag_ovr && (dec_single != '0);
   assign t2_double  = !t2_tag_ovr && (dec_double != '0);
 
-  // syndrome of the lowest failing way, with its way number
+  // syndrome of the lowest failing way, way number at bits 11:8
   always_comb begin
     t2_syndrome = '0;
     for (int w = NumWays - 1; w >= 0; w--) begin
       if (dec_single[w] || dec_double[w]) begin
-        t2_syndrome = {WayW'(w), {(16 - WayW - DirCheckW) {1'b0}}, dec_syndrome[w]};
+        t2_syndrome = 16'({WayW'(w), {(SyndWayLsb - DirCheckW) {1'b0}}, dec_syndrome[w]});
       end
     end
   end
