@@ -129,7 +129,7 @@ model.
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
-| Array errors through the ports (tag and data RAM models flipped by the testbench) | built, six tests fail | `ecc_*`, `dr23_tag_error_dirty_reread` |
+| Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
 | Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
 | Reference model, L2 agent, DMA master, AXI memory model, RAM error injection | built | `ref_model_selftest` |
 | Rogue agent modes of the L2 agent model | built | `rogue_agents` |
@@ -161,22 +161,12 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- Data error records put the SECDED word index in syndrome bits 11:8, where
-  the way belongs, instead of 14:12 (`ecc_data_single_hit`,
-  `ecc_data_double_hit`, `ecc_scrub_latent`). The correction and poison
-  outcomes of these tests are right.
-- A double-bit error on a dirty victim is logged with the address of the
-  miss that evicted it, not the victim's (`ecc_dirty_victim_double`). The
-  victim is written with `wuser` poison and reads back poisoned, as
-  specified.
-- A partial DMA write over a line poisoned by a double-bit data error is
-  acknowledged clean and the line then reads unpoisoned with zero data, and
-  a full DMA write over it is acknowledged poisoned (`ecc_dma_poison`). This
-  is silent data corruption.
-- ERR_TAG_DOUBLE and ERR_SET_LOSS records carry an operation's line address
-  instead of the set index at bits 16:6 (`dr23_tag_error_dirty_reread`). The
-  set recall itself, the Inv-Set data written to memory and the loss flag
-  behave as specified in that test.
+- A line buffer parity error in data written to the data array (PutM,
+  owner Data, a full-mask DMA write or a fill merged under DMA bytes) stores
+  the line as zeros without setting the directory poison bit, so later reads
+  return zeros unpoisoned. ERR_BUF_PARITY is logged. The parity result is
+  known only in stage W, after the directory write has been decided in P.
+  This was found by reading the code; no test injects a line buffer error.
 - A flushed line whose write and its poisoned repeat both fail stays
   readable in the LLC: a later GetS is answered poisoned at hit latency with
   no AXI read, where the specification invalidates the line and re-reads it
