@@ -14,7 +14,8 @@ MEM_COMMON  := rtl/pkg/eyd_pkg.sv \
                rtl/common/eyd_secded_enc.sv \
                rtl/common/eyd_secded_dec.sv \
                rtl/common/eyd_ram_1rw.sv \
-               rtl/common/eyd_ram_1r1w.sv
+               rtl/common/eyd_ram_1r1w.sv \
+               rtl/common/eyd_ram_1r1w_mask.sv
 
 MEM_IFS     := rtl/if/eyd_data_if.sv \
                rtl/if/eyd_wb_if.sv \

@@ -11,6 +11,7 @@ TOP_BASE := rtl/pkg/eyd_pkg.sv \
   rtl/top/eyd_top_pkg.sv \
   rtl/common/eyd_fifo.sv \
   rtl/common/eyd_ram_1r1w.sv \
+  rtl/common/eyd_ram_1r1w_mask.sv \
   rtl/top/eyd_rr_arb.sv
 
 TOP_SRC_ingress := rtl/top/eyd_ingress.sv rtl/check/eyd_ingress_chk.sv

@@ -25,11 +25,12 @@ module eyd_tb_backdoor #(
         if (backdoor_index < 0 || backdoor_index >= int'(Sets)) begin
           tb_error($sformatf("backdoor: set %0d outside the tag RAM", backdoor_index));
         end else if (backdoor_op == BackdoorTagRead) begin
-          backdoor_tag = tb_eyd_llc.u_dut.g_slice[s].u_slice.u_tag_pipe.u_tag_ram.g_model.mem[
+          backdoor_tag =
+              tb_eyd_llc.u_dut.g_slice[s].u_slice.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[
               backdoor_index];
         end else begin
-          tb_eyd_llc.u_dut.g_slice[s].u_slice.u_tag_pipe.u_tag_ram.g_model.mem[backdoor_index] ^=
-              backdoor_tag;
+          tb_eyd_llc.u_dut.g_slice[s].u_slice.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[
+              backdoor_index] ^= backdoor_tag;
         end
         backdoor_done = 1'b1;
       end

@@ -2,11 +2,8 @@
 // eyd_ram_1r1w.sv : two-port RAM wrapper
 // ============================================================================
 
-// A read of the address written in the same cycle returns the old data in
-// the behavioral model and is undefined in the macro, so no user does it.
-// Read data is valid in the cycle after a read. With EYD_ASAP7_MACROS
-// defined, an array of at least MacroMinBits bits is tiled from
-// fakeregfile_128x64.
+// The masked RAM with a single lane, so it has the same macro tiling and
+// read timing.
 module eyd_ram_1r1w #(
     parameter  int unsigned Width        = 64,
     parameter  int unsigned Depth        = 256,
@@ -22,64 +19,20 @@ module eyd_ram_1r1w #(
     input  logic [Width-1:0] wdata
 );
 
-  localparam int unsigned MacroDepth = 128;
-  localparam int unsigned MacroWidth = 64;
-  localparam int unsigned MacroAddrW = 7;
-
-`ifdef EYD_ASAP7_MACROS
-  localparam bit Macros = 1'b1;
-`else
-  localparam bit Macros = 1'b0;
-`endif
-  localparam bit UseMacro = Macros && ((Depth * Width) >= MacroMinBits);
-
-  if (UseMacro) begin : g_macro
-    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
-    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
-
-    logic [Cols*MacroWidth-1:0]                      wide_wdata;
-    logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
-    logic [           RowW-1:0]                      rrow;
-    logic [           RowW-1:0]                      wrow;
-    logic [           RowW-1:0]                      rrow_q;
-
-    always_comb begin
-      wide_wdata            = '0;
-      wide_wdata[Width-1:0] = wdata;
-    end
-    assign rrow       = (Rows > 1) ? RowW'(32'(raddr) >> MacroAddrW) : '0;
-    assign wrow       = (Rows > 1) ? RowW'(32'(waddr) >> MacroAddrW) : '0;
-
-    // the output row follows the last read
-    always_ff @(posedge clk) begin
-      if (re) rrow_q <= rrow;
-    end
-
-    for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Cols; c++) begin : g_col
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (re && (rrow == RowW'(r))),
-            .raddr_in (MacroAddrW'(raddr)),
-            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth]),
-            .wclk     (clk),
-            .wen_in   (we && (wrow == RowW'(r))),
-            .waddr_in (MacroAddrW'(waddr)),
-            .wdata_in (wide_wdata[c*MacroWidth+:MacroWidth]),
-            .wmask_in ('1)
-        );
-      end
-    end
-
-    assign rdata = row_rdata[rrow_q][Width-1:0];
-  end else begin : g_model
-    logic [Width-1:0] mem[Depth];
-
-    always_ff @(posedge clk) begin
-      if (re) rdata <= mem[raddr];
-      if (we) mem[waddr] <= wdata;
-    end
-  end
+  eyd_ram_1r1w_mask #(
+      .Width       (Width),
+      .Depth       (Depth),
+      .MaskW       (1),
+      .MacroMinBits(MacroMinBits)
+  ) u_ram (
+      .clk  (clk),
+      .re   (re),
+      .raddr(raddr),
+      .rdata(rdata),
+      .we   (we),
+      .waddr(waddr),
+      .wmask(1'b1),
+      .wdata(wdata)
+  );
 
 endmodule

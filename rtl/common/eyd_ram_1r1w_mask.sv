@@ -5,13 +5,15 @@
 // Each mask bit enables one lane of Width / MaskW bits. A read of the address
 // written in the same cycle returns the old data in the behavioral model and
 // is undefined in the macro, so no user does it. Read data is valid in the
-// cycle after a read. With EYD_ASAP7_MACROS defined, an array over 4096 bits
-// is tiled from fakeregfile_128x64, whose bit mask takes the expanded lanes.
+// cycle after a read. With EYD_ASAP7_MACROS defined, an array of at least
+// MacroMinBits bits is tiled from fakeregfile_128x64, whose bit mask takes
+// the expanded lanes.
 module eyd_ram_1r1w_mask #(
-    parameter  int unsigned Width = 576,
-    parameter  int unsigned Depth = 64,
-    parameter  int unsigned MaskW = 64,
-    localparam int unsigned AddrW = $clog2(Depth)
+    parameter  int unsigned Width        = 576,
+    parameter  int unsigned Depth        = 64,
+    parameter  int unsigned MaskW        = 64,
+    parameter  int unsigned MacroMinBits = 4097,
+    localparam int unsigned AddrW        = $clog2(Depth)
 ) (
     input  logic             clk,
     input  logic             re,
@@ -29,10 +31,11 @@ module eyd_ram_1r1w_mask #(
   localparam int unsigned MacroAddrW = 7;
 
 `ifdef EYD_ASAP7_MACROS
-  localparam bit UseMacro = (Depth * Width) > 4096;
+  localparam bit Macros = 1'b1;
 `else
-  localparam bit UseMacro = 1'b0;
+  localparam bit Macros = 1'b0;
 `endif
+  localparam bit UseMacro = Macros && ((Depth * Width) >= MacroMinBits);
 
   if (LaneW * MaskW != Width) begin : g_bad_lanes
     $error("eyd_ram_1r1w_mask: Width must be a multiple of MaskW");

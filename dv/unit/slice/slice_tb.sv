@@ -977,7 +977,7 @@ module slice_tb;
     dir_entry_t                        entry;
     bit                                found;
     @(negedge clk);
-    row   = u_dut.u_tag_pipe.u_tag_ram.g_model.mem[addr[13:6]];
+    row   = u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]];
     found = 0;
     for (int w = 0; w < NumWays; w++) begin
       entry = row[w*DirCodeW+:DirEntryW];
@@ -988,7 +988,7 @@ module slice_tb;
       end
     end
     if (!found) fail($sformatf("no directory way holds %h", addr));
-    u_dut.u_tag_pipe.u_tag_ram.g_model.mem[addr[13:6]] = row;
+    u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]] = row;
   endtask
 
   task automatic run_set_recall_data();
