@@ -224,7 +224,12 @@ number as ``arid``, up to 48 at once. Read data is gathered in a fill buffer
 of 64 lines, indexed by tracker, with a poison bit per line. Writes come from
 the writeback buffer in order on one AXI ID. A writeback entry lives until
 its write has an OKAY response, and a memory read of a line that has an entry
-waits for it. A write answered with an error is issued once more with
+waits for it. The buffer keeps the allocation order of its entries in an
+age matrix (one bit for each pair of entries). Once an entry is sure to be
+written, when its data lands or when a held entry is released with a write,
+every older entry of the same line is marked stale and is freed without a
+write when it is picked. Memory therefore ends with the newest data of a line
+whatever order the data of its entries arrived in. A write answered with an error is issued once more with
 ``wuser`` poison on both beats. If that also fails, the entry is freed and the
 line is recorded in the lost-line table of the slice (16 records of aligned
 power-of-two blocks, widened to merge when full). A fill of a line covered by

@@ -206,8 +206,12 @@ module eyd_wb_buf_chk
       if (alloc_valid && alloc_avail) begin
         age[alloc_id]    <= alloc_count;
         issued[alloc_id] <= 1'b0;
-        alloc_count      <= alloc_count + 1;
       end
+      if (set_write) begin
+        age[set_id]    <= alloc_count + 32'(alloc_valid && alloc_avail);
+        issued[set_id] <= 1'b0;
+      end
+      alloc_count <= alloc_count + 32'(alloc_valid && alloc_avail) + 32'(set_write);
     end
   end
 

@@ -191,15 +191,44 @@ module eyd_wb_buf
     if (set_write) line[set_id] <= set_q_line;
   end
 
-  // A second entry for a line makes the older one stale once the newer one
-  // is queued for its write, and a stale entry is freed without a write when
-  // it is picked. Neither its first write nor its poisoned retry can then
-  // land after the newer data. The compare runs a cycle after the queueing,
-  // against the stored line. An older entry picked in that cycle is still
-  // written first, because the newer one leaves the issue queue no earlier.
-  // A held entry that is freed at its release never makes an older one stale.
-  logic             enqueue_q;
-  logic [WbIdW-1:0] enqueue_id_q;
+  // Allocation order of every pair of entries (i < j: bit set when i is the
+  // older). An entry takes the youngest place when it is allocated, and Inv-Set
+  // data allocated beside a pipeline entry counts as the younger of the two.
+  localparam int unsigned AgeBits = Entries * (Entries - 1) / 2;
+
+  function automatic int unsigned age_bit(int unsigned older_id, int unsigned younger_id);
+    return older_id * Entries - (older_id * (older_id + 1)) / 2 + (younger_id - older_id - 1);
+  endfunction
+
+  logic [AgeBits-1:0] age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age <= '0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        for (int j = i + 1; j < Entries; j++) begin
+          if (alloc_take && (wb.alloc_id == WbIdW'(j))) age[age_bit(i, j)] <= 1'b1;
+          if (alloc_take && (wb.alloc_id == WbIdW'(i))) age[age_bit(i, j)] <= 1'b0;
+          if (set_write && (set_id == WbIdW'(j))) age[age_bit(i, j)] <= 1'b1;
+          if (set_write && (set_id == WbIdW'(i))) age[age_bit(i, j)] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Once an entry is sure to be written, every older entry of its line goes
+  // stale, and a stale entry is freed without a write when it is picked.
+  // Neither the first write nor the poisoned retry of an older entry can then
+  // land after the newer data, whatever order the data arrived in. The
+  // compare runs a cycle after the queueing, against the stored line. An
+  // older entry picked in that cycle is still written first, because the
+  // newer one leaves the issue queue no earlier. A held entry is sure only at
+  // a release that writes, so one freed at its release leaves the older
+  // entries to be written.
+  logic               enqueue_q;
+  logic [WbIdW-1:0]   enqueue_id_q;
+  logic [Entries-1:0] enqueue_older;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,13 +240,24 @@ module eyd_wb_buf
     end
   end
 
+  always_comb begin
+    enqueue_older = '0;
+    for (int e = 0; e < Entries; e++) begin
+      for (int n = 0; n < Entries; n++) begin
+        if (enqueue_id_q == WbIdW'(n)) begin
+          if (e < n) enqueue_older[e] = age[age_bit(e, n)];
+          else if (e > n) enqueue_older[e] = !age[age_bit(n, e)];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
-        if (enqueue_q && valid[e] && (WbIdW'(e) != enqueue_id_q)
-            && (line[e] == line[enqueue_id_q]))
+        if (enqueue_q && valid[e] && enqueue_older[e] && (line[e] == line[enqueue_id_q]))
           stale[e] <= 1'b1;
       end
       if (alloc_take) stale[wb.alloc_id] <= 1'b0;
