@@ -212,8 +212,8 @@ module eyd_axi_master
   // ==========================================================================
 
   // A read whose line still has a writeback entry parks in wait_mask and
-  // is checked again after every entry free. A read that hits a lost-line
-  // record never goes to memory and is completed poisoned.
+  // is checked again after every entry free. A read of a line that a
+  // lost-line record covers still goes to memory, and its fill is poisoned.
   logic            arq_valid;
   logic            arq_pop;
   logic [TrkW-1:0] arq_head;
@@ -263,7 +263,6 @@ module eyd_axi_master
   logic                 c1_go;
   logic                 ar_in_ready;
   logic                 r_done;
-  logic                 lost_done;
 
   assign cand_valid = armed_any || arq_valid;
   assign cand_id = armed_any ? armed_id : arq_head;
@@ -273,11 +272,8 @@ module eyd_axi_master
   assign wbq.check_line = c1_line;
   assign c1_wait = wbq.check_hit;
   assign c1_lost = !wbq.check_hit && wbq.check_lost;
-  assign c1_issue = !wbq.check_hit && !wbq.check_lost;
-
-  // one credit return per cycle, so a lost-line completion yields to R
-  assign c1_go = c1_valid && (c1_wait || (c1_lost && !r_done) || (c1_issue && ar_in_ready));
-  assign lost_done = c1_go && c1_lost;
+  assign c1_issue = !wbq.check_hit;
+  assign c1_go = c1_valid && (c1_wait || (c1_issue && ar_in_ready));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -386,7 +382,7 @@ module eyd_axi_master
   assign r_beat      = fb_beat[r_id];
   assign r_bad       = (r_resp_q == RespSlvErr) || (r_resp_q == 2'b11) || r_user_q;
   assign r_done      = r_valid_q && r_last_q;
-  assign credit_back = r_done || lost_done;
+  assign credit_back = r_done;
 
   logic                fb_re;
   logic [    TrkW-1:0] fb_raddr;
@@ -437,11 +433,11 @@ module eyd_axi_master
         fb_beat[r_id] <= !r_beat;
         if (r_bad) fb_poison[r_id] <= 1'b1;
       end
-      if (lost_done) fb_lost[c1_id] <= 1'b1;
+      if (c1_go && c1_lost) fb_lost[c1_id] <= 1'b1;
     end
   end
 
-  // completed reads, from R or from the lost-line table, never both at once
+  // completed reads
   logic            done_valid;
   logic            done_pop;
   logic [TrkW-1:0] done_head;
@@ -452,9 +448,9 @@ module eyd_axi_master
   ) u_done_q (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (r_done || lost_done),
+      .in_valid (r_done),
       .in_ready (),
-      .in_data  (r_done ? r_id : c1_id),
+      .in_data  (r_id),
       .out_valid(done_valid),
       .out_ready(done_pop),
       .out_data (done_head),

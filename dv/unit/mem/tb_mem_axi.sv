@@ -655,8 +655,8 @@ module tb_mem_axi;
           end else begin
             fail($sformatf("op kind %0d", o.kind));
           end
-          if (trk[t].must_be_lost && trk[t].ar_seen)
-            fail($sformatf("lost line of trk %0d went to memory", t));
+          if (trk[t].must_be_lost && !trk[t].ar_seen)
+            fail($sformatf("lost line of trk %0d completed without a memory read", t));
         end
         repeat ($urandom_range(3)) @(negedge clk);
         // an op caught by a reset is dropped with everything else
