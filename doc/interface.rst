@@ -803,6 +803,11 @@ or resource.
        been recorded as lost)
    * - Two writes to memory
      - issued on one AXI ID, in the order the slice decided them
+   * - Two writes of one line
+     - memory keeps the data of the later one. An earlier write that has not
+       been issued when the later write is decided may be dropped, and so may
+       the repeat of an earlier write that failed. A recalled victim's write
+       is decided when its recall completes
    * - Responses from several agents to one slice
      - one response per cycle per slice, order free. Never blocked by
        requests or outputs
@@ -1092,7 +1097,8 @@ Each slice has a lost-line table of 16 records, each an aligned block of a
 power-of-two number of lines. A write that fails twice records its line. When
 the table is full, the new line is merged into the record with the nearest
 base, which is widened to the smallest aligned power-of-two block covering
-both. A memory fill for a line that any record covers is poisoned. False
+both. A miss on a line that any record covers reads memory as usual, and its
+fill is poisoned whatever the response. False
 poison is safe and stale data is not, so records are only widened. Software
 clears the table of a slice with the LOST_CLEAR maintenance command.
 

@@ -177,16 +177,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   instead of the set index at bits 16:6 (`dr23_tag_error_dirty_reread`). The
   set recall itself, the Inv-Set data written to memory and the loss flag
   behave as specified in that test.
-- A flushed line whose write and its poisoned repeat both fail stays
-  readable in the LLC: a later GetS is answered poisoned at hit latency with
-  no AXI read, where the specification invalidates the line and re-reads it
-  (`dr21_write_fails_twice`).
-- `mem_wb_order` fails. The writeback buffer now marks an older entry of a
-  line stale when a newer entry of that line is queued to write, not when it
-  is allocated, so an older entry whose data arrives after the newer entry's
-  is written last. In the slice, data of two entries of one line is believed
-  to arrive in allocation order, because a victim's held entry keeps its
-  line at the head of the chain, but this was not shown.
 - `fence_release_keeps_other_fenced` fails in the reference model, which
   answers a GetS to a line whose owner is fenced with a poisoned Data(S),
   where the block and the specification grant E. A model change that granted
