@@ -817,6 +817,14 @@ or resource.
      - the request completes normally or with an error response, as the
        fence reached the slice after or before its response was sent. A miss
        decides at the points that `Fences`_ gives
+   * - A fence and a request of another agent to a line that the fenced
+       agent owns in E or M
+     - a request ordered in its slice before the fence is in force there
+       forwards to the owner and completes from the fence as from a timeout,
+       so a GetS gets a poisoned Data(S) with Sh = {r}. A request ordered
+       later finds the lost copy and runs as on V, so a GetS gets a poisoned
+       Data(E) with o = r. A fence is in force in every slice within four
+       cycles of the cycle in which it is set
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value

@@ -77,6 +77,8 @@ typedef struct {
   uint8_t  full;
   uint8_t  pad;
   uint32_t id;
+  uint16_t around;    /* agents whose fence may have reached the slice after this request */
+  uint16_t pad2;
   uint64_t mask;
   uint8_t  data[EYD_LINE_BYTES];
 } txn_t;
@@ -177,6 +179,7 @@ static uint8_t   g_dma_err[EYD_NUM_DMA][256];  /* DMA errors owed, by port and t
 static uint32_t  g_next_id = 1;
 static uint8_t   g_parts[NUM_SOURCES];
 static uint16_t  g_fence;
+static uint16_t  g_fence_open;  /* fences not yet known to be in force in every slice */
 static uint16_t  g_rogue;
 static int       g_ack_any_tid;  /* triage only: Put-Ack matched by line, not by tag */
 static long      g_rogue_dropped;
@@ -454,8 +457,16 @@ static int finish(hyp_t *h, line_t *l) {
   return 1;
 }
 
+/* A GetS to a line whose owner is fenced has two outcomes when the fence may
+ * have reached the slice after the GetS was ordered there. */
+static int variants(const hyp_t *h, const txn_t *t) {
+  if (t->kind != K_GETS || (h->state != EYD_DIR_E && h->state != EYD_DIR_M)) return 1;
+  if (h->owner == t->src || !((g_fence >> h->owner) & 1)) return 1;
+  return ((t->around >> h->owner) & 1) ? 2 : 1;
+}
+
 /* begin a transaction; outputs go to the pool and act holds what it waits for */
-static int start(hyp_t *h, line_t *l, const txn_t *t) {
+static int start(hyp_t *h, line_t *l, const txn_t *t, int variant) {
   act_t *a = &h->act;
   int r = t->src;
   int s = h->state;
@@ -464,11 +475,22 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
   memset(a, 0, sizeof *a);
   a->t = *t;
 
-  /* an owner fenced earlier is a lost copy when the line is next used */
+  /* An owner fenced earlier is a lost copy when the line is next used. A
+   * GetS ordered behind the fence then runs as on V and is granted E. Variant
+   * 1 is a GetS ordered ahead of the fence, which forwards to the owner and
+   * completes from the fence as its timeout would, with Data(S). */
   int owner_fenced = owner_state && ((g_fence >> h->owner) & 1);
-  if (owner_fenced && h->owner != r &&
-      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT || t->kind == K_FLUSH ||
-       t->kind == K_INVAL || ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
+  if (owner_fenced && h->owner != r && t->kind == K_GETS && !variant) {
+    h->state = EYD_DIR_V;
+    h->owner = 0;
+    h->dirty = 1;
+    h->poison = 1;
+    s = EYD_DIR_V;
+    owner_state = 0;
+  } else if (owner_fenced && h->owner != r &&
+             (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT ||
+              t->kind == K_FLUSH || t->kind == K_INVAL ||
+              ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
     a->on = 1;
     a->lost = 1;
     return finish(h, l);
@@ -626,6 +648,11 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
 /* a transaction that completes without waiting for anyone */
 static int input_free(const hyp_t *h, const txn_t *t) {
   int s = h->state;
+
+  /* a fenced owner is never waited for */
+  if ((s == EYD_DIR_E || s == EYD_DIR_M) && ((g_fence >> h->owner) & 1) && h->owner != t->src &&
+      (t->kind == K_GETS || t->kind == K_GETM))
+    return 1;
   switch (t->kind) {
   case K_PUTS:
   case K_PUTM:
@@ -762,12 +789,13 @@ static int first_of_key(const hyp_t *h, int i) {
 
 static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index, const obs_t *o,
                       hset_t *out) {
-  {
+  int count = variants(h, t);
+  for (int variant = 0; variant < count; variant++) {
     hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
     *n = *h;
     if (pend_index >= 0) pend_del(n, pend_index);
     int before = n->npool;
-    if (start(n, l, t)) {
+    if (start(n, l, t, variant)) {
       /* the observation must be one of the messages this transaction just sent */
       hyp_t probe = *n;
       int ok = 0;
@@ -806,13 +834,16 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
         int dma_line = t.kind == K_DMA_WR || t.kind == K_DMA_RD;
         if (!first_of_key(&all->v[si], i) || !input_free(&all->v[si], &t)) continue;
         if (!dma_line && plain[si] >= MAX_DEPTH) continue;
+        int count = variants(&all->v[si], &t);
+        for (int variant = 0; variant < count && all->n < MAX_STATES; variant++) {
+          hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
+          *n = all->v[si];
+          pend_del(n, i);
+          if (start(n, l, &t, variant) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
+            plain[all->n - 1] = plain[si] + !dma_line;
+          free(n);
+        }
         if (all->n >= MAX_STATES) break;
-        hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
-        *n = all->v[si];
-        pend_del(n, i);
-        if (start(n, l, &t) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
-          plain[all->n - 1] = plain[si] + !dma_line;
-        free(n);
       }
 
       /* a clean line can leave the LLC without a message, seen only as a later miss */
@@ -822,7 +853,7 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
       if (before_read && input_free(&all->v[si], &quiet) && all->n < MAX_STATES) {
         hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
         *n = all->v[si];
-        if (start(n, l, &quiet) && hset_put(all, n, MAX_STATES) > 0) plain[all->n - 1] = plain[si];
+        if (start(n, l, &quiet, 0) && hset_put(all, n, MAX_STATES) > 0) plain[all->n - 1] = plain[si];
         free(n);
       }
     }
@@ -1100,6 +1131,7 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
   t.tid = (uint8_t)tid;
   t.poison = (uint8_t)poison;
   t.id = g_next_id++;
+  t.around = g_fence_open;
   if (t.kind == K_PUTM && line) line_bytes(line, t.data);
 
   line_t *l = find_line(addr >> 6, 1);
@@ -1444,6 +1476,7 @@ void eyd_ref_init(int sets) {
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
   g_fence = 0;
+  g_fence_open = 0;
   g_rogue = 0;
   g_rogue_dropped = 0;
   g_sets = sets;
@@ -1478,6 +1511,7 @@ void eyd_ref_reset(void) {
   memset(g_recall, 0, sizeof g_recall);
   memset(g_set_loss, 0, sizeof g_set_loss);
   g_fence = 0;
+  g_fence_open = 0;
 }
 
 /* does any hypothesis hold a live request or an answer of agent a */
@@ -1497,7 +1531,8 @@ static int agent_live(const line_t *l, int a) {
 
 /* Fencing an agent acts on every tracker waiting for it as its timeout
  * would. A request of the agent still in flight may complete normally or
- * with an error response, so its line leaves the check. */
+ * with an error response, so its line leaves the check. A request of another
+ * agent still waiting may be ordered on either side of the fence. */
 static int apply_fence(uint16_t added) {
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
@@ -1509,6 +1544,7 @@ static int apply_fence(uint16_t added) {
         hyp_t *h = &l->hyp[i];
         act_t *a = &h->act;
         h->sharers &= (uint16_t)~added;
+        for (int j = 0; j < h->npend; j++) h->pend[j].around |= added;
         for (int j = h->npool - 1; j >= 0; j--)
           if ((h->pool[j].kind == X_FWD_GETS || h->pool[j].kind == X_FWD_GETM ||
                h->pool[j].kind == X_INV) && ((added >> h->pool[j].dest) & 1))
@@ -1554,9 +1590,13 @@ int eyd_ref_config(int item, int index, uint64_t value) {
     uint16_t added = (uint16_t)(next & ~g_fence);
     uint16_t released = (uint16_t)(g_fence & ~next);
     g_fence = next;
+    g_fence_open = (uint16_t)((g_fence_open | added) & next);
     if (released) apply_release(released);
     return added ? apply_fence(added) : 0;
   }
+  case EYD_CFG_FENCE_SETTLED:
+    g_fence_open &= (uint16_t)~value;
+    return 0;
   case EYD_CFG_ROGUE:
     g_rogue = (uint16_t)value;
     return 0;

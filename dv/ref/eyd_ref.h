@@ -38,13 +38,14 @@ enum eyd_mem_event {
 
 /* configuration items for eyd_ref_config */
 enum eyd_cfg_item {
-  EYD_CFG_SRC_PARTS = 0,
-  EYD_CFG_FENCE     = 1,
-  EYD_CFG_ROGUE     = 2,
-  EYD_CFG_ACK_TID   = 3,
-  EYD_CFG_POISON    = 4,  /* value: line address whose data was made uncorrectable */
-  EYD_CFG_TAG_LOST  = 5,  /* value: line address whose directory entry was made unreadable */
-  EYD_CFG_LOSS_CLEAR = 6  /* index: slice or -1, value: set or -1 */
+  EYD_CFG_SRC_PARTS     = 0,
+  EYD_CFG_FENCE         = 1,
+  EYD_CFG_ROGUE         = 2,
+  EYD_CFG_ACK_TID       = 3,
+  EYD_CFG_POISON        = 4,  /* value: line address whose data was made uncorrectable */
+  EYD_CFG_TAG_LOST      = 5,  /* value: line address whose directory entry was made unreadable */
+  EYD_CFG_LOSS_CLEAR    = 6,  /* index: slice or -1, value: set or -1 */
+  EYD_CFG_FENCE_SETTLED = 7   /* value: agents whose fence is in force in every slice */
 };
 
 /* opcodes, as in eyd_pkg */

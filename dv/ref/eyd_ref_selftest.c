@@ -369,6 +369,74 @@ static void case_s_eviction(void) {
   expect(eyd_ref_final(), 1, "final");
 }
 
+/* agent 2 owns x in M, then is fenced */
+static void fenced_owner(uint64_t x) {
+  req(2, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x70), 1, "fill");
+  expect(data_rsp(2, 1, x, 3, 0, 0x70), 1, "Data M to 2");
+}
+
+static void expect_dir(uint64_t x, int state, int owner, int sharers, const char *what) {
+  int st, ow, sh, d, p;
+  int split = eyd_ref_dir(x, &st, &ow, &sh, &d, &p);
+  int ok = !split && st == state && sh == sharers && d && p &&
+           (owner < 0 || ow == owner);
+  expect(ok ? 0 : 1, 1, what);
+}
+
+static void case_fenced_owner(void) {
+  uint64_t x = 0x900300;
+  begin("gets_after_settled_fence_granted_e");
+  fenced_owner(x);
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 2), 1, "fence of 2");
+  expect(eyd_ref_config(EYD_CFG_FENCE_SETTLED, 0, 1u << 2), 1, "fence in force");
+  req(0, EYD_OP_GETS, 2, x, 0);
+  expect(data_rsp(0, 2, x, 1, 1, 0), 0, "Data S for a GetS ordered behind the fence");
+  expect(data_rsp(0, 2, x, 2, 0, 0), 0, "clean Data E after the lost copy");
+  expect(data_rsp(0, 2, x, 2, 1, 0), 1, "poisoned Data E");
+  expect_dir(x, EYD_DIR_E, 0, 0, "E owned by 0, dirty and poisoned");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("gets_waiting_at_fence_granted_s");
+  fenced_owner(x);
+  req(0, EYD_OP_GETS, 2, x, 0);
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 2), 1, "fence of 2");
+  expect(eyd_ref_config(EYD_CFG_FENCE_SETTLED, 0, 1u << 2), 1, "fence in force");
+  expect(data_rsp(0, 2, x, 1, 1, 0), 1, "poisoned Data S, ordered ahead of the fence");
+  expect_dir(x, EYD_DIR_S, -1, 1 << 0, "S shared by 0");
+  req(1, EYD_OP_GETM, 3, x, 0);
+  expect(fwd(0, EYD_OP_FWD_GETM, x, 4), 0, "Fwd-GetM to a sharer");
+  expect(fwd(0, EYD_OP_INV, x, 4), 1, "Inv to sharer 0");
+  expect(rsp_in(0, EYD_OP_INV_ACK, x, 4, 0, 0), 1, "ack 0");
+  expect(data_rsp(1, 3, x, 3, 1, 0), 1, "poisoned Data M");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("gets_waiting_at_fence_granted_e");
+  fenced_owner(x);
+  req(0, EYD_OP_GETS, 2, x, 0);
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 2), 1, "fence of 2");
+  expect(data_rsp(0, 2, x, 2, 1, 0), 1, "poisoned Data E, ordered behind the fence");
+  expect_dir(x, EYD_DIR_E, 0, 0, "E owned by 0");
+  req(1, EYD_OP_GETM, 3, x, 0);
+  expect(fwd(0, EYD_OP_INV, x, 4), 0, "Inv to the new owner");
+  expect(fwd(0, EYD_OP_FWD_GETM, x, 4), 1, "Fwd-GetM to owner 0");
+  expect(rsp_in(0, EYD_OP_DATA, x, 4, 1, 0x71), 1, "owner data");
+  expect(data_rsp(1, 3, x, 3, 0, 0x71), 1, "Data M with the owner data");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("gets_before_fence_in_force");
+  fenced_owner(x);
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 2), 1, "fence of 2");
+  req(0, EYD_OP_GETS, 2, x, 0);
+  expect(eyd_ref_config(EYD_CFG_FENCE_SETTLED, 0, 1u << 2), 1, "fence in force");
+  req(1, EYD_OP_GETS, 3, x, 0);
+  expect(data_rsp(0, 2, x, 1, 1, 0), 1, "poisoned Data S while the fence may be on its way");
+  expect(data_rsp(1, 3, x, 1, 1, 0), 1, "poisoned Data S to the second reader");
+  expect_dir(x, EYD_DIR_S, -1, 3, "S shared by 0 and 1");
+  expect(eyd_ref_final(), 1, "final");
+}
+
 int main(void) {
   case_owner_errors();
   case_s_eviction();
@@ -380,6 +448,7 @@ int main(void) {
   case_dma();
   case_duplicate();
   case_write_error();
+  case_fenced_owner();
   if (g_failures) {
     printf("TEST FAILED ref_model_selftest: %d of %d steps\n", g_failures, g_steps);
     return 1;

@@ -104,6 +104,10 @@ package eyd_tb_pkg;
   localparam int CfgPoison = 4;
   localparam int CfgTagLost = 5;
   localparam int CfgLossClear = 6;
+  localparam int CfgFenceSettled = 7;
+
+  // a fence is in force in every slice this many cycles after it shows
+  localparam int FenceSettleCycles = 8;
 
   // ==========================================================================
   // Test status

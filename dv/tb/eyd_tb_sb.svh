@@ -24,6 +24,8 @@ class eyd_tb_sb;
   bit                 verbose;
   // agents a test drives into a fence: their error responses are left to the test
   bit [NumAgents-1:0] fence_expected;
+  // cycles until the model may take a new fence as in force in every slice
+  int                 settle_in[NumAgents];
 
   function new(virtual eyd_beat_if clk_vif);
     this.clk_vif = clk_vif;
@@ -32,6 +34,13 @@ class eyd_tb_sb;
     verbose = 0;
     fence_expected = '0;
     foreach (lines_out[s]) lines_out[s] = 0;
+    foreach (settle_in[a]) settle_in[a] = 0;
+  endfunction
+
+  // Until then a request of another agent to a line the fenced agent owns may
+  // have been ordered ahead of the fence, and the model keeps both outcomes.
+  function void settle_fence(int agent, int cycles);
+    settle_in[agent] = cycles;
   endfunction
 
   function void observe(eyd_tb_mon mon, eyd_tb_msg m);
@@ -115,6 +124,12 @@ class eyd_tb_sb;
     event_t e;
     forever begin
       @(negedge clk_vif.clk);
+      foreach (settle_in[a]) begin
+        if (settle_in[a] == 0) continue;
+        settle_in[a]--;
+        if (settle_in[a] == 0 && eyd_ref_config(CfgFenceSettled, 0, longint'(1) << a) != 0)
+          tb_error({"model: ", eyd_ref_error()});
+      end
       while (inputs.size() != 0) begin
         e = inputs.pop_front();
         if (enabled && apply(e) != 0) tb_error({"model: ", eyd_ref_error()});

@@ -990,8 +990,11 @@ class eyd_tb_tests;
   endtask
 
   // The model learns of the fence once the silent agent's queues are empty,
-  // because an answer it sent earlier is still taken by the home.
+  // because an answer it sent earlier is still taken by the home. The block
+  // fences the agent only when a forward to it times out, so the fence counts
+  // as in force once FENCE.FENCED shows it.
   task model_fence_when_silent(int agent_id);
+    logic [31:0] value;
     while (!env.agent[agent_id].silent) @(negedge env.clk_vif.clk);
     while (env.rsp_tx[agent_id].pending != 0 || env.req_tx[agent_id].pending != 0)
       @(negedge env.clk_vif.clk);
@@ -999,12 +1002,23 @@ class eyd_tb_tests;
     model_fences |= 16'(1) << agent_id;
     if (eyd_ref_config(CfgFence, 0, longint'(model_fences)) != 0)
       tb_error({"model fence: ", eyd_ref_error()});
+
+    do begin
+      wait_cycles(16);
+      read_reg(REG_FENCE, value);
+    end while (!value[agent_id]);
+    env.sb.settle_fence(agent_id, FenceSettleCycles);
   endtask
 
+  // a fence added here counts as in force in every slice a few cycles later
   function void set_model_fences(bit [15:0] value);
+    bit [15:0] added;
+    added = value & ~model_fences;
     model_fences = value;
     if (eyd_ref_config(CfgFence, 0, longint'(value)) != 0)
       tb_error({"model fence: ", eyd_ref_error()});
+    for (int a = 0; a < NumAgents; a++)
+      if (added[a]) env.sb.settle_fence(a, FenceSettleCycles);
   endfunction
 
   // ==========================================================================
