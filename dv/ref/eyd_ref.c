@@ -1652,8 +1652,12 @@ int eyd_ref_final(void) {
         const hyp_t *h = &l->hyp[i];
         if (h->act.on || h->npend) continue;
         int open = 0;
-        for (int j = 0; j < h->npool; j++)
-          if (h->pool[j].kind != X_WACK_LINE) open = 1;
+        for (int j = 0; j < h->npool; j++) {
+          const exp_t *x = &h->pool[j];
+          /* a fenced agent's egress drops what finds its queue full */
+          if (x->kind == X_ERR_RSP && ((g_fence >> x->dest) & 1)) continue;
+          if (x->kind != X_WACK_LINE) open = 1;
+        }
         if (!open) clean = 1;
       }
       if (!clean) {

@@ -22,8 +22,9 @@ class eyd_tb_sb;
   longint unsigned    calls;
   longint unsigned    lines_out[NumSlices];  // coherent data responses per slice
   bit                 verbose;
-  // agents a test drives into a fence: their error responses are left to the test
+  // agents a test drives into a fence, and the fences the model knows of
   bit [NumAgents-1:0] fence_expected;
+  bit [15:0]          fences;
   // cycles until the model may take a new fence as in force in every slice
   int                 settle_in[NumAgents];
 
@@ -33,8 +34,19 @@ class eyd_tb_sb;
     calls = 0;
     verbose = 0;
     fence_expected = '0;
+    fences = '0;
     foreach (lines_out[s]) lines_out[s] = 0;
     foreach (settle_in[a]) settle_in[a] = 0;
+  endfunction
+
+  // a new fence counts as in force settle cycles later, never when 0
+  function void set_fences(bit [15:0] value, int settle);
+    bit [15:0] added;
+    added  = value & ~fences;
+    fences = value;
+    if (eyd_ref_config(CfgFence, 0, longint'(value)) != 0)
+      tb_error({"model fence: ", eyd_ref_error()});
+    for (int a = 0; a < NumAgents; a++) if (added[a] && settle != 0) settle_in[a] = settle;
   endfunction
 
   // Until then a request of another agent to a line the fenced agent owns may
@@ -84,6 +96,8 @@ class eyd_tb_sb;
   function void clear();
     inputs.delete();
     outputs.delete();
+    fences = '0;
+    foreach (settle_in[a]) settle_in[a] = 0;
   endfunction
 
   function int apply(event_t e);
@@ -95,7 +109,11 @@ class eyd_tb_sb;
     if (e.m != null && e.m.bad_parity && (e.plane == PlReq || e.plane == PlRspIn ||
                                           e.plane == PlDmaReq))
       return 0;
-    if (e.plane == PlRspOut && e.m.hdr.opcode == OP_ERR_RSP && fence_expected[e.port]) return 0;
+    // The first error response to an agent that a test drives into a fence
+    // shows the fence at the ports, so the model learns of it there.
+    if (e.plane == PlRspOut && e.m.hdr.opcode == OP_ERR_RSP && fence_expected[e.port] &&
+        !fences[e.port])
+      set_fences(fences | (16'(1) << e.port), FenceSettleCycles);
     if (verbose)
       tb_note($sformatf(
               "sb plane %0d port %0d %s addr 0x%010h flag %0d",

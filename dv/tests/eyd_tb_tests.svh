@@ -14,7 +14,6 @@ class eyd_tb_tests;
   int joined;
   longint unsigned stream_stop;
   bit log_running;
-  bit [15:0] model_fences;
   bit log_overflow;
   bit [31:0] log_records[$];  // syndrome in 31:16, ERR_LOG_INFO 15:0
 
@@ -999,9 +998,7 @@ class eyd_tb_tests;
     while (env.rsp_tx[agent_id].pending != 0 || env.req_tx[agent_id].pending != 0)
       @(negedge env.clk_vif.clk);
     wait_cycles(2);
-    model_fences |= 16'(1) << agent_id;
-    if (eyd_ref_config(CfgFence, 0, longint'(model_fences)) != 0)
-      tb_error({"model fence: ", eyd_ref_error()});
+    env.sb.set_fences(env.sb.fences | (16'(1) << agent_id), 0);
 
     do begin
       wait_cycles(16);
@@ -1012,13 +1009,7 @@ class eyd_tb_tests;
 
   // a fence added here counts as in force in every slice a few cycles later
   function void set_model_fences(bit [15:0] value);
-    bit [15:0] added;
-    added = value & ~model_fences;
-    model_fences = value;
-    if (eyd_ref_config(CfgFence, 0, longint'(value)) != 0)
-      tb_error({"model fence: ", eyd_ref_error()});
-    for (int a = 0; a < NumAgents; a++)
-      if (added[a]) env.sb.settle_fence(a, FenceSettleCycles);
+    env.sb.set_fences(value, FenceSettleCycles);
   endfunction
 
   // ==========================================================================

@@ -115,7 +115,7 @@
       if (k == 0) env.agent[requester[k]].store(x[k]);
       else env.agent[requester[k]].load(x[k]);
       wait_message(tap[k], k == 0 ? OP_FWD_GETM : OP_FWD_GETS, 500, forward[k]);
-      set_model_fences(model_fences | (16'(1) << owner[k]));
+      set_model_fences(env.sb.fences | (16'(1) << owner[k]));
       wait_idle(requester[k], timeout[k] + 1000);
       done = cycle;
       if (forward[k] != null) check_timeout_window(phase, forward[k].stamp, done, timeout[k]);
@@ -321,8 +321,8 @@
       if (value[slow]) fenced_at = cycle;
     end
 
-    // The fenced agent stops, and the model learns of the fence once its
-    // requests are out. Error responses to it are not given to the model.
+    // The fenced agent stops. The model has learnt of the fence from the
+    // first error response to it, or learns of it once its requests are out.
     if (fenced_at != 0) begin
       env.agent[slow].stop = 1;
       sink = new();
