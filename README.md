@@ -187,13 +187,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   is written last. In the slice, data of two entries of one line is believed
   to arrive in allocation order, because a victim's held entry keeps its
   line at the head of the chain, but this was not shown.
-- `fence_release_keeps_other_fenced` fails in the reference model, which
-  answers a GetS to a line whose owner is fenced with a poisoned Data(S),
-  where the block and the specification grant E. A model change that granted
-  E made `rogue_agents` fail at seeds 1, 2 and 4, where the block orders the
-  GetS before the fence reaches its slice and completes it as a poisoned
-  Data(S), which the specification also allows. The model does not yet keep
-  both outcomes open.
 - Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
   eqy run). m26 survives its test `slice_dma_poison`. The fix removals r01
   (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
@@ -215,9 +208,18 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   any line of the recalled set this way.
 - When an agent is fenced while one of its own requests is in flight, the
   reference model stops checking that line, because either outcome is
-  allowed. The egress timeout tests also leave the error responses to the
-  fenced agent unchecked, because the testbench learns of the fence a few
-  cycles after the block.
+  allowed. In the egress timeout tests the testbench learns of the fence
+  from the first error response to the fenced agent, so only the error
+  responses to its later requests are checked. At the end of a test the
+  model accepts a missing error response to a fenced agent, because its
+  egress may drop one that finds the queue full.
+- A GetS to a line whose owner is being fenced is accepted with either
+  outcome of the specification (poisoned Data(S) or Data(E)) if it arrived
+  before the testbench took the fence as in force, that is eight cycles
+  after the testbench set the fence or saw it in FENCE.FENCED or in an error
+  response. A GetS that waited behind
+  another transaction on the line is thereby also allowed Data(S), although
+  the block orders it after the fence.
 - Error counters are exact, but log records are not all kept: each source
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
