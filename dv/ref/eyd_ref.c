@@ -23,7 +23,9 @@
 
 #define MAX_PEND     24
 #define MAX_POOL     32
-#define MAX_HYP      512
+#ifndef MAX_HYP
+#define MAX_HYP      8192
+#endif
 #define MAX_DEPTH    2
 #define MAX_LEVELS   8
 #define MAX_STATES   512
@@ -214,6 +216,18 @@ static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
 static uint8_t   g_req_valid[EYD_NUM_AGENTS][256];
 
 static const char *state_name[] = {"I", "V", "S", "E", "M"};
+
+/* every call that changes the model is written here when EYD_REF_TRACE names a file */
+static FILE     *g_trace;
+
+static void trace_words(const uint32_t *w, int n) {
+  if (!w) {
+    fputs(" -", g_trace);
+    return;
+  }
+  fputc(' ', g_trace);
+  for (int i = 0; i < n; i++) fprintf(g_trace, "%08x", w[i]);
+}
 
 static int fail(const char *fmt, ...) {
   va_list ap;
@@ -859,6 +873,7 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
     }
     first = last;
   }
+  if (all->n >= MAX_STATES) g_overflow++;
   free(plain);
 }
 
@@ -945,9 +960,9 @@ static int observe(line_t *l, const obs_t *o) {
     describe(m, sizeof m, l);
     hset_free(&out);
     return fail("unexplained %s line 0x%010llx agent/port %d tid 0x%02x grant %d poison %d dirty %d "
-                "data %s; %s",
+                "data %s (%d orders dropped so far at the model's limits); %s",
                 obs_name(o), (unsigned long long)(l->line << 6), o->agent, o->tid, o->grant,
-                o->poison, o->dirty, d, m);
+                o->poison, o->dirty, d, g_overflow, m);
   }
   free(l->hyp);
   free(out.key);
@@ -1055,6 +1070,12 @@ static int issue_burst_lines(burst_t *b) {
 }
 
 int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
+  if (g_trace) {
+    fprintf(g_trace, "request %d", port);
+    trace_words(hdr, 8);
+    trace_words(line, 16);
+    fputc('\n', g_trace);
+  }
   int opcode = (int)bits(hdr, 0, 8);
   int source = (int)bits(hdr, 8, 4);
   int tid = (int)bits(hdr, 16, 8);
@@ -1146,6 +1167,11 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
 }
 
 int eyd_ref_dma_beat(int port, const uint32_t *beat) {
+  if (g_trace) {
+    fprintf(g_trace, "beat %d", port);
+    trace_words(beat, 8);
+    fputc('\n', g_trace);
+  }
   int slot = port >= EYD_NUM_AGENTS ? g_dma_open[port - EYD_NUM_AGENTS] : g_dma_open[port];
   if (port >= EYD_NUM_AGENTS) port -= EYD_NUM_AGENTS;
   if (slot < 0 && g_dma_refused[port]) return 0;
@@ -1291,6 +1317,12 @@ static int dma_write_ack(int port, int tid, int poison) {
 }
 
 int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *line) {
+  if (g_trace) {
+    fprintf(g_trace, "response %d %d", plane, port);
+    trace_words(hdr, 8);
+    trace_words(line, 16);
+    fputc('\n', g_trace);
+  }
   obs_t o;
   memset(&o, 0, sizeof o);
   int opcode = (int)bits(hdr, 0, 8);
@@ -1408,6 +1440,11 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
  * ========================================================================== */
 
 int eyd_ref_memory(int slice, int event, uint64_t addr, int flag, const uint32_t *line) {
+  if (g_trace) {
+    fprintf(g_trace, "memory %d %d %llx %d", slice, event, (unsigned long long)addr, flag);
+    trace_words(line, 16);
+    fputc('\n', g_trace);
+  }
   obs_t o;
   memset(&o, 0, sizeof o);
   uint64_t ln = addr >> 6;
@@ -1464,6 +1501,12 @@ int eyd_ref_memory(int slice, int event, uint64_t addr, int flag, const uint32_t
  * ========================================================================== */
 
 void eyd_ref_init(int sets) {
+  const char *path = getenv("EYD_REF_TRACE");
+  if (path && !g_trace) {
+    g_trace = fopen(path, "w");
+    if (g_trace) setvbuf(g_trace, NULL, _IOLBF, 0);
+  }
+  if (g_trace) fprintf(g_trace, "init %d\n", sets);
   free_all();
   for (int i = 0; i < MAX_BURSTS; i++) {
     free(g_burst[i].bytes);
@@ -1489,6 +1532,7 @@ void eyd_ref_init(int sets) {
 
 /* a reset keeps memory and drops every cached copy and request */
 void eyd_ref_reset(void) {
+  if (g_trace) fprintf(g_trace, "reset\n");
   for (int h = 0; h < HASH_SIZE; h++)
     for (line_t *l = g_hash[h]; l; l = l->next) {
       free(l->hyp);
@@ -1580,6 +1624,7 @@ static void apply_release(uint16_t released) {
 }
 
 int eyd_ref_config(int item, int index, uint64_t value) {
+  if (g_trace) fprintf(g_trace, "config %d %d %llx\n", item, index, (unsigned long long)value);
   switch (item) {
   case EYD_CFG_SRC_PARTS:
     if (index < 0 || index >= 16) return fail("source %d out of range", index);
@@ -1645,6 +1690,7 @@ int eyd_ref_config(int item, int index, uint64_t value) {
 
 /* at the end every request must have been answered exactly once */
 int eyd_ref_final(void) {
+  if (g_trace) fprintf(g_trace, "final\n");
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       int clean = l->ignored;
@@ -1736,6 +1782,9 @@ static int aw_open(const hyp_t *h) {
 /* A command covers the lines the model holds at the time of the write.
  * A line first used later is in I here, where the command has no effect. */
 int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
+  if (g_trace)
+    fprintf(g_trace, "maint %d %llx %llx %d %d\n", op, (unsigned long long)first,
+            (unsigned long long)last, all, slices);
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       if (l->ignored || !((slices >> slice_of(l->line << 6)) & 1)) continue;
@@ -1754,6 +1803,7 @@ int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
 /* At MAINT_STATUS.DONE every covered line has finished its operation, and
  * the write of a flushed dirty line has been issued. */
 int eyd_ref_maint_done(void) {
+  if (g_trace) fprintf(g_trace, "maint_done\n");
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       int open = 0;
@@ -1803,6 +1853,9 @@ long long eyd_ref_set_line(int slice, int set, int k) {
  * set, explained by some hypothesis? A clean V line may have left silently. */
 int eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, int sharers, int dirty,
                       int poison) {
+  if (g_trace)
+    fprintf(g_trace, "dir_check %llx %d %d %d %d %d %d\n", (unsigned long long)addr, present, state,
+            owner, sharers, dirty, poison);
   line_t *l = find_line(addr >> 6, 0);
   if (!l) {
     if (!present) return 0;

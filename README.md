@@ -105,6 +105,12 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
 
+A top-level test run with `EYD_REF_TRACE=file` in its environment writes
+every call into the reference model to that file. `dv/ref/eyd_ref_replay.c`,
+compiled with `dv/ref/eyd_ref.c`, replays such a trace without the
+simulator, which helps to decide whether a model mismatch comes from the
+model, for example by rebuilding the replay with another `MAX_HYP`.
+
 The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
 0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
 OpenROAD-flow-scripts with the ASAP7 platform.
