@@ -12,21 +12,59 @@ SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                WORK_HOME=$(CURDIR)/$(SYN_BUILD)/sets$(1) \
                SETS=$(1) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth area $(addprefix synth-,256 2048)
+# units mapped one level deeper, because ABC time grows fast with module size
+SYN_SPLIT   ?= u_pipe_p,u_pipe_p.u_proto,u_trk_file,u_axi_master,u_wb_buf
+SYN_YOSYS    = cd $(SYN_BUILD)/sets$(1) && TMPDIR=/tmp $(YOSYS) -q
+SYN_READ     = $(foreach lib,$(SYN_LIBS),read_liberty -lib $(lib);) \
+               read_slang -D SYNTHESIS -D EYD_ASAP7_MACROS --ignore-assertions \
+                 --unroll-limit=1000000 --top eyd_slice -G Sets=$(1) \
+                 $(abspath $(SYN_RTL))
+
+.PHONY: synth area $(addprefix synth-,256 2048) $(addprefix synth-carve-,256 2048)
 
 synth: $(addprefix synth-,$(SYN_SETS))
 
-# flat elaboration, flow synthesis, then WC timing of the mapped netlist
-$(addprefix synth-,256 2048): synth-%:
+# ----------------------------------------------------------------------------
+# Flat elaboration carved into one module per unit
+# ----------------------------------------------------------------------------
+
+# The slice is elaborated flat, because a hierarchical read ties undriven
+# modport outputs to x. Cells are then moved back into one module per unit
+# so that ABC maps each unit on its own. splitnets -driver comes first,
+# because submod turns a net driven in two units into an inout port.
+$(addprefix synth-carve-,256 2048): synth-carve-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/sets$*
-	@TMPDIR=/tmp $(YOSYS) -q -l $(SYN_BUILD)/sets$*/elab.log \
-	  -p "$(foreach lib,$(SYN_LIBS),read_liberty -lib $(lib);) \
-	      read_slang -D SYNTHESIS -D EYD_ASAP7_MACROS --ignore-assertions \
-	        --unroll-limit=1000000 --top eyd_slice -G Sets=$* $(SYN_RTL); \
-	      proc; memory_collect; memory_map; bwmuxmap; opt_clean; \
-	      write_verilog -noattr $(SYN_BUILD)/sets$*/eyd_slice_flat.v" \
+	@$(call SYN_YOSYS,$*) -l elab.log \
+	  -p "$(call SYN_READ,$*); \
+	      proc; memory_collect; memory_map; bwmuxmap; bmuxmap; demuxmap; opt_clean; \
+	      tee -q -o flat_stat.txt stat; tee -q -o flat_check.txt check; \
+	      write_json eyd_slice_flat.json" \
 	  || { echo "synth: elaboration failed at Sets=$*"; exit 1; }
+	@$(call SYN_YOSYS,$*) -l hier.log \
+	  -p "$(call SYN_READ,$*) --keep-hierarchy; hierarchy -top eyd_slice; tee -q -o hier.txt ls" \
+	  || { echo "synth: hierarchy read failed at Sets=$*"; exit 1; }
+	@python3 syn/carve.py $(SYN_BUILD)/sets$*/eyd_slice_flat.json $(SYN_BUILD)/sets$*/hier.txt \
+	  $(SYN_BUILD)/sets$*/eyd_slice_units.json --split $(SYN_SPLIT) \
+	  --report $(SYN_BUILD)/sets$*/units.rpt --script $(SYN_BUILD)/sets$*/rename.ys \
+	  || { echo "synth: unit carving failed at Sets=$*"; exit 1; }
+	@$(call SYN_YOSYS,$*) -l carve.log \
+	  -p "read_json eyd_slice_units.json; opt_clean -purge; splitnets -driver; submod; \
+	      script rename.ys; tee -q -o carved_check.txt check; \
+	      write_verilog -noattr eyd_slice_carved.v; \
+	      flatten; opt_clean; tee -q -o reflat_stat.txt stat; tee -q -o reflat_check.txt check" \
+	  || { echo "synth: submod failed at Sets=$*"; exit 1; }
+	@cd $(SYN_BUILD)/sets$* && python3 $(CURDIR)/syn/carve_check.py flat_stat.txt flat_check.txt \
+	  carved_check.txt reflat_stat.txt reflat_check.txt eyd_slice_carved.v \
+	  || { echo "synth: carved design differs from the flat one at Sets=$*"; exit 1; }
+	@sed -n 's/^module eyd_slice_\([A-Za-z0-9_]*\)(.*/eyd_slice_\1$$eyd_slice.\1/p' \
+	  $(SYN_BUILD)/sets$*/eyd_slice_carved.v > $(SYN_BUILD)/sets$*/keep_modules.txt
+
+# ----------------------------------------------------------------------------
+# Flow synthesis, then WC timing of the mapped netlist
+# ----------------------------------------------------------------------------
+
+$(addprefix synth-,256 2048): synth-%: synth-carve-%
 	@cd $(SYN_BUILD)/sets$* && TMPDIR=/tmp $(call SYN_FLOW,$*) synth > flow.log 2>&1 \
 	  || { tail -n 30 flow.log; echo "synth: flow failed at Sets=$*"; exit 1; }
 	@rm -f $(SYN_BUILD)/sets$*/timing.rpt

@@ -8,10 +8,8 @@ export PLATFORM           = asap7
 export DESIGN_NAME        = eyd_slice
 export DESIGN_NICKNAME    = eyd_slice_$(SETS)
 
-# The slice is elaborated flat by mk/syn.mk first, because the flow reads
-# SystemVerilog with --keep-hierarchy, which ties every modport output that a
-# module leaves undriven to x and so shorts interfaces shared by two stages.
-export VERILOG_FILES      = $(WORK_HOME)/eyd_slice_flat.v
+# The flow reads the slice as carved by mk/syn.mk, one module per unit
+export VERILOG_FILES      = $(WORK_HOME)/eyd_slice_carved.v
 export SDC_FILE           = $(abspath $(dir $(DESIGN_CONFIG)))/eyd_slice.sdc
 
 # ----------------------------------------------------------------------------
@@ -21,6 +19,8 @@ export SDC_FILE           = $(abspath $(dir $(DESIGN_CONFIG)))/eyd_slice.sdc
 export SYNTH_HDL_FRONTEND = slang
 # FSM extraction did not finish within 8 minutes on the slice, so it is off
 export SYNTH_ARGS         = -noabc -nofsm
+# every carved unit is kept, so ABC maps one unit at a time
+export SYNTH_KEEP_MODULES = $(shell cat $(WORK_HOME)/keep_modules.txt)
 # adders take the Kogge-Stone map instead of the platform's full-adder cells
 export ADDER_MAP_FILE     =
 
