@@ -20,7 +20,7 @@ SYN_READ     = $(foreach lib,$(SYN_LIBS),read_liberty -lib $(lib);) \
                  --unroll-limit=1000000 --top eyd_slice -G Sets=$(1) \
                  $(abspath $(SYN_RTL))
 
-.PHONY: synth area $(addprefix synth-,256 2048) $(addprefix synth-carve-,256 2048)
+.PHONY: synth area $(addprefix synth-,256 2048)
 
 synth: $(addprefix synth-,$(SYN_SETS))
 
@@ -32,9 +32,12 @@ synth: $(addprefix synth-,$(SYN_SETS))
 # modport outputs to x. Cells are then moved back into one module per unit
 # so that ABC maps each unit on its own. splitnets -driver comes first,
 # because submod turns a net driven in two units into an inout port.
-$(addprefix synth-carve-,256 2048): synth-carve-%:
+.PRECIOUS: $(SYN_BUILD)/sets%/eyd_slice_carved.v
+
+$(SYN_BUILD)/sets%/eyd_slice_carved.v: $(SYN_RTL) syn/carve.py syn/carve_check.py
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/sets$*
+	@rm -f $@
 	@$(call SYN_YOSYS,$*) -l elab.log \
 	  -p "$(call SYN_READ,$*); \
 	      proc; memory_collect; memory_map; bwmuxmap; bmuxmap; demuxmap; opt_clean; \
@@ -56,7 +59,7 @@ $(addprefix synth-carve-,256 2048): synth-carve-%:
 	  || { echo "synth: submod failed at Sets=$*"; exit 1; }
 	@cd $(SYN_BUILD)/sets$* && python3 $(CURDIR)/syn/carve_check.py flat_stat.txt flat_check.txt \
 	  carved_check.txt reflat_stat.txt reflat_check.txt eyd_slice_carved.v \
-	  || { echo "synth: carved design differs from the flat one at Sets=$*"; exit 1; }
+	  || { rm -f $@; echo "synth: carved design differs from the flat one at Sets=$*"; exit 1; }
 	@sed -n 's/^module eyd_slice_\([A-Za-z0-9_]*\)(.*/eyd_slice_\1$$eyd_slice.\1/p' \
 	  $(SYN_BUILD)/sets$*/eyd_slice_carved.v > $(SYN_BUILD)/sets$*/keep_modules.txt
 
@@ -64,7 +67,7 @@ $(addprefix synth-carve-,256 2048): synth-carve-%:
 # Flow synthesis, then WC timing of the mapped netlist
 # ----------------------------------------------------------------------------
 
-$(addprefix synth-,256 2048): synth-%: synth-carve-%
+$(addprefix synth-,256 2048): synth-%: $(SYN_BUILD)/sets%/eyd_slice_carved.v
 	@cd $(SYN_BUILD)/sets$* && TMPDIR=/tmp $(call SYN_FLOW,$*) synth > flow.log 2>&1 \
 	  || { tail -n 30 flow.log; echo "synth: flow failed at Sets=$*"; exit 1; }
 	@rm -f $(SYN_BUILD)/sets$*/timing.rpt
