@@ -805,6 +805,11 @@ or resource.
        been recorded as lost)
    * - Two writes to memory
      - issued on one AXI ID, in the order the slice decided them
+   * - Two writes of one line
+     - memory keeps the data of the later one. An earlier write that has not
+       been issued when the later write is decided may be dropped, and so may
+       the repeat of an earlier write that failed. A recalled victim's write
+       is decided when its recall completes
    * - Responses from several agents to one slice
      - one response per cycle per slice, order free. Never blocked by
        requests or outputs
@@ -819,6 +824,14 @@ or resource.
      - the request completes normally or with an error response, as the
        fence reached the slice after or before its response was sent. A miss
        decides at the points that `Fences`_ gives
+   * - A fence and a request of another agent to a line that the fenced
+       agent owns in E or M
+     - a request ordered in its slice before the fence is in force there
+       forwards to the owner and completes from the fence as from a timeout,
+       so a GetS gets a poisoned Data(S) with Sh = {r}. A request ordered
+       later finds the lost copy and runs as on V, so a GetS gets a poisoned
+       Data(E) with o = r. A fence is in force in every slice within four
+       cycles of the cycle in which it is set
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value
@@ -1094,7 +1107,8 @@ Each slice has a lost-line table of 16 records, each an aligned block of a
 power-of-two number of lines. A write that fails twice records its line. When
 the table is full, the new line is merged into the record with the nearest
 base, which is widened to the smallest aligned power-of-two block covering
-both. A memory fill for a line that any record covers is poisoned. False
+both. A miss on a line that any record covers reads memory as usual, and its
+fill is poisoned whatever the response. False
 poison is safe and stale data is not, so records are only widened. Software
 clears the table of a slice with the LOST_CLEAR maintenance command.
 
