@@ -296,6 +296,7 @@ RRIP and loss flag   2,048 sets of 16 x 2 bits + 1                   1R1W   67 K
 Data                 2 banks of 16,384 lines of 8 x 72 bits          1RW    18.9 M
 Line buffer          64 lines of 64 lanes of 9 bits, lane mask       1R1W   37 K
 Tracker payload      64 entries of 33 bits                           1R1W   2 K
+AXI read lines       64 line addresses of 34 bits                    1R1W   2 K
 Fill buffer          64 lines with parity and poison                 1R1W   34 K
 Writeback buffer     48 lines with addresses and poison              1R1W   27 K
 ==================== =============================================== ====== ===========

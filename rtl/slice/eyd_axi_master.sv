@@ -67,22 +67,23 @@ module eyd_axi_master
 
   // per-read context, kept until the fill leaves
   typedef struct packed {
-    logic [SetW-1:0]     set;
-    logic [WayW-1:0]     way;
-    logic                to_dma;
-    logic [OpcodeW-1:0]  opcode;
-    logic [AgentW-1:0]   dest;
-    logic [TagIdW-1:0]   tid;
-    logic [1:0]          grant;
-    logic                poison;
-    logic                dirty;
-    logic [AddrW-1:0]    addr;
-    logic                has_data;
-    logic                dma_write;
-    logic [1:0]          dma_port;
-    logic [DmaSlotW-1:0] dma_slot;
-    logic                dma_poison;
-    logic                dma_error;
+    logic [SetW-1:0]      set;
+    logic [WayW-1:0]      way;
+    logic                 to_dma;
+    logic [OpcodeW-1:0]   opcode;
+    logic [AgentW-1:0]    dest;
+    logic [TagIdW-1:0]    tid;
+    logic [1:0]           grant;
+    logic                 poison;
+    logic                 dirty;
+    logic [AddrW-1:0]     addr;
+    logic                 has_data;
+    logic                 dma_write;
+    logic [1:0]           dma_port;
+    logic [DmaSlotW-1:0]  dma_slot;
+    logic                 dma_poison;
+    logic                 dma_error;
+    logic [LineAddrW-1:0] line;
   } meta_t;
 
   // ==========================================================================
@@ -112,19 +113,18 @@ module eyd_axi_master
   // Read accept, stage P
   // ==========================================================================
 
-  logic                               rd_take;
-  logic [Trackers-1:0][LineAddrW-1:0] trk_line;
-  logic [Trackers-1:0]                needs_op;
-  logic [Trackers-1:0][   AgentW-1:0] trk_dest;
-  logic [Trackers-1:0]                trk_agent;
-  logic [Trackers-1:0]                fb_poison;
-  logic [Trackers-1:0]                fb_lost;
-  logic [Trackers-1:0]                fb_beat;
-  logic [      TrkW:0]                inflight;
-  logic                               credit_back;
+  logic                            rd_take;
+  logic [Trackers-1:0]             needs_op;
+  logic [Trackers-1:0][AgentW-1:0] trk_dest;
+  logic [Trackers-1:0]             trk_agent;
+  logic [Trackers-1:0]             fb_poison;
+  logic [Trackers-1:0]             fb_lost;
+  logic [Trackers-1:0]             fb_beat;
+  logic [      TrkW:0]             inflight;
+  logic                            credit_back;
 
   // no port takes a transfer before the first cycle out of reset
-  logic                               running;
+  logic                            running;
 
   always_ff @(posedge clk) begin
     if (!rst_n) running <= 1'b0;
@@ -137,7 +137,6 @@ module eyd_axi_master
 
   always_ff @(posedge clk) begin
     if (rd_take) begin
-      trk_line[mem.rd_trk]  <= mem.rd_line;
       needs_op[mem.rd_trk]  <= mem.rd_needs_op;
       trk_dest[mem.rd_trk]  <= mem.rd_rsp.dest;
       trk_agent[mem.rd_trk] <= !mem.rd_to_dma;
@@ -192,6 +191,7 @@ module eyd_axi_master
     meta_in.dma_slot   = mem.rd_dma_rsp.slot;
     meta_in.dma_poison = mem.rd_dma_rsp.poison;
     meta_in.dma_error  = mem.rd_dma_rsp.error;
+    meta_in.line       = mem.rd_line;
   end
 
   eyd_ram_1r1w #(
@@ -264,10 +264,16 @@ module eyd_axi_master
   logic                 ar_in_ready;
   logic                 r_done;
   logic                 lost_done;
+  logic                 ev_push;
+  logic                 c1_fresh;
+  logic [LineAddrW-1:0] c1_line_q;
+  logic [LineAddrW-1:0] line_rdata;
 
+  // The line RAM has one read port, and an error event of a read takes it
+  // ahead of C0.
   assign cand_valid = armed_any || arq_valid;
   assign cand_id = armed_any ? armed_id : arq_head;
-  assign c0_take = cand_valid && (!c1_valid || c1_go);
+  assign c0_take = cand_valid && (!c1_valid || c1_go) && !ev_push;
   assign arq_pop = c0_take && !armed_any;
 
   assign wbq.check_line = c1_line;
@@ -283,15 +289,26 @@ module eyd_axi_master
     if (!rst_n) begin
       c1_valid <= 1'b0;
       c1_id    <= '0;
-      c1_line  <= '0;
-    end else if (c0_take) begin
-      c1_valid <= 1'b1;
-      c1_id    <= cand_id;
-      c1_line  <= trk_line[cand_id];
-    end else if (c1_go) begin
-      c1_valid <= 1'b0;
+      c1_fresh <= 1'b0;
+    end else begin
+      c1_fresh <= c0_take;
+      if (c0_take) begin
+        c1_valid <= 1'b1;
+        c1_id    <= cand_id;
+      end else if (c1_go) begin
+        c1_valid <= 1'b0;
+      end
     end
   end
+
+  // The RAM output is good only in the cycle after the read, so C1 keeps
+  // the line in a register from its second cycle on.
+  always_ff @(posedge clk) begin
+    if (!rst_n) c1_line_q <= '0;
+    else if (c1_fresh) c1_line_q <= line_rdata;
+  end
+
+  assign c1_line = c1_fresh ? line_rdata : c1_line_q;
 
   // A read leaves wait_mask when C0 takes it again and returns if C1 still
   // finds the entry. A free re-arms everything waiting, including a read
@@ -466,9 +483,10 @@ module eyd_axi_master
   // ==========================================================================
 
   // R cannot be held, so the event leaves as a one-cycle pulse that the
-  // slice error merge always takes. The line is poisoned either way.
+  // slice error merge always takes. The line is poisoned either way. The
+  // address comes from the line RAM, read in the cycle of the push.
   err_event_t ev_in;
-  logic       ev_push;
+  err_event_t ev_q;
 
   always_comb begin
     ev_in              = '0;
@@ -477,7 +495,6 @@ module eyd_axi_master
     ev_in.source_valid = 1'b0;
     ev_in.slice        = SliceId;
     ev_in.slice_valid  = 1'b1;
-    ev_in.addr         = {trk_line[r_id], {LineOffW{1'b0}}};
     ev_in.syndrome     = 16'({r_user_q, r_resp_q});
   end
 
@@ -490,8 +507,31 @@ module eyd_axi_master
   end
 
   always_ff @(posedge clk) begin
-    if (ev_push) err.ev <= ev_in;
+    if (ev_push) ev_q <= ev_in;
   end
+
+  always_comb begin
+    err.ev      = ev_q;
+    err.ev.addr = {line_rdata, {LineOffW{1'b0}}};
+  end
+
+  // ==========================================================================
+  // Line addresses
+  // ==========================================================================
+
+  eyd_ram_1r1w #(
+      .Width       (LineAddrW),
+      .Depth       (Trackers),
+      .MacroMinBits(1)
+  ) u_line (
+      .clk  (clk),
+      .re   (c0_take || ev_push),
+      .raddr(ev_push ? r_id : cand_id),
+      .rdata(line_rdata),
+      .we   (rd_take),
+      .waddr(mem.rd_trk),
+      .wdata(mem.rd_line)
+  );
 
   // ==========================================================================
   // Fill dispatch
@@ -588,7 +628,7 @@ module eyd_axi_master
     op_in.opcode = meta_out.opcode;
     op_in.source = meta_out.to_dma ? SourceW'(NumAgents + 32'(meta_out.dma_port)) : meta_out.dest;
     op_in.tid = meta_out.tid;
-    op_in.line = trk_line[f1_trk];
+    op_in.line = meta_out.line;
     op_in.has_data = 1'b1;
     op_in.dma_write = meta_out.to_dma && meta_out.dma_write;
     op_in.dma_port = meta_out.dma_port;

@@ -60,7 +60,13 @@ module eyd_fill_out
 
   assign unused_dma_data = ^{load_dma.data, load_dma.parity};
 
-  slot_t              slot     [Slots];
+  slot_t              slot      [Slots];
+  slot_t              load_slot;
+  // the array write and the response each use only their own fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t              wr_slot;
+  slot_t              rsp_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  [ Slots-1:0] occupied;
   logic  [ Slots-1:0] wr_done;
   logic  [  PtrW-1:0] load_ptr;
@@ -83,7 +89,7 @@ module eyd_fill_out
   assign wr_skip  = (wr_ahead != '0) && wr_done[wr_ptr];
 
   assign wr_take  = wr_busy && data.fill_ready;
-  assign rsp_take = rsp_busy && (slot[rsp_ptr].to_dma ? dma_out.ready : rsp_out.ready);
+  assign rsp_take = rsp_busy && (rsp_slot.to_dma ? dma_out.ready : rsp_out.ready);
 
   always_comb begin
     free_slots = '0;
@@ -120,49 +126,56 @@ module eyd_fill_out
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_valid) begin
-      slot[load_ptr].trk        <= load_trk;
-      slot[load_ptr].set        <= load_set;
-      slot[load_ptr].way        <= load_way;
-      slot[load_ptr].to_dma     <= load_to_dma;
-      slot[load_ptr].rsp        <= load_rsp;
-      slot[load_ptr].dma_write  <= load_dma.write;
-      slot[load_ptr].dma_port   <= load_dma.port;
-      slot[load_ptr].dma_slot   <= load_dma.slot;
-      slot[load_ptr].dma_poison <= load_dma.poison;
-      slot[load_ptr].dma_error  <= load_dma.error;
-    end
+  // Slots are written and read whole, so elaboration builds one write port
+  // and two read ports rather than one of each per field.
+  always_comb begin
+    load_slot.trk        = load_trk;
+    load_slot.set        = load_set;
+    load_slot.way        = load_way;
+    load_slot.to_dma     = load_to_dma;
+    load_slot.rsp        = load_rsp;
+    load_slot.dma_write  = load_dma.write;
+    load_slot.dma_port   = load_dma.port;
+    load_slot.dma_slot   = load_dma.slot;
+    load_slot.dma_poison = load_dma.poison;
+    load_slot.dma_error  = load_dma.error;
   end
+
+  always_ff @(posedge clk) begin
+    if (load_valid) slot[load_ptr] <= load_slot;
+  end
+
+  assign wr_slot = slot[wr_ptr];
+  assign rsp_slot = slot[rsp_ptr];
 
   // ==========================================================================
   // Array write
   // ==========================================================================
 
   assign data.fill_valid = wr_busy;
-  assign data.fill_set = slot[wr_ptr].set;
-  assign data.fill_way = slot[wr_ptr].way;
-  assign data.fill_data = slot[wr_ptr].rsp.data;
+  assign data.fill_set = wr_slot.set;
+  assign data.fill_way = wr_slot.way;
+  assign data.fill_data = wr_slot.rsp.data;
 
   // ==========================================================================
   // Responses
   // ==========================================================================
 
-  assign rsp_out.valid = rsp_busy && !slot[rsp_ptr].to_dma;
-  assign rsp_out.msg = slot[rsp_ptr].rsp;
+  assign rsp_out.valid = rsp_busy && !rsp_slot.to_dma;
+  assign rsp_out.msg = rsp_slot.rsp;
 
-  assign dma_out.valid = rsp_busy && slot[rsp_ptr].to_dma;
+  assign dma_out.valid = rsp_busy && rsp_slot.to_dma;
 
   always_comb begin
     dma_out.msg        = '0;
-    dma_out.msg.write  = slot[rsp_ptr].dma_write;
-    dma_out.msg.port   = slot[rsp_ptr].dma_port;
-    dma_out.msg.slot   = slot[rsp_ptr].dma_slot;
-    dma_out.msg.poison = slot[rsp_ptr].dma_poison;
-    dma_out.msg.error  = slot[rsp_ptr].dma_error;
-    if (!slot[rsp_ptr].dma_write) begin
-      dma_out.msg.data   = slot[rsp_ptr].rsp.data;
-      dma_out.msg.parity = slot[rsp_ptr].rsp.parity;
+    dma_out.msg.write  = rsp_slot.dma_write;
+    dma_out.msg.port   = rsp_slot.dma_port;
+    dma_out.msg.slot   = rsp_slot.dma_slot;
+    dma_out.msg.poison = rsp_slot.dma_poison;
+    dma_out.msg.error  = rsp_slot.dma_error;
+    if (!rsp_slot.dma_write) begin
+      dma_out.msg.data   = rsp_slot.rsp.data;
+      dma_out.msg.parity = rsp_slot.rsp.parity;
     end
   end
 
@@ -171,6 +184,6 @@ module eyd_fill_out
   // ==========================================================================
 
   assign done_valid = rsp_take;
-  assign done_trk   = slot[rsp_ptr].trk;
+  assign done_trk   = rsp_slot.trk;
 
 endmodule

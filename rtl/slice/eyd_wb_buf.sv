@@ -198,8 +198,9 @@ module eyd_wb_buf
   // against the stored line. An older entry picked in that cycle is still
   // written first, because the newer one leaves the issue queue no earlier.
   // A held entry that is freed at its release never makes an older one stale.
-  logic             enqueue_q;
-  logic [WbIdW-1:0] enqueue_id_q;
+  logic                 enqueue_q;
+  logic [    WbIdW-1:0] enqueue_id_q;
+  logic [LineAddrW-1:0] enqueue_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,13 +212,14 @@ module eyd_wb_buf
     end
   end
 
+  assign enqueue_line = line[enqueue_id_q];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
-        if (enqueue_q && valid[e] && (WbIdW'(e) != enqueue_id_q)
-            && (line[e] == line[enqueue_id_q]))
+        if (enqueue_q && valid[e] && (WbIdW'(e) != enqueue_id_q) && (line[e] == enqueue_line))
           stale[e] <= 1'b1;
       end
       if (alloc_take) stale[wb.alloc_id] <= 1'b0;

@@ -311,6 +311,7 @@ module tb_mem_axi;
   int   peak_live = 0;
   bit   avail_low_seen = 0;
   int   n_expect_rd_events = 0;
+  logic [LineAddrW-1:0] rd_err_lines[$];
   int   n_fenced_ops = 0;
   int   n_dirty_ops = 0;
   int   n_loss_acks = 0;
@@ -698,6 +699,9 @@ module tb_mem_axi;
         n_rd_events++;
         if (rd_err_ev.cls != ERR_AXI_READ || rd_err_ev.slice != 2'd1 || !rd_err_ev.slice_valid)
           fail("read event fields");
+        if (rd_err_lines.size() == 0) fail("read event without a failed read");
+        else if (rd_err_ev.addr != {rd_err_lines.pop_front(), LineOffW'(0)})
+          fail($sformatf("read event address %h", rd_err_ev.addr));
       end
       if (wr_err_valid && wr_err_ready) begin
         if (wr_err_ev.cls == ERR_AXI_WRITE) n_wr_events++;
@@ -709,8 +713,10 @@ module tb_mem_axi;
 
   // the R side counts the reads that should raise an event
   always @(posedge clk) begin
-    if (rst_n && m_axi_rvalid && m_axi_rlast && u_mem.rd_injected[m_axi_rid] != 0)
+    if (rst_n && m_axi_rvalid && m_axi_rlast && u_mem.rd_injected[m_axi_rid] != 0) begin
       n_expect_rd_events++;
+      rd_err_lines.push_back(trk[m_axi_rid].line);
+    end
   end
 
   // ==========================================================================
