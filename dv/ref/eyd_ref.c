@@ -23,7 +23,9 @@
 
 #define MAX_PEND     24
 #define MAX_POOL     32
-#define MAX_HYP      512
+#ifndef MAX_HYP
+#define MAX_HYP      8192
+#endif
 #define MAX_DEPTH    2
 #define MAX_LEVELS   8
 #define MAX_STATES   512
@@ -77,6 +79,8 @@ typedef struct {
   uint8_t  full;
   uint8_t  pad;
   uint32_t id;
+  uint16_t around;    /* agents whose fence may have reached the slice after this request */
+  uint16_t pad2;
   uint64_t mask;
   uint8_t  data[EYD_LINE_BYTES];
 } txn_t;
@@ -177,6 +181,7 @@ static uint8_t   g_dma_err[EYD_NUM_DMA][256];  /* DMA errors owed, by port and t
 static uint32_t  g_next_id = 1;
 static uint8_t   g_parts[NUM_SOURCES];
 static uint16_t  g_fence;
+static uint16_t  g_fence_open;  /* fences not yet known to be in force in every slice */
 static uint16_t  g_rogue;
 static int       g_ack_any_tid;  /* triage only: Put-Ack matched by line, not by tag */
 static long      g_rogue_dropped;
@@ -211,6 +216,18 @@ static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
 static uint8_t   g_req_valid[EYD_NUM_AGENTS][256];
 
 static const char *state_name[] = {"I", "V", "S", "E", "M"};
+
+/* every call that changes the model is written here when EYD_REF_TRACE names a file */
+static FILE     *g_trace;
+
+static void trace_words(const uint32_t *w, int n) {
+  if (!w) {
+    fputs(" -", g_trace);
+    return;
+  }
+  fputc(' ', g_trace);
+  for (int i = 0; i < n; i++) fprintf(g_trace, "%08x", w[i]);
+}
 
 static int fail(const char *fmt, ...) {
   va_list ap;
@@ -454,8 +471,16 @@ static int finish(hyp_t *h, line_t *l) {
   return 1;
 }
 
+/* A GetS to a line whose owner is fenced has two outcomes when the fence may
+ * have reached the slice after the GetS was ordered there. */
+static int variants(const hyp_t *h, const txn_t *t) {
+  if (t->kind != K_GETS || (h->state != EYD_DIR_E && h->state != EYD_DIR_M)) return 1;
+  if (h->owner == t->src || !((g_fence >> h->owner) & 1)) return 1;
+  return ((t->around >> h->owner) & 1) ? 2 : 1;
+}
+
 /* begin a transaction; outputs go to the pool and act holds what it waits for */
-static int start(hyp_t *h, line_t *l, const txn_t *t) {
+static int start(hyp_t *h, line_t *l, const txn_t *t, int variant) {
   act_t *a = &h->act;
   int r = t->src;
   int s = h->state;
@@ -464,11 +489,22 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
   memset(a, 0, sizeof *a);
   a->t = *t;
 
-  /* an owner fenced earlier is a lost copy when the line is next used */
+  /* An owner fenced earlier is a lost copy when the line is next used. A
+   * GetS ordered behind the fence then runs as on V and is granted E. Variant
+   * 1 is a GetS ordered ahead of the fence, which forwards to the owner and
+   * completes from the fence as its timeout would, with Data(S). */
   int owner_fenced = owner_state && ((g_fence >> h->owner) & 1);
-  if (owner_fenced && h->owner != r &&
-      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT || t->kind == K_FLUSH ||
-       t->kind == K_INVAL || ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
+  if (owner_fenced && h->owner != r && t->kind == K_GETS && !variant) {
+    h->state = EYD_DIR_V;
+    h->owner = 0;
+    h->dirty = 1;
+    h->poison = 1;
+    s = EYD_DIR_V;
+    owner_state = 0;
+  } else if (owner_fenced && h->owner != r &&
+             (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT ||
+              t->kind == K_FLUSH || t->kind == K_INVAL ||
+              ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
     a->on = 1;
     a->lost = 1;
     return finish(h, l);
@@ -626,6 +662,11 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
 /* a transaction that completes without waiting for anyone */
 static int input_free(const hyp_t *h, const txn_t *t) {
   int s = h->state;
+
+  /* a fenced owner is never waited for */
+  if ((s == EYD_DIR_E || s == EYD_DIR_M) && ((g_fence >> h->owner) & 1) && h->owner != t->src &&
+      (t->kind == K_GETS || t->kind == K_GETM))
+    return 1;
   switch (t->kind) {
   case K_PUTS:
   case K_PUTM:
@@ -762,12 +803,13 @@ static int first_of_key(const hyp_t *h, int i) {
 
 static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index, const obs_t *o,
                       hset_t *out) {
-  {
+  int count = variants(h, t);
+  for (int variant = 0; variant < count; variant++) {
     hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
     *n = *h;
     if (pend_index >= 0) pend_del(n, pend_index);
     int before = n->npool;
-    if (start(n, l, t)) {
+    if (start(n, l, t, variant)) {
       /* the observation must be one of the messages this transaction just sent */
       hyp_t probe = *n;
       int ok = 0;
@@ -806,13 +848,16 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
         int dma_line = t.kind == K_DMA_WR || t.kind == K_DMA_RD;
         if (!first_of_key(&all->v[si], i) || !input_free(&all->v[si], &t)) continue;
         if (!dma_line && plain[si] >= MAX_DEPTH) continue;
+        int count = variants(&all->v[si], &t);
+        for (int variant = 0; variant < count && all->n < MAX_STATES; variant++) {
+          hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
+          *n = all->v[si];
+          pend_del(n, i);
+          if (start(n, l, &t, variant) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
+            plain[all->n - 1] = plain[si] + !dma_line;
+          free(n);
+        }
         if (all->n >= MAX_STATES) break;
-        hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
-        *n = all->v[si];
-        pend_del(n, i);
-        if (start(n, l, &t) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
-          plain[all->n - 1] = plain[si] + !dma_line;
-        free(n);
       }
 
       /* a clean line can leave the LLC without a message, seen only as a later miss */
@@ -822,12 +867,13 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
       if (before_read && input_free(&all->v[si], &quiet) && all->n < MAX_STATES) {
         hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
         *n = all->v[si];
-        if (start(n, l, &quiet) && hset_put(all, n, MAX_STATES) > 0) plain[all->n - 1] = plain[si];
+        if (start(n, l, &quiet, 0) && hset_put(all, n, MAX_STATES) > 0) plain[all->n - 1] = plain[si];
         free(n);
       }
     }
     first = last;
   }
+  if (all->n >= MAX_STATES) g_overflow++;
   free(plain);
 }
 
@@ -914,9 +960,9 @@ static int observe(line_t *l, const obs_t *o) {
     describe(m, sizeof m, l);
     hset_free(&out);
     return fail("unexplained %s line 0x%010llx agent/port %d tid 0x%02x grant %d poison %d dirty %d "
-                "data %s; %s",
+                "data %s (%d orders dropped so far at the model's limits); %s",
                 obs_name(o), (unsigned long long)(l->line << 6), o->agent, o->tid, o->grant,
-                o->poison, o->dirty, d, m);
+                o->poison, o->dirty, d, g_overflow, m);
   }
   free(l->hyp);
   free(out.key);
@@ -1024,6 +1070,12 @@ static int issue_burst_lines(burst_t *b) {
 }
 
 int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
+  if (g_trace) {
+    fprintf(g_trace, "request %d", port);
+    trace_words(hdr, 8);
+    trace_words(line, 16);
+    fputc('\n', g_trace);
+  }
   int opcode = (int)bits(hdr, 0, 8);
   int source = (int)bits(hdr, 8, 4);
   int tid = (int)bits(hdr, 16, 8);
@@ -1100,6 +1152,7 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
   t.tid = (uint8_t)tid;
   t.poison = (uint8_t)poison;
   t.id = g_next_id++;
+  t.around = g_fence_open;
   if (t.kind == K_PUTM && line) line_bytes(line, t.data);
 
   line_t *l = find_line(addr >> 6, 1);
@@ -1114,6 +1167,11 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
 }
 
 int eyd_ref_dma_beat(int port, const uint32_t *beat) {
+  if (g_trace) {
+    fprintf(g_trace, "beat %d", port);
+    trace_words(beat, 8);
+    fputc('\n', g_trace);
+  }
   int slot = port >= EYD_NUM_AGENTS ? g_dma_open[port - EYD_NUM_AGENTS] : g_dma_open[port];
   if (port >= EYD_NUM_AGENTS) port -= EYD_NUM_AGENTS;
   if (slot < 0 && g_dma_refused[port]) return 0;
@@ -1259,6 +1317,12 @@ static int dma_write_ack(int port, int tid, int poison) {
 }
 
 int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *line) {
+  if (g_trace) {
+    fprintf(g_trace, "response %d %d", plane, port);
+    trace_words(hdr, 8);
+    trace_words(line, 16);
+    fputc('\n', g_trace);
+  }
   obs_t o;
   memset(&o, 0, sizeof o);
   int opcode = (int)bits(hdr, 0, 8);
@@ -1376,6 +1440,11 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
  * ========================================================================== */
 
 int eyd_ref_memory(int slice, int event, uint64_t addr, int flag, const uint32_t *line) {
+  if (g_trace) {
+    fprintf(g_trace, "memory %d %d %llx %d", slice, event, (unsigned long long)addr, flag);
+    trace_words(line, 16);
+    fputc('\n', g_trace);
+  }
   obs_t o;
   memset(&o, 0, sizeof o);
   uint64_t ln = addr >> 6;
@@ -1432,6 +1501,12 @@ int eyd_ref_memory(int slice, int event, uint64_t addr, int flag, const uint32_t
  * ========================================================================== */
 
 void eyd_ref_init(int sets) {
+  const char *path = getenv("EYD_REF_TRACE");
+  if (path && !g_trace) {
+    g_trace = fopen(path, "w");
+    if (g_trace) setvbuf(g_trace, NULL, _IOLBF, 0);
+  }
+  if (g_trace) fprintf(g_trace, "init %d\n", sets);
   free_all();
   for (int i = 0; i < MAX_BURSTS; i++) {
     free(g_burst[i].bytes);
@@ -1444,6 +1519,7 @@ void eyd_ref_init(int sets) {
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
   g_fence = 0;
+  g_fence_open = 0;
   g_rogue = 0;
   g_rogue_dropped = 0;
   g_sets = sets;
@@ -1456,6 +1532,7 @@ void eyd_ref_init(int sets) {
 
 /* a reset keeps memory and drops every cached copy and request */
 void eyd_ref_reset(void) {
+  if (g_trace) fprintf(g_trace, "reset\n");
   for (int h = 0; h < HASH_SIZE; h++)
     for (line_t *l = g_hash[h]; l; l = l->next) {
       free(l->hyp);
@@ -1478,6 +1555,7 @@ void eyd_ref_reset(void) {
   memset(g_recall, 0, sizeof g_recall);
   memset(g_set_loss, 0, sizeof g_set_loss);
   g_fence = 0;
+  g_fence_open = 0;
 }
 
 /* does any hypothesis hold a live request or an answer of agent a */
@@ -1497,7 +1575,8 @@ static int agent_live(const line_t *l, int a) {
 
 /* Fencing an agent acts on every tracker waiting for it as its timeout
  * would. A request of the agent still in flight may complete normally or
- * with an error response, so its line leaves the check. */
+ * with an error response, so its line leaves the check. A request of another
+ * agent still waiting may be ordered on either side of the fence. */
 static int apply_fence(uint16_t added) {
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
@@ -1509,6 +1588,7 @@ static int apply_fence(uint16_t added) {
         hyp_t *h = &l->hyp[i];
         act_t *a = &h->act;
         h->sharers &= (uint16_t)~added;
+        for (int j = 0; j < h->npend; j++) h->pend[j].around |= added;
         for (int j = h->npool - 1; j >= 0; j--)
           if ((h->pool[j].kind == X_FWD_GETS || h->pool[j].kind == X_FWD_GETM ||
                h->pool[j].kind == X_INV) && ((added >> h->pool[j].dest) & 1))
@@ -1544,6 +1624,7 @@ static void apply_release(uint16_t released) {
 }
 
 int eyd_ref_config(int item, int index, uint64_t value) {
+  if (g_trace) fprintf(g_trace, "config %d %d %llx\n", item, index, (unsigned long long)value);
   switch (item) {
   case EYD_CFG_SRC_PARTS:
     if (index < 0 || index >= 16) return fail("source %d out of range", index);
@@ -1554,9 +1635,13 @@ int eyd_ref_config(int item, int index, uint64_t value) {
     uint16_t added = (uint16_t)(next & ~g_fence);
     uint16_t released = (uint16_t)(g_fence & ~next);
     g_fence = next;
+    g_fence_open = (uint16_t)((g_fence_open | added) & next);
     if (released) apply_release(released);
     return added ? apply_fence(added) : 0;
   }
+  case EYD_CFG_FENCE_SETTLED:
+    g_fence_open &= (uint16_t)~value;
+    return 0;
   case EYD_CFG_ROGUE:
     g_rogue = (uint16_t)value;
     return 0;
@@ -1605,6 +1690,7 @@ int eyd_ref_config(int item, int index, uint64_t value) {
 
 /* at the end every request must have been answered exactly once */
 int eyd_ref_final(void) {
+  if (g_trace) fprintf(g_trace, "final\n");
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       int clean = l->ignored;
@@ -1612,8 +1698,12 @@ int eyd_ref_final(void) {
         const hyp_t *h = &l->hyp[i];
         if (h->act.on || h->npend) continue;
         int open = 0;
-        for (int j = 0; j < h->npool; j++)
-          if (h->pool[j].kind != X_WACK_LINE) open = 1;
+        for (int j = 0; j < h->npool; j++) {
+          const exp_t *x = &h->pool[j];
+          /* a fenced agent's egress drops what finds its queue full */
+          if (x->kind == X_ERR_RSP && ((g_fence >> x->dest) & 1)) continue;
+          if (x->kind != X_WACK_LINE) open = 1;
+        }
         if (!open) clean = 1;
       }
       if (!clean) {
@@ -1692,6 +1782,9 @@ static int aw_open(const hyp_t *h) {
 /* A command covers the lines the model holds at the time of the write.
  * A line first used later is in I here, where the command has no effect. */
 int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
+  if (g_trace)
+    fprintf(g_trace, "maint %d %llx %llx %d %d\n", op, (unsigned long long)first,
+            (unsigned long long)last, all, slices);
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       if (l->ignored || !((slices >> slice_of(l->line << 6)) & 1)) continue;
@@ -1710,6 +1803,7 @@ int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
 /* At MAINT_STATUS.DONE every covered line has finished its operation, and
  * the write of a flushed dirty line has been issued. */
 int eyd_ref_maint_done(void) {
+  if (g_trace) fprintf(g_trace, "maint_done\n");
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       int open = 0;
@@ -1759,6 +1853,9 @@ long long eyd_ref_set_line(int slice, int set, int k) {
  * set, explained by some hypothesis? A clean V line may have left silently. */
 int eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, int sharers, int dirty,
                       int poison) {
+  if (g_trace)
+    fprintf(g_trace, "dir_check %llx %d %d %d %d %d %d\n", (unsigned long long)addr, present, state,
+            owner, sharers, dirty, poison);
   line_t *l = find_line(addr >> 6, 0);
   if (!l) {
     if (!present) return 0;
