@@ -114,7 +114,10 @@ data array has its data at the W edge. A write that depends on a merge (a
 byte-masked DMA write to a present line, or a scrub or correction write-back)
 takes three slots: the read, one slot that the arbiter leaves empty, and the
 write. No other operation can reach P between the read and the write of that
-way.
+way. The read is checked in D2 in the cycle in which its write is in P, so a
+double-bit error or line buffer parity error that it finds goes straight into
+the write. The write then sets the poison bit of the line, and the DMA write
+ack it sends is poisoned.
 
 Fills
 -----
@@ -224,7 +227,12 @@ number as ``arid``, up to 48 at once. Read data is gathered in a fill buffer
 of 64 lines, indexed by tracker, with a poison bit per line. Writes come from
 the writeback buffer in order on one AXI ID. A writeback entry lives until
 its write has an OKAY response, and a memory read of a line that has an entry
-waits for it. A write answered with an error is issued once more with
+waits for it. The buffer keeps the allocation order of its entries in an
+age matrix (one bit for each pair of entries). Once an entry is sure to be
+written, when its data lands or when a held entry is released with a write,
+every older entry of the same line is marked stale and is freed without a
+write when it is picked. Memory therefore ends with the newest data of a line
+whatever order the data of its entries arrived in. A write answered with an error is issued once more with
 ``wuser`` poison on both beats. If that also fails, the entry is freed and the
 line is recorded in the lost-line table of the slice (16 records of aligned
 power-of-two blocks, widened to merge when full). A fill of a line covered by
@@ -296,6 +304,7 @@ RRIP and loss flag   2,048 sets of 16 x 2 bits + 1                   1R1W   67 K
 Data                 2 banks of 16,384 lines of 8 x 72 bits          1RW    18.9 M
 Line buffer          64 lines of 64 lanes of 9 bits, lane mask       1R1W   37 K
 Tracker payload      64 entries of 33 bits                           1R1W   2 K
+AXI read lines       64 line addresses of 34 bits                    1R1W   2 K
 Fill buffer          64 lines with parity and poison                 1R1W   34 K
 Writeback buffer     48 lines with addresses and poison              1R1W   27 K
 ==================== =============================================== ====== ===========
