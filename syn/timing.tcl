@@ -173,6 +173,19 @@ emit [format "  %-22s %10.1f ps" "worst setup slack WC" $wns]
 emit [format "  %-22s %10.1f ps" "total negative WC" $tns]
 close $out
 
+# ----------------------------------------------------------------------------
+# Full worst path of every stage, log only
+# ----------------------------------------------------------------------------
+
+foreach stage $order {
+  lassign $worst($stage) slack start end
+  puts "STAGE $stage"
+  if {[catch {report_checks -path_delay max -corner WC -from $start -to $end \
+                -fields {fanout} -digits 1} message]} {
+    puts "STAGE $stage: no report ($message)"
+  }
+}
+
 report_worst_slack -max -digits 1
 report_tns -digits 1
 report_checks -path_delay max -corner WC -group_path_count 5 -format full_clock_expanded \
