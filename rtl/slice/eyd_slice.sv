@@ -158,6 +158,20 @@ module eyd_slice
   );
 
   // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  // The configuration is registered at the slice input, because it feeds
+  // the victim choice and writeback allocation of stage P and comes from the
+  // register file at the top. It is loaded in every cycle, reset included,
+  // so it holds the register file's reset values when rst_n is released.
+  cfg_t cfg_q;
+
+  always_ff @(posedge clk) begin
+    cfg_q <= cfg;
+  end
+
+  // ==========================================================================
   // Pipeline wiring
   // ==========================================================================
 
@@ -294,8 +308,8 @@ module eyd_slice
     .clk            (clk),
     .rst_n          (rst_n),
     .pipe_adv       (pipe_adv),
-    .way_mask       (cfg.way_mask),
-    .fence          (cfg.fence),
+    .way_mask       (cfg_q.way_mask),
+    .fence          (cfg_q.fence),
     .p_valid        (p_valid),
     .p_op           (p_op),
     .p_set          (p_set),
@@ -420,7 +434,7 @@ module eyd_slice
 
   assign u_trk_if.rsp_valid = rsp_in_valid;
   assign u_trk_if.rsp_msg   = rsp_in_msg;
-  assign u_trk_if.fence     = cfg.fence;
+  assign u_trk_if.fence     = cfg_q.fence;
   assign src_full           = u_trk_if.src_full;
   assign trk_live           = u_trk_if.live_count;
 
@@ -430,7 +444,7 @@ module eyd_slice
   ) u_trk_file (
     .clk  (clk),
     .rst_n(rst_n),
-    .cfg  (cfg),
+    .cfg  (cfg_q),
     .trk      (u_trk_if.trk),
     .err      (u_trk_err.src),
     .err_count(trk_err_count),
@@ -481,7 +495,7 @@ module eyd_slice
     .rsp_out      (u_fill_rsp_chan.tx),
     .dma_out      (u_fill_dma_chan.tx),
     .err          (u_axi_err.src),
-    .fence        (cfg.fence),
+    .fence        (cfg_q.fence),
     .reads_live   (reads_live),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
@@ -555,7 +569,7 @@ module eyd_slice
   ) u_maint (
     .clk         (clk),
     .rst_n       (rst_n),
-    .cfg         (cfg),
+    .cfg         (cfg_q),
     .mnt_valid   (mnt_valid),
     .mnt_ready   (mnt_ready),
     .mnt_op      (mnt_op),

@@ -51,11 +51,39 @@ module eyd_wb_buf
 
   // The next free entry is chosen a cycle ahead from the next valid vector,
   // so alloc_avail and alloc_id leave flops for the pipeline's stage P.
-  logic [Entries-1:0]                valid_next;
-  logic                              avail_next;
-  logic [  WbIdW-1:0]                id_next;
-  logic [  WbIdW-1:0]                set_id_next;
-  logic [    WbIdW:0]                free_next;
+  // Stage P decides alloc_valid, reserve_valid and unreserve_valid late in
+  // the cycle, so the scans and compares below are made for each of their
+  // outcomes and the results are picked by them at the end.
+  typedef struct packed {
+    logic [WbIdW-1:0] lowest;
+    logic [WbIdW-1:0] highest;
+    logic [WbIdW:0]   count;
+  } free_scan_t;
+
+  function automatic free_scan_t scan_free(logic [Entries-1:0] used);
+    free_scan_t scan;
+    scan = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (!used[e]) scan.lowest = WbIdW'(e);
+    end
+    for (int e = 0; e < Entries; e++) begin
+      if (!used[e]) scan.highest = WbIdW'(e);
+      scan.count += (WbIdW + 1)'(!used[e]);
+    end
+    return scan;
+  endfunction
+
+  logic       [Entries-1:0] valid_next;
+  logic       [Entries-1:0] set_mask;
+  logic       [Entries-1:0] clear_mask;
+  logic       [Entries-1:0] valid_kept;
+  logic       [Entries-1:0] valid_taken;
+  free_scan_t               scan_kept;
+  free_scan_t               scan_taken;
+  logic                     avail_next;
+  logic                     recall_next;
+  logic       [  WbIdW-1:0] id_next;
+  logic       [  WbIdW-1:0] set_id_next;
 
   assign alloc_take = wb.alloc_valid && wb.alloc_avail;
   assign data_take  = wb.data_valid;
@@ -67,31 +95,29 @@ module eyd_wb_buf
   assign enqueue       = data_take && (wb.data_release ? release_write : !wb.data_hold);
   assign free_release  = data_take && wb.data_release && !release_write;
 
+  // entries set before any is freed
   always_comb begin
-    valid_next = valid;
-    if (alloc_take) valid_next[wb.alloc_id] = 1'b1;
-    if (set_write) valid_next[set_id] = 1'b1;
-    if (free_ok) valid_next[free_ok_id] = 1'b0;
-    if (free_lost) valid_next[free_lost_id] = 1'b0;
-    if (free_skip) valid_next[free_skip_id] = 1'b0;
-    if (free_release) valid_next[wb.data_id] = 1'b0;
+    set_mask   = '0;
+    clear_mask = '0;
+    if (set_write) set_mask[set_id] = 1'b1;
+    if (free_ok) clear_mask[free_ok_id] = 1'b1;
+    if (free_lost) clear_mask[free_lost_id] = 1'b1;
+    if (free_skip) clear_mask[free_skip_id] = 1'b1;
+    if (free_release) clear_mask[wb.data_id] = 1'b1;
+    valid_kept               = (valid | set_mask) & ~clear_mask;
+    valid_taken              = valid_kept;
+    valid_taken[wb.alloc_id] = !clear_mask[wb.alloc_id];
   end
+
+  assign valid_next = alloc_take ? valid_taken : valid_kept;
 
   // The pipeline takes the lowest free entry and Inv-Set data the highest.
   // Entries claimed by a set recall are kept free, so both picks differ
   // whenever both are used in one cycle.
-  always_comb begin
-    id_next     = '0;
-    set_id_next = '0;
-    free_next   = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (!valid_next[e]) id_next = WbIdW'(e);
-    end
-    for (int e = 0; e < Entries; e++) begin
-      if (!valid_next[e]) set_id_next = WbIdW'(e);
-      free_next += (WbIdW + 1)'(!valid_next[e]);
-    end
-  end
+  assign scan_kept   = scan_free(valid_kept);
+  assign scan_taken  = scan_free(valid_taken);
+  assign id_next     = alloc_take ? scan_taken.lowest : scan_kept.lowest;
+  assign set_id_next = alloc_take ? scan_taken.highest : scan_kept.highest;
 
   // ==========================================================================
   // Set recall reservation
@@ -100,6 +126,7 @@ module eyd_wb_buf
   localparam int unsigned ResW = $clog2(NumWays + 1);
 
   logic            [ResW-1:0] reserved;
+  logic            [ResW-1:0] reserved_held;
   logic            [ResW-1:0] reserved_next;
   logic                       set_accept;
   logic                       set_q_valid;
@@ -107,25 +134,61 @@ module eyd_wb_buf
   logic                       set_q_poison;
   logic [LineAddrW-1:0]       set_q_line;
   logic            [LineW-1:0] set_q_data;
-  logic            [  WbIdW:0] claimed_next;
+  logic            [  WbIdW:0] claimed_held;
+  logic            [  WbIdW:0] claimed_reserve;
+  logic            [  WbIdW:0] claimed_unreserve;
+  logic            [      1:0] avail_held;
+  logic            [      1:0] avail_reserve;
+  logic            [      1:0] avail_unreserve;
+  logic            [      1:0] recall_held;
+  logic            [      1:0] recall_unreserve;
 
   // A recall gets back at most one line per way from conforming agents.
   // Inv-Set data beyond its reservation is dropped.
-  assign set_accept = wb.set_valid && (reserved != '0);
+  assign set_accept    = wb.set_valid && (reserved != '0);
+  assign reserved_held = set_accept ? reserved - 1'b1 : reserved;
 
   always_comb begin
-    reserved_next = reserved;
+    reserved_next = reserved_held;
     if (wb.reserve_valid) reserved_next = ResW'(NumWays);
     else if (wb.unreserve_valid) reserved_next = '0;
-    else if (set_accept) reserved_next = reserved - 1'b1;
   end
 
   // The staged line is written in the next cycle, in which the pipeline is
   // held so that the data port stays idle.
-  assign set_q_valid_next = set_accept;
-  assign set_write        = set_q_valid;
-  assign claimed_next     = (WbIdW + 1)'(reserved_next) + (WbIdW + 1)'(set_q_valid_next);
-  assign avail_next       = free_next > claimed_next;
+  assign set_q_valid_next  = set_accept;
+  assign set_write         = set_q_valid;
+  assign claimed_held      = (WbIdW + 1)'(reserved_held) + (WbIdW + 1)'(set_q_valid_next);
+  assign claimed_reserve   = (WbIdW + 1)'(NumWays) + (WbIdW + 1)'(set_q_valid_next);
+  assign claimed_unreserve = (WbIdW + 1)'(set_q_valid_next);
+
+  // index 1: the pipeline takes an entry in this cycle
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      logic [WbIdW:0] free;
+      logic           recall_room;
+      free                = (t == 1) ? scan_taken.count : scan_kept.count;
+      recall_room         = !set_q_valid_next && (free >= (WbIdW + 1)'(NumWays));
+      avail_held[t]       = free > claimed_held;
+      avail_reserve[t]    = free > claimed_reserve;
+      avail_unreserve[t]  = free > claimed_unreserve;
+      recall_held[t]      = (reserved_held == '0) && recall_room;
+      recall_unreserve[t] = recall_room;
+    end
+  end
+
+  always_comb begin
+    if (wb.reserve_valid) begin
+      avail_next  = avail_reserve[alloc_take];
+      recall_next = 1'b0;
+    end else if (wb.unreserve_valid) begin
+      avail_next  = avail_unreserve[alloc_take];
+      recall_next = recall_unreserve[alloc_take];
+    end else begin
+      avail_next  = avail_held[alloc_take];
+      recall_next = recall_held[alloc_take];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,8 +219,7 @@ module eyd_wb_buf
     end else begin
       wb.alloc_avail  <= avail_next;
       wb.alloc_id     <= id_next;
-      wb.recall_avail <= (reserved_next == '0) && !set_q_valid_next
-                         && (free_next >= (WbIdW + 1)'(NumWays));
+      wb.recall_avail <= recall_next;
       set_id          <= set_id_next;
     end
   end
