@@ -89,7 +89,8 @@ foreach unit [lsort [array names unit_cells]] {
 # ----------------------------------------------------------------------------
 
 # A path is charged to the stage whose logic it runs through, which is the
-# stage before the register or macro pin that ends it.
+# stage before the register or macro pin that ends it. An end that no name
+# rule knows falls to the stage of its carved unit.
 set stage_rules {
   {u_(tag|rrip)_ram\..*/(raddr_in|ren_in)}  {A}
   {u_(tag|rrip)_ram\.}                      {W}
@@ -105,6 +106,16 @@ set stage_rules {
   {u_wb_buf\.}                              {writeback}
   {u_maint\.}                               {maintenance}
   {u_err\.}                                 {error log}
+  {^u_arb}                                  {A}
+  {^u_tag_pipe}                             {T2}
+  {^u_pipe_p}                               {P}
+  {^u_data_array}                           {W}
+  {^u_pipe_wd|^u_out}                       {D2}
+  {^u_trk_file}                             {trackers}
+  {^u_axi_master}                           {AXI master}
+  {^u_wb_buf}                               {writeback}
+  {^u_maint}                                {maintenance}
+  {^u_err}                                  {error log}
 }
 
 proc stage_of {name} {
