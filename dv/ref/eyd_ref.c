@@ -214,6 +214,7 @@ static uint8_t   g_set_loss[EYD_NUM_SLICES][MAX_SETS];
 /* requester tags, by agent and tag */
 static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
 static uint8_t   g_req_valid[EYD_NUM_AGENTS][256];
+static uint8_t   g_req_open[EYD_NUM_AGENTS][256];  /* no Data or error response seen yet */
 
 static const char *state_name[] = {"I", "V", "S", "E", "M"};
 
@@ -471,6 +472,8 @@ static int finish(hyp_t *h, line_t *l) {
   return 1;
 }
 
+static int input_free(const hyp_t *h, const txn_t *t);
+
 /* A GetS to a line whose owner is fenced has two outcomes when the fence may
  * have reached the slice after the GetS was ordered there. */
 static int variants(const hyp_t *h, const txn_t *t) {
@@ -625,7 +628,7 @@ static int start(hyp_t *h, line_t *l, const txn_t *t, int variant) {
     return 0;
 
   case K_SILENT:
-    if (s != EYD_DIR_V || h->dirty) return 0;
+    if (!input_free(h, t)) return 0;
     h->state = EYD_DIR_I;
     h->poison = 0;
     memset(a, 0, sizeof *a);
@@ -683,7 +686,8 @@ static int input_free(const hyp_t *h, const txn_t *t) {
   case K_EVICT:
     return s == EYD_DIR_V && h->dirty;
   case K_SILENT:
-    return s == EYD_DIR_V && !h->dirty;
+    /* sharers already fenced may still be sent the eviction's Inv, which the home then times out */
+    return (s == EYD_DIR_V || (s == EYD_DIR_S && !h->sharers)) && !h->dirty;
   case K_FLUSH:
   case K_INVAL:
     return s == EYD_DIR_I || s == EYD_DIR_V || (s == EYD_DIR_S && !h->sharers);
@@ -1158,6 +1162,7 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
   line_t *l = find_line(addr >> 6, 1);
   g_req_line[port][tid] = addr >> 6;
   g_req_valid[port][tid] = 1;
+  g_req_open[port][tid] = 1;
   if (fenced) {
     if (!l->ignored)
       for (int i = 0; i < l->nhyp; i++) pool_add(&l->hyp[i], X_ERR_RSP, port, tid, 0, 0, 0, NULL, t.id);
@@ -1393,8 +1398,17 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
                   o.tid);
     ln = g_req_line[port][o.tid];
     if (o.kind == X_ERR_RSP) o.poison = 0;
-    if ((g_fence >> port) & 1 && find_line(ln, 1)->ignored) return 0;
-    break;
+
+    /* a line left unchecked by a fence still owes each request one response at most */
+    if (!g_req_open[port][o.tid])
+      return fail("second response 0x%02x to agent %d tag 0x%02x, line 0x%010llx", opcode, port,
+                  o.tid, (unsigned long long)(ln << 6));
+    if (!((g_fence >> port) & 1 && find_line(ln, 1)->ignored)) {
+      int r = observe(find_line(ln, 1), &o);
+      if (r) return r;
+    }
+    g_req_open[port][o.tid] = 0;
+    return 0;
 
   case EYD_PLANE_DMA_RSP:
     if (opcode == EYD_OP_DMA_WACK) return dma_write_ack(port, o.tid, o.poison);
@@ -1518,6 +1532,7 @@ void eyd_ref_init(int sets) {
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
+  memset(g_req_open, 0, sizeof g_req_open);
   g_fence = 0;
   g_fence_open = 0;
   g_rogue = 0;
@@ -1552,6 +1567,7 @@ void eyd_ref_reset(void) {
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
+  memset(g_req_open, 0, sizeof g_req_open);
   memset(g_recall, 0, sizeof g_recall);
   memset(g_set_loss, 0, sizeof g_set_loss);
   g_fence = 0;

@@ -435,6 +435,13 @@ static void case_fenced_owner(void) {
   expect(data_rsp(1, 3, x, 1, 1, 0), 1, "poisoned Data S to the second reader");
   expect_dir(x, EYD_DIR_S, -1, 3, "S shared by 0 and 1");
   expect(eyd_ref_final(), 1, "final");
+
+  begin("fenced_requester_answered_once");
+  req(3, EYD_OP_GETS, 9, x, 0);
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 3), 1, "fence of the requester");
+  expect(err_rsp(3, 9, x), 1, "error response");
+  expect(err_rsp(3, 9, x), 0, "second error response");
+  expect(data_rsp(3, 9, x, 2, 0, 0), 0, "Data after the error response");
 }
 
 int main(void) {
