@@ -147,6 +147,7 @@ class eyd_tb_agent;
   int                   pct_fault;  // share of messages that bring a bad one along
   int                   pct_silence;  // share of forwards left unanswered
   int                   bad_part;  // a partition SRC_PARTS refuses, -1 for none
+  int                   force_fault;  // class of a bad copy for the next request, -1 for none
   longint unsigned      junk_line;  // line nobody uses, for unexpected responses
   bit                   silent;  // stopped answering, waits for its fence
   bit                   dup_tid                                                         [      256];
@@ -189,6 +190,7 @@ class eyd_tb_agent;
     clean_ack = 0;
     expect_errors = 0;
     pct_fault = 0;
+    force_fault = -1;
     pct_silence = 0;
     bad_part = -1;
     junk_line = 0;
@@ -266,7 +268,7 @@ class eyd_tb_agent;
       m.hdr.dirty = lines[line].dirty;
     end
     outstanding++;
-    if (pct_fault != 0 && $urandom_range(99) < pct_fault) send_bad_request(m);
+    if (force_fault >= 0 || pct_fault != 0 && $urandom_range(99) < pct_fault) send_bad_request(m);
     else req_tx.send(m);
   endfunction
 
@@ -282,10 +284,15 @@ class eyd_tb_agent;
     bit        get;
     get = m.hdr.opcode == OP_GETS || m.hdr.opcode == OP_GETM;
     bad = m.copy();
-    do
-    f = fault_e'($urandom_range(int'(FAULT_DUPLICATE)));
-    while (!get && (f == FAULT_PARTITION || f == FAULT_DUPLICATE) ||
-           f == FAULT_PARTITION && bad_part < 0);
+    if (force_fault >= 0) begin
+      f = fault_e'(force_fault);
+      force_fault = -1;
+    end else begin
+      do
+      f = fault_e'($urandom_range(int'(FAULT_DUPLICATE)));
+      while (!get && (f == FAULT_PARTITION || f == FAULT_DUPLICATE) ||
+             f == FAULT_PARTITION && bad_part < 0);
+    end
     injected[f]++;
     case (f)
       FAULT_PARITY: bad.corrupt_beat = $urandom_range(bad.beats() - 1);

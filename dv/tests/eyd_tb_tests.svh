@@ -1094,6 +1094,28 @@ class eyd_tb_tests;
     end
     while (joined != NumCores + 2) @(negedge env.clk_vif.clk);
 
+    // A short run can miss a class of bad request, so agent 9 sends one
+    // GetS with a bad copy of each class that was not drawn.
+    phase = "bad request classes not drawn";
+    for (int f = 0; f <= int'(FAULT_DUPLICATE); f++) begin
+      longint unsigned free_line;
+      bit              found;
+      if (env.agent[9].injected[f] + env.agent[10].injected[f] != 0) continue;
+      found = 0;
+      foreach (pool[i])
+        if (!found && env.agent[9].state(pool[i]) == L2_I) begin
+          free_line = pool[i];
+          found = 1;
+        end
+      if (!found) begin
+        tb_error($sformatf("no line in I for agent 9 to carry bad request class %0d", f));
+        continue;
+      end
+      env.agent[9].force_fault = f;
+      env.agent[9].load(free_line);
+      wait_idle(9, 4000);
+    end
+
     // agent 10 must have been silent once: make it own a line and forward to it
     if (!env.agent[10].silent) begin
       phase = "forcing a silent owner";
