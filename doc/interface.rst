@@ -798,6 +798,14 @@ or resource.
    * - Maintenance operation and request on one line
      - serialized like two requests. After MAINT_STATUS.DONE, every write
        ordered before the flush reached the line is in memory
+   * - Whole-cache flush or invalidate and a line installed while it runs
+     - the command reaches each line of the selected slices once between the
+       command write and DONE, and is serialized there like a request. A line
+       held at the command write is flushed or invalidated when it is
+       reached, unless an eviction has removed it before. A request ordered
+       after that point may install the line again, and the command does not
+       cover the new copy. Every line held at DONE was therefore installed
+       after the command write
    * - Dirty writeback and a memory read of the same line
      - the read is not issued until the write has its OKAY response (or has
        been recorded as lost)

@@ -375,7 +375,9 @@ A write starts the command in the selected slices. A range command covers
 every line with an address from MAINT_START to MAINT_END, both inclusive and
 both rounded down to a line, and each slice skips lines that map to other
 slices. A range with MAINT_END below MAINT_START completes at once. A whole
-cache command (ALL = 1) covers every set and way of the selected slices.
+cache command (ALL = 1) covers every set and way of the selected slices. It
+reaches each line once, and a line that a request installs after that point
+is not covered, as the meeting points of ``doc/interface.rst`` state.
 
 ======= ========== ==== ========== ============================================
 Bits    Field      Type Reset      Description

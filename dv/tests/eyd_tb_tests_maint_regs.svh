@@ -10,6 +10,8 @@
       "maint_flush_all":        maint_whole(MNT_FLUSH);
       "maint_invalidate_all":   maint_whole(MNT_INVALIDATE);
       "maint_all_cycles":       maint_all_cycles();
+      "maint_flush_all_installs":      maint_whole_installs(MNT_FLUSH);
+      "maint_invalidate_all_installs": maint_whole_installs(MNT_INVALIDATE);
       "dir_read_compare":       dir_read_compare();
       "part_way_masks":         part_way_masks();
       "src_quota_parts":        src_quota_parts();
@@ -453,6 +455,100 @@
     finish(5000);
     figure = $sformatf("whole-cache %s of %0d sets x %0d ways x 4 slices under loads: %0d cycles",
                        op.name(), sets, NumWays, took);
+  endtask
+
+  // ==========================================================================
+  // maint_flush_all_installs, maint_invalidate_all_installs
+  // ==========================================================================
+
+  // Agents 4 to 7 keep installing lines in the sets that hold the prepared
+  // lines while the whole-cache command walks them, so some sets gain lines
+  // after the walk has read them. At DONE no prepared line may be left in
+  // the directory or a private cache, and every set must agree with the
+  // model. The flush runs with stores, the invalidate with loads only,
+  // because an invalidate discards the data of a background store.
+  task maint_whole_installs(maint_op_e op);
+    longint unsigned         lines    [$];
+    longint unsigned         pool     [$];
+    bit              [511:0] prior    [$];
+    int                      test_sets[4];
+    longint unsigned         took;
+    longint unsigned         done_before;
+    longint unsigned         done_during;
+    int                      written_back;
+
+    written_back = 0;
+    test_sets = '{3, sets / 4 + 5, sets / 2 + 7, sets - 2};
+    for (int s = 0; s < NumSlices; s++) begin
+      foreach (test_sets[k]) begin
+        set_lines(s, test_sets[k], 64'h40 + 64'(16 * k), 6, lines);
+        set_lines(s, test_sets[k], 64'h400 + 64'(64 * k), 20, pool);
+      end
+    end
+    bring_up();
+    env.backpressure(10);
+
+    phase = "lines into every state";
+    prepare_states(lines);
+    foreach (lines[k]) prior.push_back(env.mem[slice_index(lines[k] << 6)].read_line(lines[k] << 6));
+
+    phase = $sformatf("whole-cache %s with installs in the same sets", op.name());
+    start_background(pool, op == MNT_FLUSH, 100000);
+    for (int a = 4; a < 8; a++) env.agent[a].max_outstanding = 6;
+    wait_cycles(300);
+    done_before = 0;
+    for (int a = 4; a < 8; a++) done_before += env.agent[a].completed;
+    maint_run(op, 1'b1, 4'hF, 0, 0, 64 * longint'(sets) * NumWays, took);
+    done_during = 0;
+    for (int a = 4; a < 8; a++) done_during += env.agent[a].completed;
+    done_during -= done_before;
+    if (done_during == 0) tb_error("no background request completed during the command");
+
+    // An install may evict a prepared line before the invalidate reaches it,
+    // and that eviction writes a dirty line back, so memory may hold either
+    // value after an invalidate.
+    if (op == MNT_FLUSH) begin
+      check_after_maint(op, lines, prior, 4'hF);
+    end else begin
+      foreach (lines[k]) begin
+        bit [511:0] seen;
+        for (int a = 0; a < 4; a++)
+          if (env.agent[a].state(lines[k]) != L2_I)
+            tb_error($sformatf("%s left agent %0d with line 0x%010h", op.name(), a,
+                               lines[k] << 6));
+        seen = env.mem[slice_index(lines[k] << 6)].read_line(lines[k] << 6);
+        if (seen == prior[k]) begin
+          env.golden.wrote(lines[k], prior[k]);
+        end else if (seen == env.golden.current(lines[k])) begin
+          written_back++;
+        end else begin
+          tb_error($sformatf("%s: memory of line 0x%010h (state case %0d) holds %h", op.name(),
+                             lines[k] << 6, k % 6, seen));
+        end
+      end
+    end
+    wait_cycles(300);
+    stop_background();
+
+    phase = "directory after the command";
+    for (int s = 0; s < NumSlices; s++) foreach (test_sets[k]) dir_compare(s, test_sets[k]);
+    foreach (lines[k]) begin
+      dir_read(slice_index(lines[k] << 6), set_index(lines[k]));
+      if (dir_way_of(lines[k]) >= 0)
+        tb_error($sformatf("line 0x%010h still in way %0d after %s", lines[k] << 6,
+                           dir_way_of(lines[k]), op.name()));
+    end
+
+    phase = "read back";
+    foreach (lines[k]) env.agent[k%4].load(lines[k]);
+    for (int a = 0; a < 4; a++) wait_idle(a, 5000);
+    check_no_errors(op.name());
+    finish(5000);
+    figure = $sformatf(
+        "whole-cache %s under installs in its sets: %0d cycles, %0d background requests done during it",
+        op.name(), took, done_during);
+    if (op == MNT_INVALIDATE)
+      figure = {figure, $sformatf(", %0d prepared lines evicted dirty first", written_back)};
   endtask
 
   // ==========================================================================

@@ -4,7 +4,8 @@
 
 DV_TESTS += maint_flush_range maint_invalidate_range maint_flush_all maint_invalidate_all \
             maint_all_cycles dir_read_compare part_way_masks src_quota_parts \
-            regs_reset_access err_log_irq reset_all_traffic
+            regs_reset_access err_log_irq reset_all_traffic \
+            maint_flush_all_installs maint_invalidate_all_installs
 
 # ============================================================================
 # Whole-cache maintenance at 2,048 sets

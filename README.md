@@ -218,8 +218,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   (no stalls, victims, fences or timeouts driven). It is not in CI.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
-- Lines installed in a set after a whole-cache maintenance op has read it
-  are not covered by the op. No test checks this case.
 - `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
   (`build/dv/obj_full`) and is not run by CI.
 - Both streaming figures are exactly 0.500 lines per cycle; what bounds them
