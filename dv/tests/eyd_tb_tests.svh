@@ -14,7 +14,6 @@ class eyd_tb_tests;
   int joined;
   longint unsigned stream_stop;
   bit log_running;
-  bit [15:0] model_fences;
   bit log_overflow;
   bit [31:0] log_records[$];  // syndrome in 31:16, ERR_LOG_INFO 15:0
 
@@ -990,21 +989,27 @@ class eyd_tb_tests;
   endtask
 
   // The model learns of the fence once the silent agent's queues are empty,
-  // because an answer it sent earlier is still taken by the home.
+  // because an answer it sent earlier is still taken by the home. The block
+  // fences the agent only when a forward to it times out, so the fence counts
+  // as in force once FENCE.FENCED shows it.
   task model_fence_when_silent(int agent_id);
+    logic [31:0] value;
     while (!env.agent[agent_id].silent) @(negedge env.clk_vif.clk);
     while (env.rsp_tx[agent_id].pending != 0 || env.req_tx[agent_id].pending != 0)
       @(negedge env.clk_vif.clk);
     wait_cycles(2);
-    model_fences |= 16'(1) << agent_id;
-    if (eyd_ref_config(CfgFence, 0, longint'(model_fences)) != 0)
-      tb_error({"model fence: ", eyd_ref_error()});
+    env.sb.set_fences(env.sb.fences | (16'(1) << agent_id), 0);
+
+    do begin
+      wait_cycles(16);
+      read_reg(REG_FENCE, value);
+    end while (!value[agent_id]);
+    env.sb.settle_fence(agent_id, FenceSettleCycles);
   endtask
 
+  // a fence added here counts as in force in every slice a few cycles later
   function void set_model_fences(bit [15:0] value);
-    model_fences = value;
-    if (eyd_ref_config(CfgFence, 0, longint'(value)) != 0)
-      tb_error({"model fence: ", eyd_ref_error()});
+    env.sb.set_fences(value, FenceSettleCycles);
   endfunction
 
   // ==========================================================================

@@ -226,9 +226,10 @@ module eyd_wb_buf
   // newer one leaves the issue queue no earlier. A held entry is sure only at
   // a release that writes, so one freed at its release leaves the older
   // entries to be written.
-  logic               enqueue_q;
-  logic [WbIdW-1:0]   enqueue_id_q;
-  logic [Entries-1:0] enqueue_older;
+  logic                 enqueue_q;
+  logic [    WbIdW-1:0] enqueue_id_q;
+  logic [  Entries-1:0] enqueue_older;
+  logic [LineAddrW-1:0] enqueue_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -252,12 +253,14 @@ module eyd_wb_buf
     end
   end
 
+  assign enqueue_line = line[enqueue_id_q];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
-        if (enqueue_q && valid[e] && enqueue_older[e] && (line[e] == line[enqueue_id_q]))
+        if (enqueue_q && valid[e] && enqueue_older[e] && (line[e] == enqueue_line))
           stale[e] <= 1'b1;
       end
       if (alloc_take) stale[wb.alloc_id] <= 1'b0;
