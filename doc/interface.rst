@@ -550,9 +550,11 @@ M copy. A lost copy is an owner that timed out or was fenced, whether this is fo
 by the waiting tracker, by a later operation on the line or by a release
 sweep. A lost copy sets d together with p, so the eviction writes the poison to memory with
 ``wuser``. A write of every byte (PutM, owner Data, full-mask DMA write) takes
-the poison flag of the new data, and a partial DMA write keeps p. A clean
-poisoned line is dropped on eviction without a write, because memory still
-holds its last good data.
+the poison flag of the new data, and a partial DMA write keeps p. A partial
+DMA write whose read of the line finds a double-bit error leaves the line
+poisoned, and its write ack carries the poison flag. A clean poisoned line is
+dropped on eviction without a write, because memory still holds its last good
+data.
 
 The dirty bit means that the LLC copy differs from memory. It is set by PutM,
 by dirty owner Data, by a DMA write, by a lost copy and by a fill poisoned
@@ -798,6 +800,14 @@ or resource.
    * - Maintenance operation and request on one line
      - serialized like two requests. After MAINT_STATUS.DONE, every write
        ordered before the flush reached the line is in memory
+   * - Whole-cache flush or invalidate and a line installed while it runs
+     - the command reaches each line of the selected slices once between the
+       command write and DONE, and is serialized there like a request. A line
+       held at the command write is flushed or invalidated when it is
+       reached, unless an eviction has removed it before. A request ordered
+       after that point may install the line again, and the command does not
+       cover the new copy. Every line held at DONE was therefore installed
+       after the command write
    * - Dirty writeback and a memory read of the same line
      - the read is not issued until the write has its OKAY response (or has
        been recorded as lost)
