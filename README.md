@@ -184,7 +184,7 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   figure exists. The flow's ABC mapping of the flat Sets=256 slice was still
   running after more than two hours. The line buffer, the tracker payload
   and the AXI read line addresses now sit in macros; `make area` counts
-  1,096,323 unoptimized generic gates and 38,299 flip-flops in a Sets=256
+  1,104,564 unoptimized generic gates and 38,725 flip-flops in a Sets=256
   slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
   built.
 - `make test` takes 19.7 minutes on 8 cores, against an aim of ten. The two
