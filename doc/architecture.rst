@@ -310,8 +310,15 @@ Writeback buffer     48 lines with addresses and poison              1R1W   27 K
 ==================== =============================================== ====== ===========
 
 Line and fill buffers keep the 32-bit parity of the ports. A mismatch when a
-line is encoded into the data array or sent out poisons the line. Buffers of
-4,096 bits or less, or that map poorly to macros, may be built from flops.
+line is encoded into the data array or sent out poisons the line. The line
+buffer is checked in W, after the set copy of the writing operation has left
+P, so every array write from the line buffer also writes its set. W adds the
+poison bit to that set write, the operation in P adds it to its own copy of
+the set and to a writeback of that way, and the operation in T2 takes the set
+from W.
+
+Buffers of 4,096 bits or less, or that map poorly to macros, may be built
+from flops.
 
 Flow Control and Progress
 =========================

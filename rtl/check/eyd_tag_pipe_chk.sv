@@ -32,7 +32,9 @@ module eyd_tag_pipe_chk
   input logic       [        SetW-1:0]            w_set,
   input dir_entry_t [     NumWays-1:0]            w_entries,
   input logic       [     NumWays-1:0][RripW-1:0] w_rrip,
-  input logic                                     w_loss
+  input logic                                     w_loss,
+  input logic                                     w_lb_poison,
+  input logic       [        WayW-1:0]            w_way
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
@@ -67,6 +69,8 @@ module eyd_tag_pipe_chk
     expect_tag  = shadow_tag[p_set[SetIdxW-1:0]];
     expect_rrip = shadow_rrip[p_set[SetIdxW-1:0]];
     if (w_valid && w_tag_write && (w_set == p_set)) expect_tag = w_entries;
+    // the op in P adds the poison that W finds in this cycle itself
+    if (w_lb_poison && (w_set == p_set)) expect_tag[w_way].poison = p_entries[w_way].poison;
     if (w_valid && w_rrip_write && (w_set == p_set)) expect_rrip = {w_loss, w_rrip};
   end
 
@@ -132,5 +136,7 @@ bind eyd_slice eyd_tag_pipe_chk #(
   .w_set       (w_set),
   .w_entries   (w_entries),
   .w_rrip      (w_rrip),
-  .w_loss      (w_loss)
+  .w_loss      (w_loss),
+  .w_lb_poison (w_lb_poison),
+  .w_way       (w_ctl.way)
 );

@@ -29,8 +29,10 @@ module eyd_pipe_p
   input logic       [NumWays-1:0]            p_tag_double_ways,
   input logic       [       15:0]            p_tag_syndrome,
 
-  // poison found by the merge read, now in D2
+  // poison found by the merge read, now in D2, and by the line buffer
+  // check of the array write in W
   input logic merge_read_poison,
+  input logic w_lb_poison,
 
   // set produced for the bypass
   output logic                                  prod_valid,
@@ -101,6 +103,8 @@ module eyd_pipe_p
   logic            merge_write;
   logic [WayW-1:0] merge_way;
   logic            merge_poison;
+  logic            lb_array_write;
+  logic            w_patch;
 
   assign fire = p_valid && pipe_adv;
 
@@ -230,6 +234,9 @@ module eyd_pipe_p
     if (pout.vic_dir_write) new_entries[vic_way] = pout.vic_dir_entry;
     if (pout.dir_write) new_entries[pout.dir_way] = pout.dir_entry;
     if (merge_poison) new_entries[merge_way].poison = 1'b1;
+    if (w_patch && !pout.set_invalidate && !(pout.dir_write && (pout.dir_way == w_ctl.way))) begin
+      new_entries[w_ctl.way].poison = 1'b1;
+    end
   end
 
   // new lines are inserted one step short of the eviction value
@@ -245,10 +252,13 @@ module eyd_pipe_p
 
   // A set with an unreadable way is never rewritten from its decoded copy,
   // only invalidated whole once its recall is over. Every merge write on a
-  // hit writes the set, so that only the poison bit waits on the D2 read.
+  // hit and every array write from the line buffer writes the set, so that
+  // only the poison bit waits on the check in D2 or W.
+  assign lb_array_write = pout.array_write && (pout.array_dsrc inside {DSRC_LBUF, DSRC_FMRG});
+
   assign tag_write  = pout.set_invalidate ||
                       ((pout.dir_write || pout.vic_dir_write || p_tag_single ||
-                        (merge_write && hit)) && !p_tag_double);
+                        (merge_write && hit) || lb_array_write) && !p_tag_double);
   assign rrip_write = alloc_way || (pout.rrip_touch && hit) || (new_loss != p_loss);
 
   // ==========================================================================
@@ -416,7 +426,8 @@ module eyd_pipe_p
   // W register
   // ==========================================================================
 
-  pipe_ctl_t ctl;
+  pipe_ctl_t                ctl;
+  dir_entry_t [NumWays-1:0] w_entries_q;
 
   always_comb begin
     ctl                = '0;
@@ -449,7 +460,8 @@ module eyd_pipe_p
     ctl.wb_data        = pout.wb_alloc || pout.wb_release;
     ctl.wb_id          = pout.wb_release ? p_op.wb_id : wb.alloc_id;
     ctl.wb_dsrc        = pout.wb_dsrc;
-    ctl.wb_poison      = pout.wb_poison;
+    ctl.wb_poison      = pout.wb_poison ||
+                         (w_patch && pout.wb_victim && (vic_way == w_ctl.way));
     ctl.wb_hold        = pout.wb_hold;
     ctl.wb_dirty       = pout.wb_dirty;
     ctl.wb_release     = pout.wb_release;
@@ -470,11 +482,21 @@ module eyd_pipe_p
       w_tag_write  <= tag_write;
       w_rrip_write <= rrip_write;
       w_set        <= p_set;
-      w_entries    <= new_entries;
+      w_entries_q  <= new_entries;
       w_rrip       <= new_rrip;
       w_loss       <= new_loss;
     end
   end
+
+  // Line buffer parity of an array write is known only in W, after its set
+  // copy left P. The poison bit is added to the set write in W, to the copy
+  // of the op now in P, and to a writeback of that way by the op in P.
+  always_comb begin
+    w_entries = w_entries_q;
+    if (w_lb_poison) w_entries[w_ctl.way].poison = 1'b1;
+  end
+
+  assign w_patch = w_lb_poison && (w_set == p_set);
 
   // ==========================================================================
   // Directory read

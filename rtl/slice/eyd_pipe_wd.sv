@@ -31,8 +31,9 @@ module eyd_pipe_wd
   output logic          dma_push,
   output dma_line_rsp_t dma_msg,
 
-  // merge read result toward the merge write in P
+  // poison found after the set copy left P
   output logic merge_read_poison,
+  output logic w_lb_poison,
 
   // errors
   output logic       data_err_valid,
@@ -126,6 +127,9 @@ module eyd_pipe_wd
 
   // A merge write whose read found nothing to merge leaves the array alone.
   assign w_write = w_ctl.array_write && ((w_ctl.array_dsrc != DSRC_MERGE) || merge_needed);
+
+  assign w_lb_poison = w_valid && w_write && w_lb_bad &&
+                       (w_ctl.array_dsrc inside {DSRC_LBUF, DSRC_FMRG});
 
   assign data.pipe_valid = w_valid && pipe_adv && (w_write || w_ctl.array_read);
   assign data.pipe_write = w_write;
@@ -298,7 +302,8 @@ module eyd_pipe_wd
     dma_msg.port = d2_ctl.op.dma_port;
     dma_msg.slot = d2_ctl.op.dma_slot;
     dma_msg.poison = d2_ctl.dma_rsp_poison ||
-        poison_of(d2_ctl.dma_rsp_dsrc, array_double, lb_bad, d2_fb_poison);
+        poison_of(d2_ctl.dma_rsp_dsrc, array_double, lb_bad, d2_fb_poison) ||
+        (d2_ctl.array_write && (d2_ctl.array_dsrc inside {DSRC_LBUF, DSRC_FMRG}) && lb_bad);
     dma_msg.error = d2_ctl.dma_rsp_error;
     dma_msg.data = (d2_ctl.dma_rsp_dsrc != DSRC_NONE) ? dma_line : '0;
     dma_msg.parity = line_parity(dma_msg.data);

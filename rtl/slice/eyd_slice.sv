@@ -177,6 +177,7 @@ module eyd_slice
   logic          [  NumWays-1:0]            p_tag_double_ways;
   logic          [         15:0]            p_tag_syndrome;
   logic                                     merge_read_poison;
+  logic                                     w_lb_poison;
 
   logic                                     prod_valid;
   logic          [     SetW-1:0]            prod_set;
@@ -308,6 +309,7 @@ module eyd_slice
     .p_tag_double_ways(p_tag_double_ways),
     .p_tag_syndrome (p_tag_syndrome),
     .merge_read_poison(merge_read_poison),
+    .w_lb_poison    (w_lb_poison),
     .prod_valid     (prod_valid),
     .prod_set       (prod_set),
     .prod_tag_write (prod_tag_write),
@@ -368,6 +370,7 @@ module eyd_slice
     .dma_push      (dma_push),
     .dma_msg       (dma_push_msg),
     .merge_read_poison(merge_read_poison),
+    .w_lb_poison   (w_lb_poison),
     .data_err_valid(err_src_valid[2]),
     .data_err_ev   (err_src_ev[2]),
     .buf_err_valid (err_src_valid[3]),

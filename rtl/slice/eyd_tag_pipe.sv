@@ -269,9 +269,13 @@ module eyd_tag_pipe
   // P register
   // ==========================================================================
 
+  // The write in W equals the copy this op took from P, except for poison
+  // that W adds from its line buffer check, so it is taken when P has none.
   logic t2_prod_hit;
+  logic t2_w_hit;
 
   assign t2_prod_hit = prod_valid && (prod_set == t2_set);
+  assign t2_w_hit    = w_tag_we && (w_set == t2_set);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -285,7 +289,8 @@ module eyd_tag_pipe
     if (pipe_adv) begin
       p_op <= t2_op;
       p_set <= t2_set;
-      p_entries <= (t2_prod_hit && prod_tag_write) ? prod_entries : t2_entries;
+      p_entries <= (t2_prod_hit && prod_tag_write) ? prod_entries
+                 : t2_w_hit ? w_entries : t2_entries;
       p_rrip <= (t2_prod_hit && prod_rrip_write) ? prod_rrip : t2_rrip;
       p_loss <= (t2_prod_hit && prod_rrip_write) ? prod_loss : t2_loss;
       p_busy <= t2_busy | (t2_prod_hit ? prod_busy : '0);

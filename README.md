@@ -167,13 +167,6 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- A line buffer parity error in data written to the data array (PutM,
-  owner Data, a full-mask DMA write or a fill merged under DMA bytes) stores
-  the line as zeros without setting the directory poison bit, so later reads
-  return zeros unpoisoned. ERR_BUF_PARITY is logged. The parity result is
-  known only in stage W, after the directory write has been decided in P.
-  `slice_buf_parity_poison` fails on the merged fill. The other cases were
-  found by reading the code, and no test injects them.
 - Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
   eqy run). m26 survives its test `slice_dma_poison`. The fix removals r01
   (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
