@@ -175,10 +175,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   been run against `mesi_random`.
 - `make synth` has produced no result, so no slack, area or worst-stage
   figure exists. The flow's ABC mapping of the flat Sets=256 slice was still
-  running after more than two hours. The line buffer and the tracker payload
-  now sit in macros; `make area` counts 1,138,856 unoptimized generic gates
-  and 38,639 flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457
-  (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
+  running after more than two hours. The line buffer, the tracker payload
+  and the AXI read line addresses now sit in macros; `make area` counts
+  1,104,564 unoptimized generic gates and 38,725 flip-flops in a Sets=256
+  slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
   built.
 - `make test` takes 19.7 minutes on 8 cores, against an aim of ten. The two
   testbench builds of the whole block take about 19 minutes each when they
@@ -210,8 +210,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   (no stalls, victims, fences or timeouts driven). It is not in CI.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
-- Lines installed in a set after a whole-cache maintenance op has read it
-  are not covered by the op. No test checks this case.
 - `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
   (`build/dv/obj_full`) and is not run by CI.
 - Both streaming figures are exactly 0.500 lines per cycle; what bounds them
