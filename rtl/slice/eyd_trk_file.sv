@@ -787,6 +787,18 @@ module eyd_trk_file
     end
   end
 
+  // writeback entry of each reserved tracker, loaded at every allocation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_wb_id_q <= '0;
+    end else begin
+      for (int r = 0; r < NumRsvTrk; r++) begin
+        if (alloc_fire && (alloc_id == TrkW'(NumReqTrk + r))) rsv_wb_id_q[r] <= trk.alloc_op.wb_id;
+        if (vic_q_valid && (vic_q_id == TrkW'(NumReqTrk + r))) rsv_wb_id_q[r] <= vic_q_op.wb_id;
+      end
+    end
+  end
+
   // pointers, stored request fields and collected data flags
   always_ff @(posedge clk) begin
     pred_q       <= pred_d;
@@ -810,7 +822,6 @@ module eyd_trk_file
         recall_q[i]      <= is_recall(vic_q_op);
         masked_q[i]      <= 1'b0;
         if (i >= NumReqTrk) rsv_payload_q[i-NumReqTrk] <= payload_of(vic_q_op);
-        if (i >= NumReqTrk) rsv_wb_id_q[i-NumReqTrk] <= vic_q_op.wb_id;
         owner_valid_q[i] <= vic_q_owner_valid;
         owner_q[i]       <= vic_q_owner;
         set_q[i]         <= vic_q_set;
