@@ -7,6 +7,7 @@ TEST       ?=
 SEED       ?= 1
 BUILD      := build
 VERILATOR  ?= verilator
+VERILATE   ?= mk/verilate
 SLANG      ?= slang
 YOSYS      ?= yosys
 JOBS       ?= $(shell nproc 2> /dev/null || echo 2)
@@ -15,9 +16,14 @@ JOBS       ?= $(shell nproc 2> /dev/null || echo 2)
 # slots with the sub-makes of the builds, which otherwise take JOBS.
 SUB_JOBS    = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(JOBS))
 
-# C++ of a verilated model, built by make so that it joins those job slots
-# $(1) object folder, $(2) top module, $(3) extra make variables
-VL_MAKE     = $(MAKE) $(SUB_JOBS) --no-print-directory -C $(1) -f V$(2).mk $(3)
+# C++ of a verilated model, built by make so that it joins those job slots.
+# The Verilator runtime objects are compiled once into VL_RUNTIME and copied
+# into each model folder. $(1) object folder, $(2) top module, $(3) extra
+# make variables
+VL_RUNTIME ?= $(abspath $(BUILD))/vlrt
+VL_MAKE     = mk/vl_make $(1) V$(2) $(VL_RUNTIME) $(MAKE) $(SUB_JOBS) --no-print-directory \
+                -C $(1) -f V$(2).mk $(3)
+export VERILATOR
 
 # lint and elaboration run as tests too, so one command checks everything
 TESTS := lint_verilator lint_slang elab_yosys

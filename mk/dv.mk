@@ -66,7 +66,7 @@ run-ref_model_selftest:
 
 $(DV_BIN): $(DV_SOURCES) $(wildcard $(filter-out -f,$(DV_RTL)))
 	@mkdir -p $(DV_BUILD)
-	@{ $(VERILATOR) $(DV_VFLAGS) --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
+	@{ $(VERILATE) $(DV_VFLAGS) --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
 	     $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
 	   && $(call VL_MAKE,$(DV_OBJ),tb_eyd_llc,$(DV_MAKEFLAGS)); } \
 	  > $(DV_BUILD)/build.txt 2>&1 \

@@ -48,7 +48,7 @@ MEM_AXI_TB  := dv/unit/mem/eyd_mem_dut.sv \
 
 $(MEM_BUILD)/data_array/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/unit/mem/tb_mem_data_array.sv
 	@mkdir -p $(@D)
-	verilator $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv \
+	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv \
 	  rtl/check/eyd_data_array_chk.sv dv/unit/mem/tb_mem_data_array.sv \
 	  --top-module tb_mem_data_array -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 	  && $(call VL_MAKE,$(@D),tb_mem_data_array,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \
@@ -56,7 +56,7 @@ $(MEM_BUILD)/data_array/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/u
 
 $(MEM_BUILD)/data_array_full/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/unit/mem/tb_mem_data_array.sv
 	@mkdir -p $(@D)
-	verilator $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv \
+	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv \
 	  rtl/check/eyd_data_array_chk.sv dv/unit/mem/tb_mem_data_array.sv \
 	  --top-module tb_mem_data_array -GSets=2048 -GName='"mem_data_array_full"' \
 	  -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
@@ -65,7 +65,7 @@ $(MEM_BUILD)/data_array_full/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK)
 
 $(MEM_BUILD)/axi/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB)
 	@mkdir -p $(@D)
-	verilator $(MEM_VFLAGS) $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) \
+	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) \
 	  --top-module tb_mem_axi -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 	  && $(call VL_MAKE,$(@D),tb_mem_axi,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; exit 1)
@@ -73,7 +73,7 @@ $(MEM_BUILD)/axi/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_T
 # the same testbench with the RAM wrappers tiled from ASAP7 macro models
 $(MEM_BUILD)/axi_macro/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) $(MEM_MACROS)
 	@mkdir -p $(@D)
-	verilator $(MEM_VFLAGS) +define+EYD_ASAP7_MACROS $(MEM_MACROS) $(MEM_COMMON) $(MEM_IFS) \
+	$(VERILATE) $(MEM_VFLAGS) +define+EYD_ASAP7_MACROS $(MEM_MACROS) $(MEM_COMMON) $(MEM_IFS) \
 	  $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) \
 	  --top-module tb_mem_axi -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 	  && $(call VL_MAKE,$(@D),tb_mem_axi,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \

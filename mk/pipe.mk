@@ -33,7 +33,7 @@ SLICE_TB_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 $(SLICE_TB_BIN): $(SLICE_TB_SRC)
 	@mkdir -p $(SLICE_TB_DIR)
-	@{ $(VERILATOR) --main --exe --timing --timescale 1ns/1ps --assert -Wall $(SLICE_TB_WAIVE) \
+	@{ $(VERILATE) --main --exe --timing --timescale 1ns/1ps --assert -Wall $(SLICE_TB_WAIVE) \
 	     --output-split-cfuncs 200 \
 	     --x-initial unique --x-assign unique \
 	     --Mdir $(SLICE_TB_DIR) -o Vslice_tb --top-module slice_tb $(SLICE_TB_SRC) \

@@ -29,14 +29,14 @@ PROTO_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0
 # one binary serves the table and corner tests
 $(PROTO_DIR)/tb/Vproto_tb: $(PROTO_RTL) $(PROTO_TB)
 	@mkdir -p $(PROTO_DIR)/tb
-	@{ $(VERILATOR) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/tb -o Vproto_tb --top-module proto_tb \
+	@{ $(VERILATE) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/tb -o Vproto_tb --top-module proto_tb \
 	     $(PROTO_RTL) dv/unit/proto/proto_tb.sv \
 	   && $(call VL_MAKE,$(PROTO_DIR)/tb,proto_tb,$(PROTO_OPT)); } > $(PROTO_DIR)/tb/build.txt 2>&1 \
 	  || { cat $(PROTO_DIR)/tb/build.txt; rm -f $@; exit 1; }
 
 $(PROTO_DIR)/maint/Vmaint_tb: $(MAINT_RTL) $(MAINT_TB)
 	@mkdir -p $(PROTO_DIR)/maint
-	@{ $(VERILATOR) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/maint -o Vmaint_tb --top-module maint_tb \
+	@{ $(VERILATE) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/maint -o Vmaint_tb --top-module maint_tb \
 	     $(MAINT_RTL) $(MAINT_TB) \
 	   && $(call VL_MAKE,$(PROTO_DIR)/maint,maint_tb,$(PROTO_OPT)); } > $(PROTO_DIR)/maint/build.txt 2>&1 \
 	  || { cat $(PROTO_DIR)/maint/build.txt; rm -f $@; exit 1; }

@@ -31,7 +31,7 @@ TOP_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 define top_test
 $(TOP_DIR)/$(1)/sim: $(TOP_BASE) $(TOP_SRC_$(1)) dv/unit/top/tb_top_$(1).sv dv/unit/top/tb_common.svh
 	@mkdir -p $(TOP_DIR)/$(1)
-	@{ $(VERILATOR) --main --exe --timing --assert $(TOP_WAIVE) \
+	@{ $(VERILATE) --main --exe --timing --assert $(TOP_WAIVE) \
 	     --x-initial unique --x-assign unique -Idv/unit/top \
 	     --Mdir $(TOP_DIR)/$(1) -o sim --top-module tb_top_$(1) \
 	     $(TOP_BASE) $(TOP_SRC_$(1)) dv/unit/top/tb_top_$(1).sv \
@@ -70,7 +70,7 @@ TOP_LLC_SRC := $(shell sed -e 's|^-f ||' -e '/^\/\//d' rtl/eyd_slice.f 2>/dev/nu
 
 $(TOP_DIR)/llc/sim: $(TOP_LLC_SRC) dv/unit/top/tb_common.svh
 	@mkdir -p $(TOP_DIR)/llc
-	@{ $(VERILATOR) --main --exe --timing --assert $(TOP_WAIVE) \
+	@{ $(VERILATE) --main --exe --timing --assert $(TOP_WAIVE) \
 	     --x-initial unique --x-assign unique -Idv/unit/top \
 	     --Mdir $(TOP_DIR)/llc -o sim --top-module tb_top_llc \
 	     -f rtl/eyd_llc.f $(wildcard rtl/check/*.sv) dv/unit/top/tb_top_llc.sv \
