@@ -167,13 +167,6 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- A line buffer parity error in data written to the data array (PutM,
-  owner Data, a full-mask DMA write or a fill merged under DMA bytes) stores
-  the line as zeros without setting the directory poison bit, so later reads
-  return zeros unpoisoned. ERR_BUF_PARITY is logged. The parity result is
-  known only in stage W, after the directory write has been decided in P.
-  `slice_buf_parity_poison` fails on the merged fill. The other cases were
-  found by reading the code, and no test injects them.
 - Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
   eqy run). m26 survives its test `slice_dma_poison`. The fix removals r01
   (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
@@ -182,10 +175,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   been run against `mesi_random`.
 - `make synth` has produced no result, so no slack, area or worst-stage
   figure exists. The flow's ABC mapping of the flat Sets=256 slice was still
-  running after more than two hours. The line buffer and the tracker payload
-  now sit in macros; `make area` counts 1,138,856 unoptimized generic gates
-  and 38,639 flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457
-  (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
+  running after more than two hours. The line buffer, the tracker payload
+  and the AXI read line addresses now sit in macros; `make area` counts
+  1,104,564 unoptimized generic gates and 38,725 flip-flops in a Sets=256
+  slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
   built.
 - `make test` takes 19.7 minutes on 8 cores, against an aim of ten. The two
   testbench builds of the whole block take about 19 minutes each when they
@@ -217,8 +210,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   (no stalls, victims, fences or timeouts driven). It is not in CI.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
-- Lines installed in a set after a whole-cache maintenance op has read it
-  are not covered by the op. No test checks this case.
 - `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
   (`build/dv/obj_full`) and is not run by CI.
 - Both streaming figures are exactly 0.500 lines per cycle; what bounds them
