@@ -274,8 +274,8 @@ The following table lists the findings.
      - The head check of DR-24 sees only live victim trackers. A retiring
        victim tracker wakes the head of its line, which may already be in
        the pipeline and then proceeds.
-     - pipeline model (``make model``), ``slice_victim_stale_park``,
-       ``model_victim_stale_park``
+     - pipeline model (``make model``), ``trk_unit`` (lookup on a retiring
+       victim), ``slice_victim_stale_park``, ``model_victim_stale_park``
 
 Loss Flag Test
 ==============

@@ -167,12 +167,16 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
-  eqy run). m26 survives its test `slice_dma_poison`. The fix removals r01
-  (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
-  `slice_victim_stale_park`, so those tests do not show their faults; the
-  pipeline model does (see `dv/mutants/README.rst`). m13 (`eyd_xbar`) has not
-  been run against `mesi_random`.
+- Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
+  The fault of DR-25 cannot be reached at the slice ports, where a stale
+  park costs one replay and loses nothing, so its fix is shown only in
+  `trk_unit`. The fault of DR-24 leaves the data at the ports right and is
+  caught only by the slice bench's check at stage P. m16 is waived as
+  equivalent with a formal proof. m18 is waived as equivalent by reading the
+  code, because its formal check (`dv/mutants/eqy/run m18`) gave no result
+  within 3,000 seconds.
+  `eyd_xbar.sv` is not an enabled unit, because its test needs a top-level
+  build in each copy. m13 was run by hand and is killed by `mesi_random`.
 - `make synth` has produced no result, so no slack, area or worst-stage
   figure exists. The flow's ABC mapping of the flat Sets=256 slice was still
   running after more than two hours. The line buffer, the tracker payload
