@@ -833,13 +833,15 @@ or resource.
        fence reached the slice after or before its response was sent. A miss
        decides at the points that `Fences`_ gives
    * - A fence and a request of another agent to a line that the fenced
-       agent owns in E or M
+       agent holds
      - a request ordered in its slice before the fence is in force there
        forwards to the owner and completes from the fence as from a timeout,
        so a GetS gets a poisoned Data(S) with Sh = {r}. A request ordered
        later finds the lost copy and runs as on V, so a GetS gets a poisoned
-       Data(E) with o = r. A fence is in force in every slice within four
-       cycles of the cycle in which it is set
+       Data(E) with o = r. In the same way a PutS or PutM that leaves only
+       the fenced agent in Sh leaves the line in S before the fence and in V
+       after it. A fence is in force in every slice within four cycles of the
+       cycle in which it is set
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value

@@ -118,6 +118,7 @@ typedef struct {
   uint8_t  dirty;
   uint8_t  poison;
   uint16_t sharers;
+  uint16_t gone;      /* fenced sharers, whose bits the home keeps until their release */
   uint8_t  npend;
   uint8_t  npool;
   uint8_t  data[EYD_LINE_BYTES];
@@ -373,6 +374,7 @@ static int exp_cmp(const void *a, const void *b) {
 static void canon(hyp_t *h) {
   qsort(h->pool, h->npool, sizeof(exp_t), exp_cmp);
   if (h->state != EYD_DIR_E && h->state != EYD_DIR_M) h->owner = 0;
+  if (h->state != EYD_DIR_S) h->gone = 0;
 }
 
 static void merge_bytes(uint8_t *dst, const txn_t *t) {
@@ -415,6 +417,7 @@ static int finish(hyp_t *h, line_t *l) {
     if (h->state == EYD_DIR_E || h->state == EYD_DIR_M) {
       /* an owner that answered with Inv-Ack gave its copy up */
       h->sharers = (uint16_t)((a->got_data ? 1u << h->owner : 0u) | (1u << r));
+      h->gone = 0;
       h->state = EYD_DIR_S;
       if (!pool_add(h, X_DATA_RSP, r, t->tid, 1, h->poison, 1, h->data, t->id)) return 0;
     } else {
@@ -468,6 +471,7 @@ static int finish(hyp_t *h, line_t *l) {
   default:
     return 0;
   }
+  if (h->state != EYD_DIR_S) h->gone = 0;
   memset(a, 0, sizeof *a);
   return 1;
 }
@@ -475,8 +479,14 @@ static int finish(hyp_t *h, line_t *l) {
 static int input_free(const hyp_t *h, const txn_t *t);
 
 /* A GetS to a line whose owner is fenced has two outcomes when the fence may
- * have reached the slice after the GetS was ordered there. */
+ * have reached the slice after the GetS was ordered there, and so has a Put
+ * that leaves only fenced sharers, which keeps the line in S when ordered
+ * ahead of the fence. */
 static int variants(const hyp_t *h, const txn_t *t) {
+  /* a Put that leaves only sharers being fenced may have been ordered ahead of their fence */
+  if ((t->kind == K_PUTS || t->kind == K_PUTM) && h->state == EYD_DIR_S && (h->gone & t->around) &&
+      !(h->sharers & ~(1u << t->src)))
+    return 2;
   if (t->kind != K_GETS || (h->state != EYD_DIR_E && h->state != EYD_DIR_M)) return 1;
   if (h->owner == t->src || !((g_fence >> h->owner) & 1)) return 1;
   return ((t->around >> h->owner) & 1) ? 2 : 1;
@@ -553,7 +563,7 @@ static int start(hyp_t *h, line_t *l, const txn_t *t, int variant) {
   case K_PUTS:
     if (s == EYD_DIR_S) {
       h->sharers &= (uint16_t)~(1u << r);
-      if (!h->sharers) h->state = EYD_DIR_V;
+      if (!h->sharers && !(h->gone && variant)) h->state = EYD_DIR_V;
     } else if (s == EYD_DIR_E && h->owner == r) {
       h->state = EYD_DIR_V;
     } else if (s == EYD_DIR_M && h->owner == r) {
@@ -571,7 +581,7 @@ static int start(hyp_t *h, line_t *l, const txn_t *t, int variant) {
       h->state = EYD_DIR_V;
     } else if (s == EYD_DIR_S) {
       h->sharers &= (uint16_t)~(1u << r);
-      if (!h->sharers) h->state = EYD_DIR_V;
+      if (!h->sharers && !(h->gone && variant)) h->state = EYD_DIR_V;
     }
     memset(a, 0, sizeof *a);
     return pool_add(h, X_PUT_ACK, r, t->tid, 0, 0, 0, NULL, t->id);
@@ -1603,6 +1613,7 @@ static int apply_fence(uint16_t added) {
       for (int i = 0; i < l->nhyp; i++) {
         hyp_t *h = &l->hyp[i];
         act_t *a = &h->act;
+        if (h->state == EYD_DIR_S) h->gone |= (uint16_t)(h->sharers & added);
         h->sharers &= (uint16_t)~added;
         for (int j = 0; j < h->npend; j++) h->pend[j].around |= added;
         for (int j = h->npool - 1; j >= 0; j--)
@@ -1630,12 +1641,13 @@ static void apply_release(uint16_t released) {
       for (int i = 0; i < l->nhyp; i++) {
         hyp_t *h = &l->hyp[i];
         h->sharers &= (uint16_t)~released;
+        h->gone &= (uint16_t)~released;
         if ((h->state == EYD_DIR_E || h->state == EYD_DIR_M) && ((released >> h->owner) & 1)) {
           h->state = EYD_DIR_V;
           h->dirty = 1;
           h->poison = 1;
         }
-        if (h->state == EYD_DIR_S && !h->sharers) h->state = EYD_DIR_V;
+        if (h->state == EYD_DIR_S && !h->sharers && !h->gone) h->state = EYD_DIR_V;
       }
 }
 
@@ -1886,8 +1898,8 @@ int eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, int shar
       if (h->state == EYD_DIR_I || (h->state == EYD_DIR_V && !h->dirty)) return 0;
       continue;
     }
-    if (h->state != state || h->sharers != sharers || h->dirty != dirty || h->poison != poison)
-      continue;
+    if (h->state != state || h->dirty != dirty || h->poison != poison) continue;
+    if (h->sharers != sharers && (h->sharers | h->gone) != sharers) continue;
     if ((state == EYD_DIR_E || state == EYD_DIR_M) && h->owner != owner) continue;
     return 0;
   }

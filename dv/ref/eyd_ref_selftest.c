@@ -436,6 +436,34 @@ static void case_fenced_owner(void) {
   expect_dir(x, EYD_DIR_S, -1, 3, "S shared by 0 and 1");
   expect(eyd_ref_final(), 1, "final");
 
+  for (int settled = 0; settled < 2; settled++) {
+    begin(settled ? "puts_after_sharer_fence_leaves_v" : "puts_around_sharer_fence_may_leave_s");
+    req(1, EYD_OP_GETS, 1, x, 0);
+    expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+    expect(mem(EYD_MEM_R, x, 0, 0x72), 1, "fill");
+    expect(data_rsp(1, 1, x, 2, 0, 0x72), 1, "Data E to 1");
+    req(2, EYD_OP_GETS, 2, x, 0);
+    expect(fwd(1, EYD_OP_FWD_GETS, x, 3), 1, "Fwd-GetS to 1");
+    expect(rsp_in(1, EYD_OP_DATA, x, 3, 0, 0x72), 1, "clean owner data");
+    expect(data_rsp(2, 2, x, 1, 0, 0x72), 1, "Data S to 2");
+    if (settled) {
+      expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 2), 1, "fence of sharer 2");
+      expect(eyd_ref_config(EYD_CFG_FENCE_SETTLED, 0, 1u << 2), 1, "fence in force");
+      req(1, EYD_OP_PUTS, 4, x, 0);
+    } else {
+      req(1, EYD_OP_PUTS, 4, x, 0);
+      expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 2), 1, "fence of sharer 2");
+    }
+    expect(fwd(1, EYD_OP_PUT_ACK, x, 4), 1, "Put-Ack");
+    req(3, EYD_OP_GETS, 5, x, 0);
+    expect(data_rsp(3, 5, x, 1, 0, 0x72), !settled, "Data S, the line kept in S");
+    if (!settled) expect(eyd_ref_final(), 1, "final");
+    if (settled) {
+      expect(data_rsp(3, 5, x, 2, 0, 0x72), 1, "Data E, the line left in V");
+      expect(eyd_ref_final(), 1, "final");
+    }
+  }
+
   begin("fenced_requester_answered_once");
   req(3, EYD_OP_GETS, 9, x, 0);
   expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 3), 1, "fence of the requester");
