@@ -18,6 +18,9 @@
                                                        EgressTimeoutReset, 3000);
       "error_burst_all_ports":            error_burst_all_ports();
       "victim_dirty_s_two_acks":          victim_dirty_s_two_acks();
+      "duplicate_gets_shared_hit":        duplicate_gets_shared_hit();
+      "duplicate_gets_valid_hit":         duplicate_gets_valid_hit();
+      "duplicate_gets_behind_full_set":   duplicate_gets_behind_full_set();
       default:                            found = 0;
     endcase
   endtask
@@ -824,4 +827,143 @@
     wait_idle(3, 3000);
     check_no_errors("dirty S victim");
     finish(5000);
+  endtask
+
+  // Agent 9 first sends GetS misses to the lines in others, which stay
+  // open behind a slow memory, then a GetS and a duplicate of it one cycle
+  // later to an idle line. The first is answered with Data, the duplicate
+  // with an error.
+  task duplicate_gets_pair(longint unsigned line, bit [1:0] grant, longint unsigned others[$]);
+    eyd_tb_msg                   m;
+    mailbox #(eyd_tb_msg)        seen;
+    int                          got_data;
+    int                          got_err;
+    int                          got_other;
+    logic                 [31:0] count_before;
+    logic                 [31:0] count_after;
+    read_reg(REG_ERR_COUNT + 16'(4 * ERR_DUPLICATE), count_before);
+    seen = new();
+    env.rsp_out_mon[9].out = seen;
+    env.memory_latency(400, 400);
+    foreach (others[k]) begin
+      m = make_msg(OP_GETS, 9, 8'h21 + k, others[k] << 6);
+      env.req_tx[9].send(m);
+    end
+    wait_cycles(20);
+    m = make_msg(OP_GETS, 9, 8'h31, line << 6);
+    env.req_tx[9].send(m);
+    m = make_msg(OP_GETS, 9, 8'h32, line << 6);
+    env.req_tx[9].send(m);
+
+    got_data  = 0;
+    got_err   = 0;
+    got_other = 0;
+    for (int waited = 0; waited < 3000 && got_data + got_err + got_other < 2 + others.size();
+         waited++) begin
+      @(negedge env.clk_vif.clk);
+      while (seen.try_get(
+          m
+      )) begin
+        if (m.hdr.opcode == OP_DATA_RSP && m.hdr.tid == 8'h31 && m.hdr.grant == grant) got_data++;
+        else if (m.hdr.opcode == OP_ERR_RSP && m.hdr.tid == 8'h32) got_err++;
+        else if (m.hdr.opcode == OP_DATA_RSP && m.hdr.tid >= 8'h21 &&
+                 m.hdr.tid < 8'h21 + others.size())
+          got_other++;
+        else tb_error($sformatf("%s: agent 9 got %s at cycle %0d", phase, m.show(), cycle));
+      end
+    end
+    if (got_data != 1 || got_err != 1 || got_other != others.size())
+      tb_error($sformatf("%s: %0d data, %0d error and %0d other responses, expected 1, 1 and %0d",
+                         phase, got_data, got_err, got_other, others.size()));
+    read_reg(REG_ERR_COUNT + 16'(4 * ERR_DUPLICATE), count_after);
+    if (count_after != count_before + 1)
+      tb_error($sformatf("%s: ERR_COUNT[DUPLICATE] went from %0d to %0d", phase, count_before,
+                         count_after));
+
+    // the test owns agent 9's copies, so give them back
+    env.fwd_mon[9].out = seen;
+    m = make_msg(OP_PUTS, 9, 8'h33, line << 6);
+    env.req_tx[9].send(m);
+    foreach (others[k]) begin
+      m = make_msg(OP_PUTS, 9, 8'h41 + k, others[k] << 6);
+      env.req_tx[9].send(m);
+    end
+    wait_cycles(300);
+    env.rsp_out_mon[9].out = env.agent[9].rsp_box;
+    env.fwd_mon[9].out = env.agent[9].fwd_box;
+  endtask
+
+  // The pair on a dirty line shared by cores 0 and 7 and idle for 200
+  // cycles, while two misses of agent 9 in the same slice are open, as in
+  // rogue_agents seed 17 (line 0x1000980, cycle 3213), where the duplicate
+  // got Data(S).
+  task duplicate_gets_shared_hit();
+    longint unsigned l[$];
+    longint unsigned others[$];
+    slice_lines(1, 64'h5_8000, 3, l);
+    others = '{l[1], l[2]};
+    bring_up();
+
+    phase = "dirty line shared by cores 0 and 7";
+    env.agent[0].store(l[0]);
+    wait_state(0, l[0], L2_M, 2000);
+    env.agent[7].load(l[0]);
+    wait_state(7, l[0], L2_S, 2000);
+    wait_state(0, l[0], L2_S, 2000);
+    wait_cycles(200);
+
+    phase = "GetS of agent 9 and its duplicate on the shared line";
+    duplicate_gets_pair(l[0], GRANT_S, others);
+    env.final_check();
+  endtask
+
+  // The same pair while 16 misses of cores 0 to 7 hold every way of set 5 in
+  // slice 0 and two GetS of agent 9 wait on that set, as in the set that
+  // the rogue_agents pool fills.
+  task duplicate_gets_behind_full_set();
+    longint unsigned l[$];
+    longint unsigned set_pool[$];
+    longint unsigned others[$];
+    set_lines(0, 5, 1, 18, set_pool);
+    slice_lines(0, 64'h5_8000, 1, l);
+    others = '{set_pool[16], set_pool[17]};
+    bring_up();
+
+    phase = "dirty line shared by cores 0 and 7";
+    env.agent[0].store(l[0]);
+    wait_state(0, l[0], L2_M, 2000);
+    env.agent[7].load(l[0]);
+    wait_state(7, l[0], L2_S, 2000);
+    wait_state(0, l[0], L2_S, 2000);
+    wait_cycles(200);
+
+    phase = "16 misses fill set 5";
+    env.memory_latency(400, 400);
+    for (int k = 0; k < 16; k++) env.agent[k / 2].load(set_pool[k]);
+    wait_cycles(20);
+
+    phase = "GetS of agent 9 and its duplicate beside misses waiting on the set";
+    duplicate_gets_pair(l[0], GRANT_S, others);
+    for (int a = 0; a < 8; a++) wait_idle(a, 3000);
+    env.final_check();
+  endtask
+
+  // The same pair on a clean V line idle for 200 cycles
+  task duplicate_gets_valid_hit();
+    longint unsigned l[$];
+    longint unsigned others[$];
+    slice_lines(2, 64'h5_8000, 3, l);
+    others = '{l[1], l[2]};
+    bring_up();
+
+    phase = "clean line given back by core 0";
+    env.agent[0].load(l[0]);
+    wait_state(0, l[0], L2_E, 2000);
+    env.agent[0].evict(l[0]);
+    wait_state(0, l[0], L2_I, 2000);
+    wait_cycles(200);
+
+    phase = "GetS of agent 9 and its duplicate on the V line";
+    duplicate_gets_pair(l[0], GRANT_E, others);
+    env.final_check();
   endtask
