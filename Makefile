@@ -25,6 +25,11 @@ VL_MAKE     = mk/vl_make $(1) V$(2) $(VL_RUNTIME) $(MAKE) $(SUB_JOBS) --no-print
                 -C $(1) -f V$(2).mk $(3)
 export VERILATOR
 
+# Loops of more than 16 turns stay loops in the C++. The 64-tracker loops of
+# the tracker checker otherwise unroll into most of the C++ of a whole-block
+# testbench (221 MB against 61 MB for top_llc).
+VL_UNROLL  := --unroll-count 16
+
 # lint and elaboration run as tests too, so one command checks everything
 TESTS := lint_verilator lint_slang elab_yosys
 -include mk/*.mk

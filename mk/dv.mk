@@ -20,6 +20,7 @@ DV_SOURCES := $(shell find rtl dv/ref dv/tb dv/top dv/tests -type f \
 
 # class code of the testbench is not held to the RTL lint rules
 DV_VFLAGS := --main --exe --timing --assert -Wno-fatal --timescale 1ns/1ps --output-split-cfuncs 500 \
+             $(VL_UNROLL) \
              --x-initial unique --x-assign unique \
              -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNOPTFLAT -Wno-CASEINCOMPLETE \
              +incdir+dv/tb +incdir+dv/tests \

@@ -70,7 +70,7 @@ TOP_LLC_SRC := $(shell sed -e 's|^-f ||' -e '/^\/\//d' rtl/eyd_slice.f 2>/dev/nu
 
 $(TOP_DIR)/llc/sim: $(TOP_LLC_SRC) dv/unit/top/tb_common.svh
 	@mkdir -p $(TOP_DIR)/llc
-	@{ $(VERILATE) --main --exe --timing --assert $(TOP_WAIVE) \
+	@{ $(VERILATE) --main --exe --timing --assert $(TOP_WAIVE) $(VL_UNROLL) \
 	     --x-initial unique --x-assign unique -Idv/unit/top \
 	     --Mdir $(TOP_DIR)/llc -o sim --top-module tb_top_llc \
 	     -f rtl/eyd_llc.f $(wildcard rtl/check/*.sv) dv/unit/top/tb_top_llc.sv \

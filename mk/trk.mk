@@ -33,7 +33,7 @@ TESTS += trk_unit trk_unit_macro
 
 $(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk
 	@mkdir -p $(TRK_BUILD)
-	@{ $(VERILATE) --main --exe --timing --assert $(TRK_WAIVE) \
+	@{ $(VERILATE) --main --exe --timing --assert $(TRK_WAIVE) $(VL_UNROLL) \
 	     --x-initial unique --x-assign unique \
 	     --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/obj -o ../Veyd_trk_tb \
 	     $(TRK_RTL) $(TRK_CHK) $(TRK_TB) \
@@ -45,7 +45,7 @@ TRK_MACROS := dv/unit/mem/fakeregfile_128x64.sv
 
 $(TRK_BUILD)/macro/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) $(TRK_MACROS) mk/trk.mk
 	@mkdir -p $(TRK_BUILD)/macro
-	@{ $(VERILATE) --main --exe --timing --assert $(TRK_WAIVE) +define+EYD_ASAP7_MACROS \
+	@{ $(VERILATE) --main --exe --timing --assert $(TRK_WAIVE) $(VL_UNROLL) +define+EYD_ASAP7_MACROS \
 	     --x-initial unique --x-assign unique \
 	     --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/macro/obj -o ../Veyd_trk_tb \
 	     $(TRK_MACROS) $(TRK_RTL) $(TRK_CHK) $(TRK_TB) \
