@@ -550,9 +550,11 @@ M copy. A lost copy is an owner that timed out or was fenced, whether this is fo
 by the waiting tracker, by a later operation on the line or by a release
 sweep. A lost copy sets d together with p, so the eviction writes the poison to memory with
 ``wuser``. A write of every byte (PutM, owner Data, full-mask DMA write) takes
-the poison flag of the new data, and a partial DMA write keeps p. A clean
-poisoned line is dropped on eviction without a write, because memory still
-holds its last good data.
+the poison flag of the new data, and a partial DMA write keeps p. A partial
+DMA write whose read of the line finds a double-bit error leaves the line
+poisoned, and its write ack carries the poison flag. A clean poisoned line is
+dropped on eviction without a write, because memory still holds its last good
+data.
 
 The dirty bit means that the LLC copy differs from memory. It is set by PutM,
 by dirty owner Data, by a DMA write, by a lost copy and by a fill poisoned
@@ -798,11 +800,24 @@ or resource.
    * - Maintenance operation and request on one line
      - serialized like two requests. After MAINT_STATUS.DONE, every write
        ordered before the flush reached the line is in memory
+   * - Whole-cache flush or invalidate and a line installed while it runs
+     - the command reaches each line of the selected slices once between the
+       command write and DONE, and is serialized there like a request. A line
+       held at the command write is flushed or invalidated when it is
+       reached, unless an eviction has removed it before. A request ordered
+       after that point may install the line again, and the command does not
+       cover the new copy. Every line held at DONE was therefore installed
+       after the command write
    * - Dirty writeback and a memory read of the same line
      - the read is not issued until the write has its OKAY response (or has
        been recorded as lost)
    * - Two writes to memory
      - issued on one AXI ID, in the order the slice decided them
+   * - Two writes of one line
+     - memory keeps the data of the later one. An earlier write that has not
+       been issued when the later write is decided may be dropped, and so may
+       the repeat of an earlier write that failed. A recalled victim's write
+       is decided when its recall completes
    * - Responses from several agents to one slice
      - one response per cycle per slice, order free. Never blocked by
        requests or outputs
@@ -817,6 +832,14 @@ or resource.
      - the request completes normally or with an error response, as the
        fence reached the slice after or before its response was sent. A miss
        decides at the points that `Fences`_ gives
+   * - A fence and a request of another agent to a line that the fenced
+       agent owns in E or M
+     - a request ordered in its slice before the fence is in force there
+       forwards to the owner and completes from the fence as from a timeout,
+       so a GetS gets a poisoned Data(S) with Sh = {r}. A request ordered
+       later finds the lost copy and runs as on V, so a GetS gets a poisoned
+       Data(E) with o = r. A fence is in force in every slice within four
+       cycles of the cycle in which it is set
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value
@@ -1092,7 +1115,8 @@ Each slice has a lost-line table of 16 records, each an aligned block of a
 power-of-two number of lines. A write that fails twice records its line. When
 the table is full, the new line is merged into the record with the nearest
 base, which is widened to the smallest aligned power-of-two block covering
-both. A memory fill for a line that any record covers is poisoned. False
+both. A miss on a line that any record covers reads memory as usual, and its
+fill is poisoned whatever the response. False
 poison is safe and stale data is not, so records are only widened. Software
 clears the table of a slice with the LOST_CLEAR maintenance command.
 

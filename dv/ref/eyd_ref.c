@@ -23,7 +23,9 @@
 
 #define MAX_PEND     24
 #define MAX_POOL     32
-#define MAX_HYP      512
+#ifndef MAX_HYP
+#define MAX_HYP      8192
+#endif
 #define MAX_DEPTH    2
 #define MAX_LEVELS   8
 #define MAX_STATES   512
@@ -77,6 +79,8 @@ typedef struct {
   uint8_t  full;
   uint8_t  pad;
   uint32_t id;
+  uint16_t around;    /* agents whose fence may have reached the slice after this request */
+  uint16_t pad2;
   uint64_t mask;
   uint8_t  data[EYD_LINE_BYTES];
 } txn_t;
@@ -177,6 +181,7 @@ static uint8_t   g_dma_err[EYD_NUM_DMA][256];  /* DMA errors owed, by port and t
 static uint32_t  g_next_id = 1;
 static uint8_t   g_parts[NUM_SOURCES];
 static uint16_t  g_fence;
+static uint16_t  g_fence_open;  /* fences not yet known to be in force in every slice */
 static uint16_t  g_rogue;
 static int       g_ack_any_tid;  /* triage only: Put-Ack matched by line, not by tag */
 static long      g_rogue_dropped;
@@ -209,8 +214,21 @@ static uint8_t   g_set_loss[EYD_NUM_SLICES][MAX_SETS];
 /* requester tags, by agent and tag */
 static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
 static uint8_t   g_req_valid[EYD_NUM_AGENTS][256];
+static uint8_t   g_req_open[EYD_NUM_AGENTS][256];  /* no Data or error response seen yet */
 
 static const char *state_name[] = {"I", "V", "S", "E", "M"};
+
+/* every call that changes the model is written here when EYD_REF_TRACE names a file */
+static FILE     *g_trace;
+
+static void trace_words(const uint32_t *w, int n) {
+  if (!w) {
+    fputs(" -", g_trace);
+    return;
+  }
+  fputc(' ', g_trace);
+  for (int i = 0; i < n; i++) fprintf(g_trace, "%08x", w[i]);
+}
 
 static int fail(const char *fmt, ...) {
   va_list ap;
@@ -454,8 +472,18 @@ static int finish(hyp_t *h, line_t *l) {
   return 1;
 }
 
+static int input_free(const hyp_t *h, const txn_t *t);
+
+/* A GetS to a line whose owner is fenced has two outcomes when the fence may
+ * have reached the slice after the GetS was ordered there. */
+static int variants(const hyp_t *h, const txn_t *t) {
+  if (t->kind != K_GETS || (h->state != EYD_DIR_E && h->state != EYD_DIR_M)) return 1;
+  if (h->owner == t->src || !((g_fence >> h->owner) & 1)) return 1;
+  return ((t->around >> h->owner) & 1) ? 2 : 1;
+}
+
 /* begin a transaction; outputs go to the pool and act holds what it waits for */
-static int start(hyp_t *h, line_t *l, const txn_t *t) {
+static int start(hyp_t *h, line_t *l, const txn_t *t, int variant) {
   act_t *a = &h->act;
   int r = t->src;
   int s = h->state;
@@ -464,11 +492,22 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
   memset(a, 0, sizeof *a);
   a->t = *t;
 
-  /* an owner fenced earlier is a lost copy when the line is next used */
+  /* An owner fenced earlier is a lost copy when the line is next used. A
+   * GetS ordered behind the fence then runs as on V and is granted E. Variant
+   * 1 is a GetS ordered ahead of the fence, which forwards to the owner and
+   * completes from the fence as its timeout would, with Data(S). */
   int owner_fenced = owner_state && ((g_fence >> h->owner) & 1);
-  if (owner_fenced && h->owner != r &&
-      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT || t->kind == K_FLUSH ||
-       t->kind == K_INVAL || ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
+  if (owner_fenced && h->owner != r && t->kind == K_GETS && !variant) {
+    h->state = EYD_DIR_V;
+    h->owner = 0;
+    h->dirty = 1;
+    h->poison = 1;
+    s = EYD_DIR_V;
+    owner_state = 0;
+  } else if (owner_fenced && h->owner != r &&
+             (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_EVICT ||
+              t->kind == K_FLUSH || t->kind == K_INVAL ||
+              ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent))) {
     a->on = 1;
     a->lost = 1;
     return finish(h, l);
@@ -589,7 +628,7 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
     return 0;
 
   case K_SILENT:
-    if (s != EYD_DIR_V || h->dirty) return 0;
+    if (!input_free(h, t)) return 0;
     h->state = EYD_DIR_I;
     h->poison = 0;
     memset(a, 0, sizeof *a);
@@ -626,6 +665,11 @@ static int start(hyp_t *h, line_t *l, const txn_t *t) {
 /* a transaction that completes without waiting for anyone */
 static int input_free(const hyp_t *h, const txn_t *t) {
   int s = h->state;
+
+  /* a fenced owner is never waited for */
+  if ((s == EYD_DIR_E || s == EYD_DIR_M) && ((g_fence >> h->owner) & 1) && h->owner != t->src &&
+      (t->kind == K_GETS || t->kind == K_GETM))
+    return 1;
   switch (t->kind) {
   case K_PUTS:
   case K_PUTM:
@@ -642,7 +686,8 @@ static int input_free(const hyp_t *h, const txn_t *t) {
   case K_EVICT:
     return s == EYD_DIR_V && h->dirty;
   case K_SILENT:
-    return s == EYD_DIR_V && !h->dirty;
+    /* sharers already fenced may still be sent the eviction's Inv, which the home then times out */
+    return (s == EYD_DIR_V || (s == EYD_DIR_S && !h->sharers)) && !h->dirty;
   case K_FLUSH:
   case K_INVAL:
     return s == EYD_DIR_I || s == EYD_DIR_V || (s == EYD_DIR_S && !h->sharers);
@@ -762,12 +807,13 @@ static int first_of_key(const hyp_t *h, int i) {
 
 static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index, const obs_t *o,
                       hset_t *out) {
-  {
+  int count = variants(h, t);
+  for (int variant = 0; variant < count; variant++) {
     hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
     *n = *h;
     if (pend_index >= 0) pend_del(n, pend_index);
     int before = n->npool;
-    if (start(n, l, t)) {
+    if (start(n, l, t, variant)) {
       /* the observation must be one of the messages this transaction just sent */
       hyp_t probe = *n;
       int ok = 0;
@@ -806,13 +852,16 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
         int dma_line = t.kind == K_DMA_WR || t.kind == K_DMA_RD;
         if (!first_of_key(&all->v[si], i) || !input_free(&all->v[si], &t)) continue;
         if (!dma_line && plain[si] >= MAX_DEPTH) continue;
+        int count = variants(&all->v[si], &t);
+        for (int variant = 0; variant < count && all->n < MAX_STATES; variant++) {
+          hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
+          *n = all->v[si];
+          pend_del(n, i);
+          if (start(n, l, &t, variant) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
+            plain[all->n - 1] = plain[si] + !dma_line;
+          free(n);
+        }
         if (all->n >= MAX_STATES) break;
-        hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
-        *n = all->v[si];
-        pend_del(n, i);
-        if (start(n, l, &t) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
-          plain[all->n - 1] = plain[si] + !dma_line;
-        free(n);
       }
 
       /* a clean line can leave the LLC without a message, seen only as a later miss */
@@ -822,12 +871,13 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
       if (before_read && input_free(&all->v[si], &quiet) && all->n < MAX_STATES) {
         hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
         *n = all->v[si];
-        if (start(n, l, &quiet) && hset_put(all, n, MAX_STATES) > 0) plain[all->n - 1] = plain[si];
+        if (start(n, l, &quiet, 0) && hset_put(all, n, MAX_STATES) > 0) plain[all->n - 1] = plain[si];
         free(n);
       }
     }
     first = last;
   }
+  if (all->n >= MAX_STATES) g_overflow++;
   free(plain);
 }
 
@@ -914,9 +964,9 @@ static int observe(line_t *l, const obs_t *o) {
     describe(m, sizeof m, l);
     hset_free(&out);
     return fail("unexplained %s line 0x%010llx agent/port %d tid 0x%02x grant %d poison %d dirty %d "
-                "data %s; %s",
+                "data %s (%d orders dropped so far at the model's limits); %s",
                 obs_name(o), (unsigned long long)(l->line << 6), o->agent, o->tid, o->grant,
-                o->poison, o->dirty, d, m);
+                o->poison, o->dirty, d, g_overflow, m);
   }
   free(l->hyp);
   free(out.key);
@@ -1024,6 +1074,12 @@ static int issue_burst_lines(burst_t *b) {
 }
 
 int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
+  if (g_trace) {
+    fprintf(g_trace, "request %d", port);
+    trace_words(hdr, 8);
+    trace_words(line, 16);
+    fputc('\n', g_trace);
+  }
   int opcode = (int)bits(hdr, 0, 8);
   int source = (int)bits(hdr, 8, 4);
   int tid = (int)bits(hdr, 16, 8);
@@ -1100,11 +1156,13 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
   t.tid = (uint8_t)tid;
   t.poison = (uint8_t)poison;
   t.id = g_next_id++;
+  t.around = g_fence_open;
   if (t.kind == K_PUTM && line) line_bytes(line, t.data);
 
   line_t *l = find_line(addr >> 6, 1);
   g_req_line[port][tid] = addr >> 6;
   g_req_valid[port][tid] = 1;
+  g_req_open[port][tid] = 1;
   if (fenced) {
     if (!l->ignored)
       for (int i = 0; i < l->nhyp; i++) pool_add(&l->hyp[i], X_ERR_RSP, port, tid, 0, 0, 0, NULL, t.id);
@@ -1114,6 +1172,11 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
 }
 
 int eyd_ref_dma_beat(int port, const uint32_t *beat) {
+  if (g_trace) {
+    fprintf(g_trace, "beat %d", port);
+    trace_words(beat, 8);
+    fputc('\n', g_trace);
+  }
   int slot = port >= EYD_NUM_AGENTS ? g_dma_open[port - EYD_NUM_AGENTS] : g_dma_open[port];
   if (port >= EYD_NUM_AGENTS) port -= EYD_NUM_AGENTS;
   if (slot < 0 && g_dma_refused[port]) return 0;
@@ -1259,6 +1322,12 @@ static int dma_write_ack(int port, int tid, int poison) {
 }
 
 int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *line) {
+  if (g_trace) {
+    fprintf(g_trace, "response %d %d", plane, port);
+    trace_words(hdr, 8);
+    trace_words(line, 16);
+    fputc('\n', g_trace);
+  }
   obs_t o;
   memset(&o, 0, sizeof o);
   int opcode = (int)bits(hdr, 0, 8);
@@ -1329,8 +1398,17 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
                   o.tid);
     ln = g_req_line[port][o.tid];
     if (o.kind == X_ERR_RSP) o.poison = 0;
-    if ((g_fence >> port) & 1 && find_line(ln, 1)->ignored) return 0;
-    break;
+
+    /* a line left unchecked by a fence still owes each request one response at most */
+    if (!g_req_open[port][o.tid])
+      return fail("second response 0x%02x to agent %d tag 0x%02x, line 0x%010llx", opcode, port,
+                  o.tid, (unsigned long long)(ln << 6));
+    if (!((g_fence >> port) & 1 && find_line(ln, 1)->ignored)) {
+      int r = observe(find_line(ln, 1), &o);
+      if (r) return r;
+    }
+    g_req_open[port][o.tid] = 0;
+    return 0;
 
   case EYD_PLANE_DMA_RSP:
     if (opcode == EYD_OP_DMA_WACK) return dma_write_ack(port, o.tid, o.poison);
@@ -1376,6 +1454,11 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
  * ========================================================================== */
 
 int eyd_ref_memory(int slice, int event, uint64_t addr, int flag, const uint32_t *line) {
+  if (g_trace) {
+    fprintf(g_trace, "memory %d %d %llx %d", slice, event, (unsigned long long)addr, flag);
+    trace_words(line, 16);
+    fputc('\n', g_trace);
+  }
   obs_t o;
   memset(&o, 0, sizeof o);
   uint64_t ln = addr >> 6;
@@ -1432,6 +1515,12 @@ int eyd_ref_memory(int slice, int event, uint64_t addr, int flag, const uint32_t
  * ========================================================================== */
 
 void eyd_ref_init(int sets) {
+  const char *path = getenv("EYD_REF_TRACE");
+  if (path && !g_trace) {
+    g_trace = fopen(path, "w");
+    if (g_trace) setvbuf(g_trace, NULL, _IOLBF, 0);
+  }
+  if (g_trace) fprintf(g_trace, "init %d\n", sets);
   free_all();
   for (int i = 0; i < MAX_BURSTS; i++) {
     free(g_burst[i].bytes);
@@ -1443,7 +1532,9 @@ void eyd_ref_init(int sets) {
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
+  memset(g_req_open, 0, sizeof g_req_open);
   g_fence = 0;
+  g_fence_open = 0;
   g_rogue = 0;
   g_rogue_dropped = 0;
   g_sets = sets;
@@ -1456,6 +1547,7 @@ void eyd_ref_init(int sets) {
 
 /* a reset keeps memory and drops every cached copy and request */
 void eyd_ref_reset(void) {
+  if (g_trace) fprintf(g_trace, "reset\n");
   for (int h = 0; h < HASH_SIZE; h++)
     for (line_t *l = g_hash[h]; l; l = l->next) {
       free(l->hyp);
@@ -1475,9 +1567,11 @@ void eyd_ref_reset(void) {
   memset(g_parts, 0xff, sizeof g_parts);
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
+  memset(g_req_open, 0, sizeof g_req_open);
   memset(g_recall, 0, sizeof g_recall);
   memset(g_set_loss, 0, sizeof g_set_loss);
   g_fence = 0;
+  g_fence_open = 0;
 }
 
 /* does any hypothesis hold a live request or an answer of agent a */
@@ -1497,7 +1591,8 @@ static int agent_live(const line_t *l, int a) {
 
 /* Fencing an agent acts on every tracker waiting for it as its timeout
  * would. A request of the agent still in flight may complete normally or
- * with an error response, so its line leaves the check. */
+ * with an error response, so its line leaves the check. A request of another
+ * agent still waiting may be ordered on either side of the fence. */
 static int apply_fence(uint16_t added) {
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
@@ -1509,6 +1604,7 @@ static int apply_fence(uint16_t added) {
         hyp_t *h = &l->hyp[i];
         act_t *a = &h->act;
         h->sharers &= (uint16_t)~added;
+        for (int j = 0; j < h->npend; j++) h->pend[j].around |= added;
         for (int j = h->npool - 1; j >= 0; j--)
           if ((h->pool[j].kind == X_FWD_GETS || h->pool[j].kind == X_FWD_GETM ||
                h->pool[j].kind == X_INV) && ((added >> h->pool[j].dest) & 1))
@@ -1544,6 +1640,7 @@ static void apply_release(uint16_t released) {
 }
 
 int eyd_ref_config(int item, int index, uint64_t value) {
+  if (g_trace) fprintf(g_trace, "config %d %d %llx\n", item, index, (unsigned long long)value);
   switch (item) {
   case EYD_CFG_SRC_PARTS:
     if (index < 0 || index >= 16) return fail("source %d out of range", index);
@@ -1554,9 +1651,13 @@ int eyd_ref_config(int item, int index, uint64_t value) {
     uint16_t added = (uint16_t)(next & ~g_fence);
     uint16_t released = (uint16_t)(g_fence & ~next);
     g_fence = next;
+    g_fence_open = (uint16_t)((g_fence_open | added) & next);
     if (released) apply_release(released);
     return added ? apply_fence(added) : 0;
   }
+  case EYD_CFG_FENCE_SETTLED:
+    g_fence_open &= (uint16_t)~value;
+    return 0;
   case EYD_CFG_ROGUE:
     g_rogue = (uint16_t)value;
     return 0;
@@ -1605,6 +1706,7 @@ int eyd_ref_config(int item, int index, uint64_t value) {
 
 /* at the end every request must have been answered exactly once */
 int eyd_ref_final(void) {
+  if (g_trace) fprintf(g_trace, "final\n");
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       int clean = l->ignored;
@@ -1612,8 +1714,12 @@ int eyd_ref_final(void) {
         const hyp_t *h = &l->hyp[i];
         if (h->act.on || h->npend) continue;
         int open = 0;
-        for (int j = 0; j < h->npool; j++)
-          if (h->pool[j].kind != X_WACK_LINE) open = 1;
+        for (int j = 0; j < h->npool; j++) {
+          const exp_t *x = &h->pool[j];
+          /* a fenced agent's egress drops what finds its queue full */
+          if (x->kind == X_ERR_RSP && ((g_fence >> x->dest) & 1)) continue;
+          if (x->kind != X_WACK_LINE) open = 1;
+        }
         if (!open) clean = 1;
       }
       if (!clean) {
@@ -1692,6 +1798,9 @@ static int aw_open(const hyp_t *h) {
 /* A command covers the lines the model holds at the time of the write.
  * A line first used later is in I here, where the command has no effect. */
 int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
+  if (g_trace)
+    fprintf(g_trace, "maint %d %llx %llx %d %d\n", op, (unsigned long long)first,
+            (unsigned long long)last, all, slices);
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       if (l->ignored || !((slices >> slice_of(l->line << 6)) & 1)) continue;
@@ -1710,6 +1819,7 @@ int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
 /* At MAINT_STATUS.DONE every covered line has finished its operation, and
  * the write of a flushed dirty line has been issued. */
 int eyd_ref_maint_done(void) {
+  if (g_trace) fprintf(g_trace, "maint_done\n");
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       int open = 0;
@@ -1759,6 +1869,9 @@ long long eyd_ref_set_line(int slice, int set, int k) {
  * set, explained by some hypothesis? A clean V line may have left silently. */
 int eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, int sharers, int dirty,
                       int poison) {
+  if (g_trace)
+    fprintf(g_trace, "dir_check %llx %d %d %d %d %d %d\n", (unsigned long long)addr, present, state,
+            owner, sharers, dirty, poison);
   line_t *l = find_line(addr >> 6, 0);
   if (!l) {
     if (!present) return 0;

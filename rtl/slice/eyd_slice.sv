@@ -158,6 +158,20 @@ module eyd_slice
   );
 
   // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  // The configuration is registered at the slice input, because it feeds
+  // the victim choice and writeback allocation of stage P and comes from the
+  // register file at the top. It is loaded in every cycle, reset included,
+  // so it holds the register file's reset values when rst_n is released.
+  cfg_t cfg_q;
+
+  always_ff @(posedge clk) begin
+    cfg_q <= cfg;
+  end
+
+  // ==========================================================================
   // Pipeline wiring
   // ==========================================================================
 
@@ -176,6 +190,8 @@ module eyd_slice
   logic                                     p_tag_double;
   logic          [  NumWays-1:0]            p_tag_double_ways;
   logic          [         15:0]            p_tag_syndrome;
+  logic                                     merge_read_poison;
+  logic                                     w_lb_poison;
 
   logic                                     prod_valid;
   logic          [     SetW-1:0]            prod_set;
@@ -293,8 +309,8 @@ module eyd_slice
     .clk            (clk),
     .rst_n          (rst_n),
     .pipe_adv       (pipe_adv),
-    .way_mask       (cfg.way_mask),
-    .fence          (cfg.fence),
+    .way_mask       (cfg_q.way_mask),
+    .fence          (cfg_q.fence),
     .p_valid        (p_valid),
     .p_op           (p_op),
     .p_set          (p_set),
@@ -306,6 +322,8 @@ module eyd_slice
     .p_tag_double   (p_tag_double),
     .p_tag_double_ways(p_tag_double_ways),
     .p_tag_syndrome (p_tag_syndrome),
+    .merge_read_poison(merge_read_poison),
+    .w_lb_poison    (w_lb_poison),
     .prod_valid     (prod_valid),
     .prod_set       (prod_set),
     .prod_tag_write (prod_tag_write),
@@ -365,6 +383,8 @@ module eyd_slice
     .rsp_msg       (rsp_push_msg),
     .dma_push      (dma_push),
     .dma_msg       (dma_push_msg),
+    .merge_read_poison(merge_read_poison),
+    .w_lb_poison   (w_lb_poison),
     .data_err_valid(err_src_valid[2]),
     .data_err_ev   (err_src_ev[2]),
     .buf_err_valid (err_src_valid[3]),
@@ -417,7 +437,7 @@ module eyd_slice
 
   assign u_trk_if.rsp_valid = rsp_in_valid;
   assign u_trk_if.rsp_msg   = rsp_in_msg;
-  assign u_trk_if.fence     = cfg.fence;
+  assign u_trk_if.fence     = cfg_q.fence;
   assign src_full           = u_trk_if.src_full;
   assign trk_live           = u_trk_if.live_count;
 
@@ -427,7 +447,7 @@ module eyd_slice
   ) u_trk_file (
     .clk  (clk),
     .rst_n(rst_n),
-    .cfg  (cfg),
+    .cfg  (cfg_q),
     .trk      (u_trk_if.trk),
     .err      (u_trk_err.src),
     .err_count(trk_err_count),
@@ -478,7 +498,7 @@ module eyd_slice
     .rsp_out      (u_fill_rsp_chan.tx),
     .dma_out      (u_fill_dma_chan.tx),
     .err          (u_axi_err.src),
-    .fence        (cfg.fence),
+    .fence        (cfg_q.fence),
     .reads_live   (reads_live),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
@@ -552,7 +572,7 @@ module eyd_slice
   ) u_maint (
     .clk         (clk),
     .rst_n       (rst_n),
-    .cfg         (cfg),
+    .cfg         (cfg_q),
     .mnt_valid   (mnt_valid),
     .mnt_ready   (mnt_ready),
     .mnt_op      (mnt_op),

@@ -56,6 +56,7 @@ module eyd_tag_pipe
   localparam int unsigned SetIdxW = $clog2(Sets);
   localparam int unsigned TagRowW = NumWays * DirCodeW;
   localparam int unsigned RripRowW = NumWays * RripW + 1;
+  localparam int unsigned SyndWayLsb = 8;
 
   // ==========================================================================
   // Reset sweep
@@ -254,12 +255,12 @@ module eyd_tag_pipe
   assign t2_single  = !t2_tag_ovr && (dec_single != '0);
   assign t2_double  = !t2_tag_ovr && (dec_double != '0);
 
-  // syndrome of the lowest failing way, with its way number
+  // syndrome of the lowest failing way, way number at bits 11:8
   always_comb begin
     t2_syndrome = '0;
     for (int w = NumWays - 1; w >= 0; w--) begin
       if (dec_single[w] || dec_double[w]) begin
-        t2_syndrome = {WayW'(w), {(16 - WayW - DirCheckW) {1'b0}}, dec_syndrome[w]};
+        t2_syndrome = 16'({WayW'(w), {(SyndWayLsb - DirCheckW) {1'b0}}, dec_syndrome[w]});
       end
     end
   end
@@ -268,9 +269,13 @@ module eyd_tag_pipe
   // P register
   // ==========================================================================
 
+  // The write in W equals the copy this op took from P, except for poison
+  // that W adds from its line buffer check, so it is taken when P has none.
   logic t2_prod_hit;
+  logic t2_w_hit;
 
   assign t2_prod_hit = prod_valid && (prod_set == t2_set);
+  assign t2_w_hit    = w_tag_we && (w_set == t2_set);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -284,7 +289,8 @@ module eyd_tag_pipe
     if (pipe_adv) begin
       p_op <= t2_op;
       p_set <= t2_set;
-      p_entries <= (t2_prod_hit && prod_tag_write) ? prod_entries : t2_entries;
+      p_entries <= (t2_prod_hit && prod_tag_write) ? prod_entries
+                 : t2_w_hit ? w_entries : t2_entries;
       p_rrip <= (t2_prod_hit && prod_rrip_write) ? prod_rrip : t2_rrip;
       p_loss <= (t2_prod_hit && prod_rrip_write) ? prod_loss : t2_loss;
       p_busy <= t2_busy | (t2_prod_hit ? prod_busy : '0);

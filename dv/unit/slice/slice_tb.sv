@@ -307,7 +307,9 @@ module slice_tb;
       end
 
       if (dma_rsp_valid && dma_rsp_ready) begin
-        if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict", "slice_dma_poison"})
+        if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict",
+                              "slice_dma_poison", "slice_buf_parity_poison",
+                              "slice_victim_replay"})
           dma_rsp_q.push_back(dma_rsp_msg);
         else fail("unexpected DMA response");
       end
@@ -316,6 +318,10 @@ module slice_tb;
         if (axi_err_on && (err_ev.cls == ERR_AXI_READ) &&
             (err_ev.addr[AddrW-1:LineOffW] == u_mem.err_line)) begin
           axi_err_events++;
+        end else if ((test_name inside {"slice_dma_poison", "slice_buf_parity_poison"}) &&
+                     (err_ev.cls == ERR_BUF_PARITY) &&
+                     (err_ev.addr[AddrW-1:LineOffW] == buf_err_line)) begin
+          buf_err_events++;
         end else if ((test_name == "slice_set_recall_data") &&
                      (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
           if (err_ev.cls == ERR_SET_LOSS) set_loss_events++;
@@ -437,6 +443,20 @@ module slice_tb;
   int unsigned axi_err_events;
   int unsigned tag_double_events;
   int unsigned set_loss_events;
+  int unsigned buf_err_events;
+
+  // array writes of the set of buf_err_line, and how many were poisoned
+  logic [LineAddrW-1:0] buf_err_line;
+  int unsigned          buf_line_writes;
+  int unsigned          buf_line_poisoned;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_data_if.pipe_valid && u_dut.u_data_if.pipe_write &&
+        (u_dut.u_data_if.pipe_set[7:0] == buf_err_line[7:0])) begin
+      buf_line_writes++;
+      if (u_dut.u_data_if.pipe_wpoison) buf_line_poisoned++;
+    end
+  end
   int unsigned stall_cycles;
   int unsigned set_bypasses;
 
@@ -470,6 +490,40 @@ module slice_tb;
           u_dut.u_pipe_p.pout.trk_action, u_dut.u_pipe_p.pout.dir_write,
           u_dut.u_pipe_p.pout.vic_trk_alloc, u_dut.u_pipe_p.pout.mem_read,
           u_dut.u_pipe_p.pout.fwd_valid, u_dut.u_pipe_p.pout.rsp_valid);
+    end
+  end
+
+  // ==========================================================================
+  // Victim head check at P
+  // ==========================================================================
+
+  // A victim tracker chosen at P heads its line until its own completion
+  // retires at P. An op that may start a transaction on that line and
+  // reaches P in between must park behind the victim. The op in P in the
+  // cycle after the retirement is free to proceed.
+  logic [TrkW-1:0] victim_trk [logic [LineAddrW-1:0]];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      victim_trk.delete();
+    end else if (u_dut.p_valid && u_dut.pipe_adv) begin
+      op_t                  op;
+      logic [LineAddrW-1:0] retired[$];
+      op = u_dut.p_op;
+      if (op.trk_valid && (op.kind inside {OPK_REQ, OPK_DMA, OPK_REPLAY}) &&
+          victim_trk.exists(op.line) && (victim_trk[op.line] != op.trk) &&
+          (u_dut.u_pipe_p.pout.trk_action != TRK_PARK_HEAD)) begin
+        fail($sformatf("op of tracker %0d on line %h passed P while victim tracker %0d heads it",
+                       op.trk, op.line, victim_trk[op.line]));
+      end
+      if (op.trk_valid && (op.kind == OPK_COMPLETE) &&
+          (u_dut.u_pipe_p.pout.trk_action == TRK_RETIRE)) begin
+        foreach (victim_trk[line]) if (victim_trk[line] == op.trk) retired.push_back(line);
+        foreach (retired[i]) victim_trk.delete(retired[i]);
+      end
+      if (u_dut.u_pipe_p.pout.vic_trk_alloc) begin
+        victim_trk[u_dut.u_pipe_p.vic_line] = u_dut.u_trk_if.vic_id;
+      end
     end
   end
 
@@ -977,7 +1031,7 @@ module slice_tb;
     dir_entry_t                        entry;
     bit                                found;
     @(negedge clk);
-    row   = u_dut.u_tag_pipe.u_tag_ram.g_model.mem[addr[13:6]];
+    row   = u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]];
     found = 0;
     for (int w = 0; w < NumWays; w++) begin
       entry = row[w*DirCodeW+:DirEntryW];
@@ -988,7 +1042,7 @@ module slice_tb;
       end
     end
     if (!found) fail($sformatf("no directory way holds %h", addr));
-    u_dut.u_tag_pipe.u_tag_ram.g_model.mem[addr[13:6]] = row;
+    u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]] = row;
   endtask
 
   task automatic run_set_recall_data();
@@ -1070,6 +1124,71 @@ module slice_tb;
     idle(50);
     if (axi_err_events != 1)
       fail($sformatf("%0d AXI read error events, expected 1", axi_err_events));
+
+    // a clean fill merged under a bad line buffer group
+    buf_parity_write();
+    if (buf_line_writes != 1)
+      fail($sformatf("buf_parity: %0d array writes of the merged line, expected 1",
+                     buf_line_writes));
+    else if (buf_line_poisoned != 1) fail("buf_parity: merged line written without poison");
+  endtask
+
+  // A masked DMA write misses on a line whose memory read is clean, but one
+  // whole group of the write fails parity in the line buffer. One
+  // ERR_BUF_PARITY is expected.
+  localparam logic [AddrW-1:0] LineBufParity = AddrW'({26'd51, 8'd92, 6'd0});
+  localparam logic [AddrW-1:0] LineBufParityOther = AddrW'({26'd52, 8'd92, 6'd0});
+
+  task automatic buf_parity_write();
+    dma_line_t        msg;
+    logic [LineW-1:0] data;
+    int unsigned      waited;
+    buf_err_line  = line_of(LineBufParity);
+    data          = agent_line(buf_err_line, 10);
+    msg           = '0;
+    msg.write     = 1'b1;
+    msg.coherent  = 1'b1;
+    msg.port      = 2'd1;
+    msg.slot      = DmaSlotW'(10);
+    msg.part      = 3'd1;
+    msg.line      = buf_err_line;
+    msg.mask      = 64'h0000_0000_0000_0ff0;
+    msg.data      = data;
+    msg.parity    = line_parity(data);
+    msg.parity[2] = !msg.parity[2];
+    dma_send(msg);
+    waited = 0;
+    while (dma_rsp_q.size() == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (dma_rsp_q.size() == 0) fail("buf_parity: no DMA write ack");
+    else void'(dma_rsp_q.pop_front());
+    idle(20);
+    $display("[%0d] buf_parity: %0d array writes of set %0d, %0d poisoned, %0d parity events",
+             cycle, buf_line_writes, buf_err_line[7:0], buf_line_poisoned, buf_err_events);
+    if (buf_err_events != 1)
+      fail($sformatf("buf_parity: %0d ERR_BUF_PARITY events, expected 1", buf_err_events));
+  endtask
+
+  // The line is then read back and evicted. Both must carry the poison.
+  task automatic run_buf_parity_poison();
+    int unsigned latency;
+    int unsigned waited;
+    buf_parity_write();
+    get("buf_parity_read", 0, OP_GETS, 3'd1, LineBufParity, GRANT_E, latency, 1);
+    put_s("buf_parity_puts", 0, LineBufParity);
+    get("buf_parity_evict", 1, OP_GETS, 3'd1, LineBufParityOther, GRANT_E, latency);
+    waited = 0;
+    while (u_mem.write_count(line_of(LineBufParity)) == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+    if (u_mem.write_count(line_of(LineBufParity)) != 1)
+      fail($sformatf("buf_parity: %0d writes of the evicted line, expected 1",
+                     u_mem.write_count(line_of(LineBufParity))));
+    else if (!u_mem.peek_poison(line_of(LineBufParity)))
+      fail("buf_parity: evicted line written without poison");
   endtask
 
   // Line flushes of a range, run through the maintenance port
@@ -1225,13 +1344,22 @@ module slice_tb;
     send(make_msg(OP_GETM, 0, tid_b, PartTwo, l0, 1'b0, 1'b0, '0), accepted);
     start = accepted;
 
-    // the miss on L1 around the Data(M) L0 to agent 2
+    // The miss on L1 goes around the Data(M) L0 to agent 2, with a masked
+    // DMA write to another set in the same cycle. The DMA write enters A
+    // right after the miss, and its merge slots hold the woken GetM L0 back
+    // by two cycles, so in some round the replay enters A just after the
+    // miss chose L0 as its victim in P.
     if (round != 0) begin
       fork
         begin
           longint unsigned issued;
           while (cycle + 1 < start + longint'(int'(delta) + offset)) idle(1);
           send(make_msg(OP_GETM, 1, tid_c, PartTwo, l1, 1'b0, 1'b0, '0), issued);
+        end
+        begin
+          while (cycle + 1 < start + longint'(int'(delta) + offset)) idle(1);
+          dma_write({name, " dma"}, '0, round_line(23, round + 60), 64'h0000_0000_0000_ff00,
+                    round + 60);
         end
       join_none
     end
@@ -1336,6 +1464,10 @@ module slice_tb;
     stall_cycles   = 0;
     set_bypasses   = 0;
     axi_err_events = 0;
+    buf_err_events = 0;
+    buf_err_line   = '1;
+    buf_line_writes   = 0;
+    buf_line_poisoned = 0;
     next_tid       = 8'h10;
     answers_sent   = 0;
     fast_answers   = 0;
@@ -1370,6 +1502,8 @@ module slice_tb;
       run_dma_poison();
     end else if (test_name == "slice_maint_flush") begin
       run_maint_flush();
+    end else if (test_name == "slice_buf_parity_poison") begin
+      run_buf_parity_poison();
     end else if (axi_err_on) begin
       // a read error poisons the fill, and the line stays poisoned in the LLC
       get("gets_slverr", 0, OP_GETS, '0, {u_mem.err_line, 6'd0}, GRANT_E, latency, 1);
@@ -1413,6 +1547,7 @@ module slice_tb;
         (test_name != "slice_dma_shared") && (test_name != "slice_dma_evict") &&
         (test_name != "slice_victim_recall_wb") && (test_name != "slice_set_recall_data") &&
         (test_name != "slice_maint_flush") &&
+        (test_name != "slice_buf_parity_poison") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end

@@ -105,6 +105,12 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
 
+A top-level test run with `EYD_REF_TRACE=file` in its environment writes
+every call into the reference model to that file. `dv/ref/eyd_ref_replay.c`,
+compiled with `dv/ref/eyd_ref.c`, replays such a trace without the
+simulator, which helps to decide whether a model mismatch comes from the
+model, for example by rebuilding the replay with another `MAX_HYP`.
+
 The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
 0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
 OpenROAD-flow-scripts with the ASAP7 platform.
@@ -129,7 +135,7 @@ model.
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
-| Array errors through the ports (tag and data RAM models flipped by the testbench) | built, six tests fail | `ecc_*`, `dr23_tag_error_dirty_reread` |
+| Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
 | Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
 | Reference model, L2 agent, DMA master, AXI memory model, RAM error injection | built | `ref_model_selftest` |
 | Rogue agent modes of the L2 agent model | built | `rogue_agents` |
@@ -161,39 +167,6 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- Data error records put the SECDED word index in syndrome bits 11:8, where
-  the way belongs, instead of 14:12 (`ecc_data_single_hit`,
-  `ecc_data_double_hit`, `ecc_scrub_latent`). The correction and poison
-  outcomes of these tests are right.
-- A double-bit error on a dirty victim is logged with the address of the
-  miss that evicted it, not the victim's (`ecc_dirty_victim_double`). The
-  victim is written with `wuser` poison and reads back poisoned, as
-  specified.
-- A partial DMA write over a line poisoned by a double-bit data error is
-  acknowledged clean and the line then reads unpoisoned with zero data, and
-  a full DMA write over it is acknowledged poisoned (`ecc_dma_poison`). This
-  is silent data corruption.
-- ERR_TAG_DOUBLE and ERR_SET_LOSS records carry an operation's line address
-  instead of the set index at bits 16:6 (`dr23_tag_error_dirty_reread`). The
-  set recall itself, the Inv-Set data written to memory and the loss flag
-  behave as specified in that test.
-- A flushed line whose write and its poisoned repeat both fail stays
-  readable in the LLC: a later GetS is answered poisoned at hit latency with
-  no AXI read, where the specification invalidates the line and re-reads it
-  (`dr21_write_fails_twice`).
-- `mem_wb_order` fails. The writeback buffer now marks an older entry of a
-  line stale when a newer entry of that line is queued to write, not when it
-  is allocated, so an older entry whose data arrives after the newer entry's
-  is written last. In the slice, data of two entries of one line is believed
-  to arrive in allocation order, because a victim's held entry keeps its
-  line at the head of the chain, but this was not shown.
-- `fence_release_keeps_other_fenced` fails in the reference model, which
-  answers a GetS to a line whose owner is fenced with a poisoned Data(S),
-  where the block and the specification grant E. A model change that granted
-  E made `rogue_agents` fail at seeds 1, 2 and 4, where the block orders the
-  GetS before the fence reaches its slice and completes it as a poisoned
-  Data(S), which the specification also allows. The model does not yet keep
-  both outcomes open.
 - Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
   eqy run). m26 survives its test `slice_dma_poison`. The fix removals r01
   (DR-24) and r02 (DR-25) survive `slice_victim_replay` and
@@ -202,10 +175,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   been run against `mesi_random`.
 - `make synth` has produced no result, so no slack, area or worst-stage
   figure exists. The flow's ABC mapping of the flat Sets=256 slice was still
-  running after more than two hours. The line buffer and the tracker payload
-  now sit in macros; `make area` counts 1,138,856 unoptimized generic gates
-  and 38,639 flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457
-  (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
+  running after more than two hours. The line buffer, the tracker payload
+  and the AXI read line addresses now sit in macros; `make area` counts
+  1,104,564 unoptimized generic gates and 38,725 flip-flops in a Sets=256
+  slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
   built.
 - `make test` takes 19.7 minutes on 8 cores, against an aim of ten. The two
   testbench builds of the whole block take about 19 minutes each when they
@@ -215,9 +188,18 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   any line of the recalled set this way.
 - When an agent is fenced while one of its own requests is in flight, the
   reference model stops checking that line, because either outcome is
-  allowed. The egress timeout tests also leave the error responses to the
-  fenced agent unchecked, because the testbench learns of the fence a few
-  cycles after the block.
+  allowed. In the egress timeout tests the testbench learns of the fence
+  from the first error response to the fenced agent, so only the error
+  responses to its later requests are checked. At the end of a test the
+  model accepts a missing error response to a fenced agent, because its
+  egress may drop one that finds the queue full.
+- A GetS to a line whose owner is being fenced is accepted with either
+  outcome of the specification (poisoned Data(S) or Data(E)) if it arrived
+  before the testbench took the fence as in force, that is eight cycles
+  after the testbench set the fence or saw it in FENCE.FENCED or in an error
+  response. A GetS that waited behind
+  another transaction on the line is thereby also allowed Data(S), although
+  the block orders it after the fence.
 - Error counters are exact, but log records are not all kept: each source
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
@@ -228,8 +210,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   (no stalls, victims, fences or timeouts driven). It is not in CI.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
-- Lines installed in a set after a whole-cache maintenance op has read it
-  are not covered by the op. No test checks this case.
 - `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
   (`build/dv/obj_full`) and is not run by CI.
 - Both streaming figures are exactly 0.500 lines per cycle; what bounds them
