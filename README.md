@@ -111,6 +111,68 @@ compiled with `dv/ref/eyd_ref.c`, replays such a trace without the
 simulator, which helps to decide whether a model mismatch comes from the
 model, for example by rebuilding the replay with another `MAX_HYP`.
 
+### Run time of `make test`
+
+Every testbench binary is built once per run, and its tests start when it is
+ready. The Verilator runtime objects (`verilated.o` with its DPI, thread and
+timing parts) are compiled once into `build/vlrt` by `mk/vl_make` and copied
+into each model folder, where every build used to compile them again.
+`mk/verilate` runs Verilator into a sibling folder and keeps each output whose
+text did not change, so a rebuild after a source edit compiles only the C++
+files that the edit touched. A mutant copy starts from the tree's own build
+folder of its test binary, which `make run-mutants` builds first, so the
+mutant compiles only the files its one-line fault changes. The whole-block
+testbench, `top_llc` and the tracker bench are verilated with
+`--unroll-count 16`, because the 64-tracker loops of `eyd_trk_chk` otherwise
+unroll into most of their C++. The whole-block testbench build starts first,
+because its tests make the longest chain, followed by the mutants with their
+binaries, the elaboration check and lint. The summary of `dv/run_tests`
+gives the wall and CPU seconds (user and system, from GNU `time`) of every
+build and test, and their CPU total.
+
+The following table lists the steps of one run before these changes, made
+with `make test JOBS=4` on 8 cores that six other engineers' builds shared
+(load average about 28). Wall times are several times those of an idle
+machine, so the CPU seconds are the figures to compare. The run was stopped
+after 44 of its 116 tests, when the tests of `dv-build` had begun.
+
+| Step | Wall (s) | CPU (s) |
+| --- | ---: | ---: |
+| `mutants`, 30 rows, each a full build of its test binary | 7,344 | 3,972 |
+| `dv-build`, whole-block testbench | 5,904 | 827 |
+| `top_llc` testbench build | 5,553 | 780 |
+| `elab_yosys`, four builds | 2,783 | 436 |
+| Slice testbench build | 636 | 150 |
+| `proto_table` testbench build | 877 | 134 |
+| `top_ingress` testbench build | 366 | 115 |
+| `mem_axi` testbench build | 761 | 98 |
+| `lint_verilator`, four builds | 380 | 68 |
+| `mesi_random` at seeds 2, 3, 5 and 7, each | 34 to 96 | 4 to 10 |
+
+The next table compares the steps that the changes touch. Each was measured
+alone on the same shared machine, with the command given.
+
+| Step | Before, CPU (s) | After, CPU (s) | Command |
+| --- | ---: | ---: | --- |
+| Verilator runtime objects, per build | 17 | 0, and 17 once per run | `c++ -Os` of the three runtime files |
+| Whole-block testbench build | 827 | 425 | verilator with `DV_VFLAGS`, `make -j3` of the model |
+| `top_llc` C++ size | 221 MB | 61 MB | verilator with the `top_llc` flags |
+| Tracker bench build | 229 | 81 | verilator and `make -j2` of the model |
+| `trk_unit` run, seed 1 | 5.5 | 18.1 | the tracker bench binary |
+| `mesi_random` run, seed 3 | 12.1 | 10.3 | `Vtb_eyd_llc +TEST=mesi_random +SEED=3` |
+| `rogue_agents` run, seed 1 | 7.8 | 8.7 | as above |
+| `part_way_masks` run, seed 1 | 10.6 | 13.1 | as above |
+| `model_bypass_stall` run, seed 1 | 10.3 | 10.5 | as above |
+| Mutant m04 of `trk_unit`, build | 229 | 28 | `mk/verilate` and make in a copy of the tree's tracker build |
+| Mutant m20 of `proto_maint`, build and run | 46 | 5 | `dv/run_tests mutants` with only `eyd_maint.sv` enabled |
+
+The four top-level runs in the table and `trk_unit` at seeds 1 and 7 gave
+the same result lines with and without `--unroll-count 16` (`trk_unit` fails
+at seed 7 either way, and CI runs it at seed 1). A whole `make test` with
+these changes has not been measured. The last whole runs before them took
+985 s wall (`bash .ci/run` on 8 cores at the last landing) and, earlier,
+19.7 minutes wall and 137 CPU-minutes.
+
 The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
 0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
 OpenROAD-flow-scripts with the ASAP7 platform.
@@ -180,9 +242,16 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   1,104,564 unoptimized generic gates and 38,725 flip-flops in a Sets=256
   slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
   built.
-- `make test` takes 19.7 minutes on 8 cores, against an aim of ten. The two
-  testbench builds of the whole block take about 19 minutes each when they
-  run beside the other builds.
+- A whole `make test` with the shared builds has not been measured, so the
+  aim of ten minutes on 8 cores is not shown to be met. Before them it took
+  19.7 minutes wall and 137 CPU-minutes. In the stopped run above the
+  mutants took two thirds of the CPU time, and rows m04, m05 and m11 ran into
+  the 1,500 s wall-clock limit of a mutant (build and run) on the loaded
+  machine, which counts as not killed. The mutants' closing summary of that
+  run is missing, because `dv/mutants/run` was edited while it ran.
+- The top-level tests and the slice, memory and protocol benches were not
+  run as a whole with `--unroll-count 16` or with the kept Verilator
+  outputs. `trk_unit` simulates 3.3 times slower with the loops kept.
 - Inv-Set data beyond 16 lines in one recall, which only a misbehaving agent
   sends, is dropped with ERR_UNEXPECTED, and a misbehaving agent can write
   any line of the recalled set this way.
