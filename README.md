@@ -156,9 +156,10 @@ alone on the same shared machine, with the command given.
 | --- | ---: | ---: | --- |
 | Verilator runtime objects, per build | 17 | 0, and 17 once per run | `c++ -Os` of the three runtime files |
 | Whole-block testbench build | 827 | 425 | verilator with `DV_VFLAGS`, `make -j3` of the model |
+| `top_llc` testbench build | 780 | 330 | `dv/run_tests -j 3 trk_unit top_llc top_llc_traffic` |
 | `top_llc` C++ size | 221 MB | 61 MB | verilator with the `top_llc` flags |
-| Tracker bench build | 229 | 81 | verilator and `make -j2` of the model |
-| `trk_unit` run, seed 1 | 5.5 | 18.1 | the tracker bench binary |
+| Tracker bench build | 229 | 55 | `dv/run_tests -j 3 trk_unit top_llc top_llc_traffic` |
+| `trk_unit` run, seed 1 | 5.5 | 15 | as above |
 | `mesi_random` run, seed 3 | 12.1 | 10.3 | `Vtb_eyd_llc +TEST=mesi_random +SEED=3` |
 | `rogue_agents` run, seed 1 | 7.8 | 8.7 | as above |
 | `part_way_masks` run, seed 1 | 10.6 | 13.1 | as above |
