@@ -233,7 +233,7 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
 - A duplicate GetS sent one cycle after the first by a rogue agent is
   sometimes answered with Data(S) instead of an error response with
   ERR_DUPLICATE, and ERR_COUNT[DUPLICATE] then falls one short.
-  `rogue_agents` shows it at seeds 17, 52, 67, 69 and 72, which CI does not
+  `rogue_agents` shows it at seeds 52, 67, 69 and 72, which CI does not
   run, on idle S lines of slice 0 while the agent has other requests open in
   that slice. The directed tests `duplicate_gets_shared_hit`,
   `duplicate_gets_valid_hit` and `duplicate_gets_behind_full_set` try that
