@@ -153,7 +153,8 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,047 cycles | `make test TEST=rogue_agents SEED=3` |
-| Slice timing at 333 MHz, ASAP7 slow corner | no negative slack | not obtained | `make synth` |
+| Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 195b9a7) | no negative slack | WNS -67.4 ps, 64 failing ends, 359,826 std cells, 44,993.5 um2, 89 macros | `make synth-256` |
+| Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit 195b9a7) | no negative slack | WNS -5,219.9 ps, 5,375 failing ends, 406,263 std cells, 49,126.9 um2, 509 macros | `make synth-2048` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
 | Whole-cache flush of an idle block, four slices at once, command write to DONE | none stated | 5,712 cycles | `make test TEST=maint_all_cycles` |
@@ -180,13 +181,16 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   `slice_victim_stale_park`, so those tests do not show their faults; the
   pipeline model does (see `dv/mutants/README.rst`). m13 (`eyd_xbar`) has not
   been run against `mesi_random`.
-- `make synth` has produced no result, so no slack, area or worst-stage
-  figure exists. The flow's ABC mapping of the flat Sets=256 slice was still
-  running after more than two hours. The line buffer, the tracker payload
-  and the AXI read line addresses now sit in macros; `make area` counts
+- The slice misses 333 MHz at the slow corner (`syn/README.rst` section
+  7.2). At Sets=256 (`make synth-256`, commit 195b9a7) the worst path runs
+  from the op in stage P through the victim choice and the protocol
+  decision to the line buffer's read mask register (-67.4 ps, 64 failing
+  ends). At Sets=2048 the tag and RRIP macro addresses are driven without
+  buffering (-5,219.9 ps in `make synth-2048` of commit 195b9a7). The line buffer, the tracker
+  payload and the AXI read line addresses sit in macros; `make area` counts
   1,104,564 unoptimized generic gates and 38,725 flip-flops in a Sets=256
-  slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`, coverage and formal in CI are not
-  built.
+  slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`,
+  coverage and formal in CI are not built.
 - `make test` takes 19.7 minutes on 8 cores, against an aim of ten. The two
   testbench builds of the whole block take about 19 minutes each when they
   run beside the other builds.
