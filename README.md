@@ -166,6 +166,7 @@ alone on the same shared machine, with the command given.
 | `model_bypass_stall` run, seed 1 | 10.3 | 10.5 | as above |
 | Mutant m04 of `trk_unit`, build | 229 | 28 | `mk/verilate` and make in a copy of the tree's tracker build |
 | Mutant m20 of `proto_maint`, build and run | 46 | 5 | `dv/run_tests mutants` with only `eyd_maint.sv` enabled |
+| Mutant m02 of `slice_smoke`, build and run | 150 for the build | 27 | `dv/mutants/run m02` after `dv/run_tests slice_smoke` |
 
 The four top-level runs in the table and `trk_unit` at seeds 1 and 7 gave
 the same result lines with and without `--unroll-count 16` (`trk_unit` fails
