@@ -20,6 +20,7 @@ DV_SOURCES := $(shell find rtl dv/ref dv/tb dv/top dv/tests -type f \
 
 # class code of the testbench is not held to the RTL lint rules
 DV_VFLAGS := --main --exe --timing --assert -Wno-fatal --timescale 1ns/1ps --output-split-cfuncs 500 \
+             $(VL_UNROLL) \
              --x-initial unique --x-assign unique \
              -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNOPTFLAT -Wno-CASEINCOMPLETE \
              +incdir+dv/tb +incdir+dv/tests \
@@ -66,7 +67,7 @@ run-ref_model_selftest:
 
 $(DV_BIN): $(DV_SOURCES) $(wildcard $(filter-out -f,$(DV_RTL)))
 	@mkdir -p $(DV_BUILD)
-	@{ $(VERILATOR) $(DV_VFLAGS) --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
+	@{ $(VERILATE) $(DV_VFLAGS) --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
 	     $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
 	   && $(call VL_MAKE,$(DV_OBJ),tb_eyd_llc,$(DV_MAKEFLAGS)); } \
 	  > $(DV_BUILD)/build.txt 2>&1 \
