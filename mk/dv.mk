@@ -108,7 +108,7 @@ $(addprefix run-,$(DV_TESTS)): run-%:
 
 # each seed is reported as a test of its own, name_s<seed>
 DV_SEEDS_mesi_random  := 2 3 5 7
-DV_SEEDS_rogue_agents := 2 3 4 5
+DV_SEEDS_rogue_agents := 2 3 4 5 52
 DV_SEED_TESTS := $(foreach t,mesi_random rogue_agents,$(addprefix $(t)_s,$(DV_SEEDS_$(t))))
 
 TESTS += $(DV_SEED_TESTS)

@@ -235,9 +235,9 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
 - A duplicate GetS sent one cycle after the first by a rogue agent is
   sometimes answered with Data(S) instead of an error response with
   ERR_DUPLICATE, and ERR_COUNT[DUPLICATE] then falls one short.
-  `rogue_agents` shows it at seeds 52, 67, 69 and 72, which CI does not
-  run, on idle S lines of slice 0 while the agent has other requests open in
-  that slice. The directed tests `duplicate_gets_shared_hit`,
+  `rogue_agents` shows it at seeds 52, 67, 69 and 72 on idle S lines of
+  slice 0 while the agent has other requests open in that slice. Seed 52
+  runs in CI as `rogue_agents_s52`, a listed known failure. The directed tests `duplicate_gets_shared_hit`,
   `duplicate_gets_valid_hit` and `duplicate_gets_behind_full_set` try that
   state and pass, so no short test shows the fault yet.
 - Mutants: m16 and m18 are waived as equivalent (m18 by reading the code, no
