@@ -20,6 +20,7 @@ DV_SOURCES := $(shell find rtl dv/ref dv/tb dv/top dv/tests -type f \
 
 # class code of the testbench is not held to the RTL lint rules
 DV_VFLAGS := --main --exe --timing --assert -Wno-fatal --timescale 1ns/1ps --output-split-cfuncs 500 \
+             $(VL_UNROLL) \
              --x-initial unique --x-assign unique \
              -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNOPTFLAT -Wno-CASEINCOMPLETE \
              +incdir+dv/tb +incdir+dv/tests \
@@ -107,7 +108,7 @@ $(addprefix run-,$(DV_TESTS)): run-%:
 
 # each seed is reported as a test of its own, name_s<seed>
 DV_SEEDS_mesi_random  := 2 3 5 7
-DV_SEEDS_rogue_agents := 2 3 4 5
+DV_SEEDS_rogue_agents := 2 3 4 5 52
 DV_SEED_TESTS := $(foreach t,mesi_random rogue_agents,$(addprefix $(t)_s,$(DV_SEEDS_$(t))))
 
 TESTS += $(DV_SEED_TESTS)
