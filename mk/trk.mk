@@ -27,9 +27,9 @@ TRK_CHK := rtl/check/eyd_trk_chk.sv
 TRK_WAIVE := -Wno-PINMISSING -Wno-WIDTHEXPAND
 TRK_TB  := dv/unit/trk/eyd_trk_tb.sv
 
-TESTS += trk_unit trk_unit_macro
+TESTS += trk_unit trk_unit_macro trk_unit_shared
 
-.PHONY: run-trk_unit run-trk_unit_macro lint-trk
+.PHONY: run-trk_unit run-trk_unit_macro run-trk_unit_shared lint-trk
 
 $(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk
 	@mkdir -p $(TRK_BUILD)
@@ -54,12 +54,13 @@ $(TRK_BUILD)/macro/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) $(TRK_MACROS) mk
 
 TEST_BUILD_trk_unit       := $(TRK_BUILD)/Veyd_trk_tb
 TEST_BUILD_trk_unit_macro := $(TRK_BUILD)/macro/Veyd_trk_tb
+TEST_BUILD_trk_unit_shared := $(TRK_BUILD)/Veyd_trk_tb
 
 # The simulator prints its own lines after $finish, so the verdict is taken
 # from the testbench line wherever it appears. $(1): test name, $(2): binary
 define trk_run
 	@status=0; \
-	$(2) +verilator+rand+reset+2 +seed=$(TRK_SEED) +cycles=$(TRK_CYCLES) \
+	$(2) +verilator+rand+reset+2 +seed=$(TRK_SEED) +cycles=$(TRK_CYCLES) $(3) \
 	  > $(TRK_BUILD)/$(1).log 2>&1 || status=$$?; \
 	grep -E '^coverage:' $(TRK_BUILD)/$(1).log || true; \
 	if [ $$status -eq 0 ] && grep -q '^TEST PASSED trk_unit$$' $(TRK_BUILD)/$(1).log; then \
@@ -77,6 +78,10 @@ run-trk_unit: $(TRK_BUILD)/Veyd_trk_tb
 
 run-trk_unit_macro: $(TRK_BUILD)/macro/Veyd_trk_tb
 	$(call trk_run,trk_unit_macro,$<)
+
+# the victim lookup draws from the common stream, so every input sequence shifts
+run-trk_unit_shared: $(TRK_BUILD)/Veyd_trk_tb
+	$(call trk_run,trk_unit_shared,$<,+query_shared)
 
 lint-trk:
 	verilator --lint-only -Wall --top-module eyd_trk_file dv/unit/trk/lint.vlt $(TRK_RTL) $(TRK_CHK)

@@ -566,9 +566,14 @@ module eyd_trk_tb;
 
   // The lookup draws from a stream of its own, so that adding it left the
   // stimulus of every other input as it was for a given seed.
+  // With +query_shared it draws from the common stream instead, which shifts
+  // every other input and once reached a reserved tracker taken for a
+  // maintenance op before any victim had used it.
   int query_seed;
+  bit query_shared;
 
   function automatic int query_rnd(int n);
+    if (query_shared) return rnd(n);
     return (n <= 1) ? 0 : int'($unsigned($random(query_seed)) % n);
   endfunction
 
@@ -1539,7 +1544,8 @@ module eyd_trk_tb;
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = -1;
     if (!$value$plusargs("trace_to=%d", trace_to)) trace_to = -1;
     void'($urandom(seed));
-    query_seed = seed;
+    query_seed   = seed;
+    query_shared = $test$plusargs("query_shared");
 
     for (int k = 0; k < NumPoolSets; k++) pool_sets[k] = SetW'((k * 293 + 3) % Sets);
     for (int k = 0; k < NumLines; k++) begin
