@@ -169,11 +169,16 @@ alone on the same shared machine, with the command given.
 | Mutant m02 of `slice_smoke`, build and run | 150 for the build | 27 | `dv/mutants/run m02` after `dv/run_tests slice_smoke` |
 
 The four top-level runs in the table and `trk_unit` at seeds 1 and 7 gave
-the same result lines with and without `--unroll-count 16` (`trk_unit` fails
-at seed 7 either way, and CI runs it at seed 1). A whole `make test` with
-these changes has not been measured. The last whole runs before them took
-985 s wall (`bash .ci/run` on 8 cores at the last landing) and, earlier,
-19.7 minutes wall and 137 CPU-minutes.
+the same result lines with and without `--unroll-count 16` (`trk_unit` then
+failed at seed 7 either way, and it passes at seed 7 on the tree as
+landed, `make test TEST=trk_unit SEED=7`). With these changes,
+`bash .ci/run` on a clean clone with an empty HOME, on 8 otherwise idle
+cores, took 668 s wall and 3,706 CPU-seconds for 123 tests (122 passed, 0
+failed, and the one listed known failure). Its longest steps were
+`elab_yosys` (359 s wall, 590 s CPU), the whole-block testbench build (500 s
+wall, 470 s CPU) with its tests behind it, and `mutants` (259 s wall, 891 s
+CPU). The last whole runs before the changes took 985 s wall (`bash .ci/run`
+on 8 cores) and, earlier, 19.7 minutes wall and 137 CPU-minutes.
 
 The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
 0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
@@ -225,7 +230,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
-| `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 19.7 minutes wall, 137 CPU-minutes | `bash .ci/run` |
+| `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 668 s (11.1 minutes) wall, 3,706 CPU-seconds | `bash .ci/run` |
 
 ## Known issues
 
@@ -260,16 +265,13 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`,
   coverage and formal in CI are not built.
-- A whole `make test` with the shared builds has not been measured, so the
-  aim of ten minutes on 8 cores is not shown to be met. Before them it took
-  19.7 minutes wall and 137 CPU-minutes. In the stopped run above the
-  mutants took two thirds of the CPU time, and rows m04, m05 and m11 ran into
-  the 1,500 s wall-clock limit of a mutant (build and run) on the loaded
-  machine, which counts as not killed. The mutants' closing summary of that
-  run is missing, because `dv/mutants/run` was edited while it ran.
-- The top-level tests and the slice, memory and protocol benches were not
-  run as a whole with `--unroll-count 16` or with the kept Verilator
-  outputs. `trk_unit` simulates 3.3 times slower with the loops kept.
+- `make test` took 668 s wall on 8 cores (`bash .ci/run`, clean clone),
+  against an aim of about ten minutes. A 2-core run was not measured; at
+  3,706 CPU-seconds it is expected near 31 minutes, inside the 120-minute
+  limit. A mutant that runs into its 1,500 s wall-clock limit (build and
+  run) counts as not killed, so a heavily loaded machine can fail the
+  `mutants` test on time alone, as rows m04, m05 and m11 did once before the
+  mutant copies started from the tree's builds.
 - Inv-Set data beyond 16 lines in one recall, which only a misbehaving agent
   sends, is dropped with ERR_UNEXPECTED, and a misbehaving agent can write
   any line of the recalled set this way.
