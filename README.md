@@ -131,7 +131,7 @@ gives the wall and CPU seconds (user and system, from GNU `time`) of every
 build and test, and their CPU total.
 
 The following table lists the steps of one run before these changes, made
-with `make test JOBS=4` on 8 cores that six other engineers' builds shared
+with `make test JOBS=4` on 8 cores that other builds shared
 (load average about 28). Wall times are several times those of an idle
 machine, so the CPU seconds are the figures to compare. The run was stopped
 after 44 of its 116 tests, when the tests of `dv-build` had begun.
