@@ -21,6 +21,8 @@
       "duplicate_gets_shared_hit":        duplicate_gets_shared_hit();
       "duplicate_gets_valid_hit":         duplicate_gets_valid_hit();
       "duplicate_gets_behind_full_set":   duplicate_gets_behind_full_set();
+      "duplicate_gets_at_quota":          duplicate_gets_at_quota();
+      "duplicate_gets_crowded_slice":     duplicate_gets_crowded_slice();
       default:                            found = 0;
     endcase
   endtask
@@ -965,5 +967,60 @@
 
     phase = "GetS of agent 9 and its duplicate on the V line";
     duplicate_gets_pair(l[0], GRANT_E, others);
+    env.final_check();
+  endtask
+
+  // The pair on a shared line of slice 0 while 15 misses of agent 9 are open
+  // in that slice, so the first GetS takes the last tracker of its quota of
+  // 16 and the duplicate can only enter once a tracker of agent 9 retires.
+  task duplicate_gets_at_quota();
+    longint unsigned l[$];
+    longint unsigned others[$];
+    slice_lines(0, 64'h5_8000, 16, l);
+    for (int k = 1; k < 16; k++) others.push_back(l[k]);
+    bring_up();
+
+    phase = "dirty line shared by cores 0 and 7";
+    env.agent[0].store(l[0]);
+    wait_state(0, l[0], L2_M, 2000);
+    env.agent[7].load(l[0]);
+    wait_state(7, l[0], L2_S, 2000);
+    wait_state(0, l[0], L2_S, 2000);
+    wait_cycles(200);
+
+    phase = "GetS of agent 9 and its duplicate with the quota of slice 0 reached";
+    duplicate_gets_pair(l[0], GRANT_S, others);
+    env.final_check();
+  endtask
+
+  // The pair on a shared line of slice 0 while the other eleven agents each
+  // queue four misses to that slice, as in rogue_agents seed 52 (line
+  // 0x1000400, cycle 1962), where the duplicate waited 19 cycles at the
+  // crossbar and the first GetS retired four cycles after its allocation.
+  task duplicate_gets_crowded_slice();
+    longint unsigned l[$];
+    longint unsigned crowd[$];
+    longint unsigned none[$];
+    slice_lines(0, 64'h5_8000, 1, l);
+    slice_lines(0, 64'h6_8000, 44, crowd);
+    bring_up();
+
+    phase = "dirty line shared by cores 0 and 7";
+    env.agent[0].store(l[0]);
+    wait_state(0, l[0], L2_M, 2000);
+    env.agent[7].load(l[0]);
+    wait_state(7, l[0], L2_S, 2000);
+    wait_state(0, l[0], L2_S, 2000);
+    wait_cycles(200);
+
+    phase = "GetS of agent 9 and its duplicate behind eleven agents in slice 0";
+    fork
+      begin
+        wait_cycles(18);
+        for (int k = 0; k < 44; k++) env.agent[(k % 11 < 9) ? k % 11 : k % 11 + 1].load(crowd[k]);
+      end
+    join_none
+    duplicate_gets_pair(l[0], GRANT_S, none);
+    for (int a = 0; a < NumAgents; a++) if (a != 9) wait_idle(a, 3000);
     env.final_check();
   endtask

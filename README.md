@@ -239,12 +239,16 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
 
 - A duplicate GetS sent one cycle after the first by a rogue agent is
   sometimes answered with Data(S) instead of an error response with
-  ERR_DUPLICATE, and ERR_COUNT[DUPLICATE] then falls one short.
-  `rogue_agents` shows it at seeds 52, 67, 69 and 72 on idle S lines of
-  slice 0 while the agent has other requests open in that slice. Seed 52
-  runs in CI as `rogue_agents_s52`, a listed known failure. The directed tests `duplicate_gets_shared_hit`,
-  `duplicate_gets_valid_hit` and `duplicate_gets_behind_full_set` try that
-  state and pass, so no short test shows the fault yet.
+  ERR_DUPLICATE, and ERR_COUNT[DUPLICATE] then falls one short. The
+  duplicate is found only by the tracker compare at allocation, so it is
+  missed when it waits upstream of the slice until the first request, an S
+  hit, has sent its Data and retired. At seed 52 the duplicate waits 19
+  cycles at the crossbar for slice 0, and the first GetS retires four cycles
+  after its allocation. `rogue_agents` shows it at seeds 52,
+  67, 69 and 72, and seed 52 runs in CI as `rogue_agents_s52`. The directed
+  tests `duplicate_gets_crowded_slice` (eleven agents queue misses to the
+  slice) and `duplicate_gets_at_quota` (the agent's quota in the slice is
+  reached) show the same result. All three are listed known failures.
 - Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
   The fault of DR-25 cannot be reached at the slice ports, where a stale
   park costs one replay and loses nothing, so its fix is shown only in
