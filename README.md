@@ -173,10 +173,10 @@ the same result lines with and without `--unroll-count 16` (`trk_unit` then
 failed at seed 7 either way, and it passes at seed 7 on the tree as
 landed, `make test TEST=trk_unit SEED=7`). With these changes,
 `bash .ci/run` on a clean clone with an empty HOME, on 8 otherwise idle
-cores, took 668 s wall and 3,706 CPU-seconds for 123 tests (122 passed, 0
-failed, and the one listed known failure). Its longest steps were
-`elab_yosys` (359 s wall, 590 s CPU), the whole-block testbench build (500 s
-wall, 470 s CPU) with its tests behind it, and `mutants` (259 s wall, 891 s
+cores, took 498 s wall and 3,428 CPU-seconds for 126 tests (123 passed, 0
+failed, and the three listed known failures). Its longest steps were
+`elab_yosys` (247 s wall, 536 s CPU), the whole-block testbench build (344 s
+wall, 407 s CPU) with its tests behind it, and `mutants` (231 s wall, 874 s
 CPU). The last whole runs before the changes took 985 s wall (`bash .ci/run`
 on 8 cores) and, earlier, 19.7 minutes wall and 137 CPU-minutes.
 
@@ -230,7 +230,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
-| `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 668 s (11.1 minutes) wall, 3,706 CPU-seconds | `bash .ci/run` |
+| `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 498 s (8.3 minutes) wall, 3,428 CPU-seconds | `bash .ci/run` |
 
 ## Known issues
 
@@ -269,13 +269,12 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`,
   coverage and formal in CI are not built.
-- `make test` took 668 s wall on 8 cores (`bash .ci/run`, clean clone),
-  against an aim of about ten minutes. A 2-core run was not measured; at
-  3,706 CPU-seconds it is expected near 31 minutes, inside the 120-minute
-  limit. A mutant that runs into its 1,500 s wall-clock limit (build and
-  run) counts as not killed, so a heavily loaded machine can fail the
-  `mutants` test on time alone, as rows m04, m05 and m11 did once before the
-  mutant copies started from the tree's builds.
+- A 2-core run of `make test` was not measured. At 3,428 CPU-seconds
+  (`bash .ci/run` on 8 cores, 498 s wall) it is expected near 30 minutes,
+  inside the 120-minute limit. A mutant that runs into its 1,500 s
+  wall-clock limit (build and run) counts as not killed, so a heavily loaded
+  machine can fail the `mutants` test on time alone, as rows m04, m05 and
+  m11 did once before the mutant copies started from the tree's builds.
 - Inv-Set data beyond 16 lines in one recall, which only a misbehaving agent
   sends, is dropped with ERR_UNEXPECTED, and a misbehaving agent can write
   any line of the recalled set this way.
