@@ -734,6 +734,25 @@ module slice_tb;
     #1;
   endtask
 
+  // waits of at most RspWait cycles
+  task automatic wait_dma_ack();
+    int unsigned waited;
+    waited = 0;
+    while (dma_rsp_q.size() == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+  endtask
+
+  task automatic wait_mem_write(input logic [LineAddrW-1:0] line);
+    int unsigned waited;
+    waited = 0;
+    while (u_mem.write_count(line) == 0 && waited < RspWait) begin
+      idle(1);
+      waited++;
+    end
+  endtask
+
   // ==========================================================================
   // Watchdog
   // ==========================================================================
@@ -765,7 +784,6 @@ module slice_tb;
   task automatic run_directed();
     int unsigned latency;
     int unsigned hit_latency;
-    int unsigned waited;
 
     // GetS miss, then PutS of the clean E copy leaves X in V
     get("gets_miss", 0, OP_GETS, '0, LineX, GRANT_E, latency);
@@ -800,13 +818,7 @@ module slice_tb;
     get("getm_z1", 6, OP_GETM, 3'd1, LineZ1, GRANT_M, latency);
     put_m("putm_z1", 6, 3'd1, LineZ1, 3);
     get("gets_z2_evicts", 6, OP_GETS, 3'd1, LineZ2, GRANT_E, latency);
-    waited = 0;
-    while (u_mem.write_count(
-        LineZ1[AddrW-1:LineOffW]
-    ) == 0 && waited < RspWait) begin
-      idle(1);
-      waited++;
-    end
+    wait_mem_write(LineZ1[AddrW-1:LineOffW]);
     if (u_mem.peek(LineZ1[AddrW-1:LineOffW]) != expected(LineZ1)) begin
       fail("dirty victim Z1 not written back with its PutM data");
     end
@@ -863,7 +875,6 @@ module slice_tb;
                            input int unsigned stamp, input bit coherent = 1'b1);
     dma_line_t        msg;
     logic [LineW-1:0] data;
-    int unsigned      waited;
     data         = agent_line(addr[AddrW-1:LineOffW], stamp) ^ {LineW / 32{32'h0f0f_f0f0}};
     msg          = '0;
     msg.write    = 1'b1;
@@ -876,11 +887,7 @@ module slice_tb;
     msg.data     = data;
     msg.parity   = line_parity(data);
     dma_send(msg);
-    waited = 0;
-    while (dma_rsp_q.size() == 0 && waited < RspWait) begin
-      idle(1);
-      waited++;
-    end
+    wait_dma_ack();
     if (dma_rsp_q.size() == 0) begin
       fail($sformatf("%s: no DMA write ack", what));
       return;
@@ -902,7 +909,6 @@ module slice_tb;
 
   task automatic run_dma_mask();
     int unsigned      latency;
-    int unsigned      waited;
     logic [LineW-1:0] written;
 
     // a core holds the line in M with its own data, the DMA writes two ranges
@@ -917,11 +923,7 @@ module slice_tb;
     // a masked write miss in a one-way partition, then a miss that evicts it
     dma_write("dma_miss", 3'd1, LineDmaMiss, 64'hf000_0000_0ff0_0001, 4);
     get("dma_evict", 2, OP_GETS, 3'd1, LineDmaOther, GRANT_E, latency);
-    waited = 0;
-    while (u_mem.write_count(LineDmaMiss[AddrW-1:LineOffW]) == 0 && waited < RspWait) begin
-      idle(1);
-      waited++;
-    end
+    wait_mem_write(LineDmaMiss[AddrW-1:LineOffW]);
     if (u_mem.peek(LineDmaMiss[AddrW-1:LineOffW]) != expected(LineDmaMiss))
       fail("masked DMA line not written back with its merged bytes");
     get("dma_miss_back", 3, OP_GETS, 3'd1, LineDmaMiss, GRANT_E, latency);
@@ -949,7 +951,6 @@ module slice_tb;
 
   task automatic run_dma_evict();
     int unsigned      latency;
-    int unsigned      waited;
     logic [TagIdW-1:0] tid;
     longint unsigned  accepted;
     longint unsigned  seen;
@@ -970,11 +971,7 @@ module slice_tb;
       wait_rsp(1, tid, rsp, seen);
       check_data("evict_miss", rsp, GRANT_E, expected(LineDmaEvictOther));
     end
-    waited = 0;
-    while (u_mem.write_count(line_of(LineDmaEvict)) == 0 && waited < RspWait) begin
-      idle(1);
-      waited++;
-    end
+    wait_mem_write(line_of(LineDmaEvict));
     if (u_mem.write_count(line_of(LineDmaEvict)) != 1)
       fail($sformatf("%0d writes of the evicted DMA line", u_mem.write_count(line_of(LineDmaEvict))));
     if (u_mem.peek(line_of(LineDmaEvict)) != expected(LineDmaEvict))
@@ -1083,7 +1080,6 @@ module slice_tb;
     dma_line_t        msg;
     logic [LineW-1:0] data;
     int unsigned      latency;
-    int unsigned      waited;
     if (line_of(LineDmaPoison) != u_mem.err_line) fail("run with +rd_err_line=3056");
     data         = agent_line(line_of(LineDmaPoison), 9);
     msg          = '0;
@@ -1097,11 +1093,7 @@ module slice_tb;
     msg.data     = data;
     msg.parity   = line_parity(data);
     dma_send(msg);
-    waited = 0;
-    while (dma_rsp_q.size() == 0 && waited < RspWait) begin
-      idle(1);
-      waited++;
-    end
+    wait_dma_ack();
     if (dma_rsp_q.size() == 0) fail("dma_poison: no DMA write ack");
     else void'(dma_rsp_q.pop_front());
     get("dma_poison_read", 0, OP_GETS, 3'd1, LineDmaPoison, GRANT_E, latency, 1);
@@ -1111,11 +1103,7 @@ module slice_tb;
 
     // a miss in the one-way partition evicts the dirty line, poisoned in memory
     get("dma_poison_evict", 2, OP_GETS, 3'd1, LineDmaPoisonOther, GRANT_E, latency);
-    waited = 0;
-    while (u_mem.write_count(line_of(LineDmaPoison)) == 0 && waited < RspWait) begin
-      idle(1);
-      waited++;
-    end
+    wait_mem_write(line_of(LineDmaPoison));
     if (u_mem.write_count(line_of(LineDmaPoison)) != 1)
       fail($sformatf("%0d writes of the evicted poisoned line, expected 1",
                      u_mem.write_count(line_of(LineDmaPoison))));
@@ -1142,7 +1130,6 @@ module slice_tb;
   task automatic buf_parity_write();
     dma_line_t        msg;
     logic [LineW-1:0] data;
-    int unsigned      waited;
     buf_err_line  = line_of(LineBufParity);
     data          = agent_line(buf_err_line, 10);
     msg           = '0;
@@ -1157,11 +1144,7 @@ module slice_tb;
     msg.parity    = line_parity(data);
     msg.parity[2] = !msg.parity[2];
     dma_send(msg);
-    waited = 0;
-    while (dma_rsp_q.size() == 0 && waited < RspWait) begin
-      idle(1);
-      waited++;
-    end
+    wait_dma_ack();
     if (dma_rsp_q.size() == 0) fail("buf_parity: no DMA write ack");
     else void'(dma_rsp_q.pop_front());
     idle(20);
@@ -1174,16 +1157,11 @@ module slice_tb;
   // The line is then read back and evicted. Both must carry the poison.
   task automatic run_buf_parity_poison();
     int unsigned latency;
-    int unsigned waited;
     buf_parity_write();
     get("buf_parity_read", 0, OP_GETS, 3'd1, LineBufParity, GRANT_E, latency, 1);
     put_s("buf_parity_puts", 0, LineBufParity);
     get("buf_parity_evict", 1, OP_GETS, 3'd1, LineBufParityOther, GRANT_E, latency);
-    waited = 0;
-    while (u_mem.write_count(line_of(LineBufParity)) == 0 && waited < RspWait) begin
-      idle(1);
-      waited++;
-    end
+    wait_mem_write(line_of(LineBufParity));
     if (u_mem.write_count(line_of(LineBufParity)) != 1)
       fail($sformatf("buf_parity: %0d writes of the evicted line, expected 1",
                      u_mem.write_count(line_of(LineBufParity))));
