@@ -1,0 +1,71 @@
+#!/usr/bin/env python3
+# ============================================================================
+# block_ports.py : plain port names for a carved layout block
+# ============================================================================
+
+import json
+import re
+import sys
+
+# ----------------------------------------------------------------------------
+# Read
+# ----------------------------------------------------------------------------
+
+if len(sys.argv) != 4:
+    sys.exit("usage: block_ports.py BLOCK_JSON TOP OUT_JSON")
+in_json, top, out_json = sys.argv[1:]
+
+with open(in_json) as handle:
+    design = json.load(handle)
+
+if top not in design["modules"]:
+    sys.exit(f"block_ports: module {top} not found")
+module = design["modules"][top]
+ports = module["ports"]
+netnames = module["netnames"]
+
+# ----------------------------------------------------------------------------
+# Checks
+# ----------------------------------------------------------------------------
+
+# A carved port may carry a hierarchical name with brackets, which the
+# layout tools would read as a bus bit, so every port gets a plain name.
+inouts = [name for name, port in ports.items() if port["direction"] == "inout"]
+if inouts:
+    sys.exit(f"block_ports: {len(inouts)} inout ports, first {inouts[0]}")
+if "clk" not in ports:
+    sys.exit("block_ports: no clk port")
+
+# ----------------------------------------------------------------------------
+# Rename
+# ----------------------------------------------------------------------------
+
+taken = set(netnames)
+renamed_ports = {}
+renamed = 0
+for name, port in ports.items():
+    plain = re.sub(r"_+", "_", re.sub(r"[^A-Za-z0-9_]", "_", name)).strip("_")
+    if plain != name:
+        base = plain
+        index = 1
+        while plain in taken or plain in renamed_ports:
+            plain = f"{base}_{index}"
+            index += 1
+        netnames[plain] = netnames.pop(name)
+        taken.add(plain)
+        renamed += 1
+    renamed_ports[plain] = port
+module["ports"] = renamed_ports
+
+with open(out_json, "w") as handle:
+    json.dump(design, handle)
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+
+bits = {"input": 0, "output": 0}
+for port in renamed_ports.values():
+    bits[port["direction"]] += len(port["bits"])
+print(f"{top}: {len(renamed_ports)} ports ({renamed} renamed), "
+      f"{bits['input']} input bits, {bits['output']} output bits")

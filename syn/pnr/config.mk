@@ -1,0 +1,49 @@
+# ============================================================================
+# config.mk : OpenROAD flow setup for one slice unit on ASAP7
+# ============================================================================
+
+ifeq ($(PNR_UNIT),)
+$(error PNR_UNIT is not set)
+endif
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = eyd_pnr_$(PNR_UNIT)
+export DESIGN_NICKNAME    = eyd_pnr_$(PNR_UNIT)
+
+# The block is the unit's carved modules of the Sets=256 slice
+export VERILOG_FILES      = $(WORK_HOME)/eyd_pnr.v
+export SDC_FILE           = $(abspath $(dir $(DESIGN_CONFIG)))/eyd_pnr.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc -nofsm
+export ADDER_MAP_FILE     =
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+
+MACROS                    = fakeram7_2048x39 fakeregfile_128x64
+export ADDITIONAL_LEFS    = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS    = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.60
