@@ -298,8 +298,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
-- Deviation from the specification taken in the protocol engine: a
-  full-mask DMA write miss over a dirty victim reads memory and merges.
 - `make formal` is a bounded check of depth 15 in a restricted environment
   (no stalls, victims, fences or timeouts driven). It is not in CI.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
