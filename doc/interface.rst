@@ -355,8 +355,9 @@ the line, and a partial mask any fewer.
    * - I (miss)
      - read memory, DMA read data with the memory data, V, d = 0
      - full: write the LLC, V, d = 1, p = 0. Memory is read only when the
-       replaced way must be written back, and that read's data and error
-       are then discarded. Partial: read memory, merge the DMA bytes into
+       replaced way must be written back. That read's data is discarded,
+       and an error on it is logged as ERR_AXI_READ without poisoning the
+       line. Partial: read memory, merge the DMA bytes into
        it, V, d = 1, p = memory poison
      - as coherent
      - as coherent
