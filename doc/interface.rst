@@ -697,8 +697,11 @@ state.
 An error response to a request ends the request, and the line goes to I. The
 rules behind the table are these:
 
-* An agent has at most one live request per line, from the handshake of its
-  header until its Data response, Put-Ack or error response is taken.
+* An agent has at most one live request per line. A request is live from
+  the cycle in which its header is taken up to and including the cycle in
+  which the last beat of its Data response, Put-Ack or error response is
+  taken. A request that is dropped or answered with ERR_DUPLICATE is never
+  live. `Duplicate Requests`_ gives the outcome of a second request.
 * Only S may be dropped silently, so sharer vectors are supersets. An Inv is
   therefore acknowledged in every state. An Inv in IM_D or SM_D belongs to a
   transaction ordered before the agent's own request. An Inv in IS_D belongs
@@ -774,8 +777,9 @@ or resource.
    * - Two requests of one agent to different lines
      - independent, completion order free. Requests of one agent reach each
        slice in the order sent
-   * - A second live request of one source to one line
+   * - A second request of one agent to a line on which it has a live request
      - error response with ERR_DUPLICATE, the first continues
+       (`Duplicate Requests`_)
    * - PutM crossing a Fwd-GetM
      - the owner answers from MI_A with Data, the Put waits and is then
        stale, and its Put-Ack leaves after the Fwd-GetM on the forward plane
@@ -847,10 +851,49 @@ or resource.
        value
    * - A set recall and requests to lines of the set
      - the requests wait until the recall completes
-   * - A tracker retiring and a new request of the same agent to the line
-     - the tracker retires no later than its final message leaves the slice,
-       so a new request sent after the final message was taken is never a
-       duplicate
+   * - The final message of a request and a new request of the same agent to
+       the line
+     - the new request is a duplicate if its header is taken no later than
+       the cycle in which the last beat of the final message is taken, and a
+       new live request otherwise, wherever either of them waits
+
+Duplicate Requests
+------------------
+
+A request of an agent whose header is taken while the same agent has a live
+request to the same line is a duplicate. The header cycle alone decides, so
+the outcome does not depend on where the duplicate or the live request waits
+(ingress, crossbar, tracker chain, slice output or egress queue, either
+plane) or on the agent's quota. A duplicate gets an error response with
+ERR_DUPLICATE, counted in ``ERR_COUNT[DUPLICATE]`` and logged with the
+duplicate's source and address, and it changes no line. The live request
+continues as if the duplicate had not been sent. The following examples
+give the rule at the edges of the window, for a first request A and a second
+request B of one agent to one line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Header of B taken
+     - Outcome of B
+   * - in a later cycle than the header of A, while A waits upstream of its
+       slice or in a tracker
+     - duplicate
+   * - while the final message of A (Data, Put-Ack or error response) waits
+       in the slice or in the egress queue, or while its beats are being
+       taken
+     - duplicate
+   * - in the same cycle as the last beat of the final message of A
+     - duplicate
+   * - in any cycle after the last beat of the final message of A
+     - new live request
+   * - after A was dropped, or after A was answered with ERR_DUPLICATE while
+       no other request of the agent is live on the line
+     - new live request
+
+A third request after a duplicate is judged in the same way against the live
+request, so every request sent while A is live is a duplicate.
 
 DMA
 ===
@@ -1008,7 +1051,8 @@ only the first failing check is logged.
    * - Partition not allowed for the source (GetS, GetM, DMA)
      - dropped. A DMA burst gets a DMA error
      - ERR_PARTITION
-   * - Second live request of one source to one line
+   * - Request of an agent whose header is taken while the agent has a live
+       request to the same line (`Duplicate Requests`_)
      - error response to the second, the first continues
      - ERR_DUPLICATE
    * - Unexpected response (no such live tracker, sender not pending, Data
