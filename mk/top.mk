@@ -10,6 +10,7 @@ TOP_DIR := $(BUILD)/top
 TOP_BASE := rtl/pkg/eyd_pkg.sv \
   rtl/top/eyd_top_pkg.sv \
   rtl/common/eyd_fifo.sv \
+  rtl/common/eyd_fifo_peek.sv \
   rtl/common/eyd_ram_1r1w.sv \
   rtl/common/eyd_ram_1r1w_mask.sv \
   rtl/top/eyd_rr_arb.sv

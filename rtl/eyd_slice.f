@@ -13,6 +13,7 @@ rtl/if/eyd_mem_if.sv
 rtl/if/eyd_trk_if.sv
 rtl/if/eyd_wb_if.sv
 rtl/common/eyd_fifo.sv
+rtl/common/eyd_fifo_peek.sv
 rtl/common/eyd_ram_1r1w.sv
 rtl/common/eyd_ram_1r1w_mask.sv
 rtl/common/eyd_ram_1rw.sv

@@ -212,7 +212,33 @@ package eyd_pkg;
     logic                 has_data;
     logic [LineW-1:0]     data;
     logic [LineParW-1:0]  parity;
+    logic                 dup_err;
   } rsp_t;
+
+  // A message that ends a live agent request (Data, Put-Ack or an error
+  // response other than that of a duplicate). The duplicate check compares
+  // new requests with these wherever such a message waits.
+  typedef struct packed {
+    logic                 valid;
+    logic [AgentW-1:0]    agent;
+    logic [LineAddrW-1:0] line;
+  } close_t;
+
+  localparam int unsigned NumSliceClose = 8;
+
+  function automatic logic closes_line(close_t c, logic [SourceW-1:0] source,
+                                       logic [LineAddrW-1:0] line);
+    return c.valid && (c.agent == source) && (c.line == line);
+  endfunction
+
+  function automatic logic [AgentW-1:0] agent_of_mask(logic [NumAgents-1:0] mask);
+    logic [AgentW-1:0] a;
+    a = '0;
+    for (int i = 0; i < NumAgents; i++) begin
+      if (mask[i]) a |= AgentW'(i);
+    end
+    return a;
+  endfunction
 
   // DMA line request, DMA port to slice
   typedef struct packed {

@@ -17,6 +17,10 @@ module eyd_arb
   /* verilator lint_off UNUSEDSIGNAL */  // dirty and grant carry nothing on the request plane
   input  msg_t req_msg,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic req_dup,
+
+  // closing messages still in the slice, for the duplicate check
+  input close_t [NumSliceClose-1:0] close_view,
 
   input  logic      dma_valid,
   output logic      dma_ready,
@@ -153,7 +157,8 @@ module eyd_arb
   assign mnt_needs_trk = (mnt.msg.kind == OPK_MAINT) &&
                          (mnt.msg.maint_op inside {MNT_FLUSH, MNT_INVALIDATE, MNT_SET_RECALL});
 
-  assign alloc_grant = grant[ClsReq] || grant[ClsDma] || (grant[ClsMaint] && mnt_needs_trk);
+  assign alloc_grant = (grant[ClsReq] && !req_dup) || grant[ClsDma] ||
+                       (grant[ClsMaint] && mnt_needs_trk);
 
   always_comb begin
     if (grant[ClsReq]) new_op = req_op;
@@ -161,7 +166,26 @@ module eyd_arb
     else new_op = mnt.msg;
   end
 
-  assign trk.alloc_valid    = alloc_grant;
+  // ==========================================================================
+  // Duplicates
+  // ==========================================================================
+
+  // A request marked upstream takes neither a tracker nor quota. One whose
+  // line has a closing message of its source still in the slice, past its
+  // retired tracker, is refused like a duplicate found by the tracker file.
+  logic req_closed;
+  logic closed_dup;
+
+  always_comb begin
+    req_closed = 1'b0;
+    for (int k = 0; k < NumSliceClose; k++) begin
+      req_closed |= closes_line(close_view[k], req_msg.source, req_op.line);
+    end
+  end
+
+  assign closed_dup = grant[ClsReq] && !req_dup && req_closed;
+
+  assign trk.alloc_valid    = alloc_grant && !closed_dup;
   assign trk.alloc_reserved = grant[ClsMaint];
   assign trk.alloc_op       = new_op;
   assign trk.alloc_data     = grant[ClsReq] ? req_msg.data : dma_msg.data;
@@ -182,7 +206,7 @@ module eyd_arb
   assign trk.wake_ready  = grant[ClsWake];
   assign mem.op_ready    = grant[ClsFill];
   assign mnt.ready       = grant[ClsMaint] && (!mnt_needs_trk || trk.alloc_ready);
-  assign req_ready       = grant[ClsReq] && trk.alloc_ready;
+  assign req_ready       = grant[ClsReq] && (req_dup || trk.alloc_ready);
   assign dma_ready       = grant[ClsDma] && trk.alloc_ready;
 
   assign taken[ClsWake]  = grant[ClsWake];
@@ -210,7 +234,8 @@ module eyd_arb
     end else if (grant[ClsMaint] && !mnt_needs_trk) begin
       a_valid = 1'b1;
       a_op    = mnt.msg;
-    end else if (alloc_done && trk.alloc_duplicate) begin
+    end else if ((grant[ClsReq] && req_dup) ||
+                 (alloc_done && (trk.alloc_duplicate || closed_dup))) begin
       // A duplicate also matches its own line, but gets no tracker and only
       // carries its error response.
       a_valid        = 1'b1;

@@ -162,11 +162,13 @@ module eyd_axi_master
 
   assign trk.read_free = credit_back;
 
-  // the templates' data fields are filled here, from the fill buffer
+  // the templates' data fields are filled here, from the fill buffer, and a
+  // fill never answers a duplicate
   logic unused_template;
 
-  assign unused_template = ^{mem.rd_rsp.data, mem.rd_rsp.parity, mem.rd_dma_rsp.data,
-                             mem.rd_dma_rsp.parity, mem.op_done_valid, mem.op_done_trk};
+  assign unused_template = ^{mem.rd_rsp.data, mem.rd_rsp.parity, mem.rd_rsp.dup_err,
+                             mem.rd_dma_rsp.data, mem.rd_dma_rsp.parity, mem.op_done_valid,
+                             mem.op_done_trk};
 
   meta_t meta_in;
   meta_t meta_out;

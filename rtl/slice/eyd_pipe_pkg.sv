@@ -48,4 +48,27 @@ package eyd_pipe_pkg;
     logic                 wb_keep;
   } pipe_ctl_t;
 
+  // ==========================================================================
+  // Closing messages of an op in W or D2
+  // ==========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+  // each reads only the fields of its own plane
+  function automatic close_t rsp_close_of(logic valid, pipe_ctl_t ctl);
+    close_t c;
+    c.valid = valid && ctl.rsp_valid && (ctl.op.kind != OPK_ERR_RSP);
+    c.agent = ctl.rsp_dest;
+    c.line  = ctl.op.line;
+    return c;
+  endfunction
+
+  function automatic close_t ack_close_of(logic valid, pipe_ctl_t ctl);
+    close_t c;
+    c.valid = valid && ctl.fwd_valid && (ctl.fwd_opcode == OP_PUT_ACK);
+    c.agent = agent_of_mask(ctl.fwd_dest);
+    c.line  = ctl.fwd_victim ? ctl.vic_line : ctl.op.line;
+    return c;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
 endpackage

@@ -30,6 +30,7 @@ module eyd_pipe_wd
   output rsp_t          rsp_msg,
   output logic          dma_push,
   output dma_line_rsp_t dma_msg,
+  output close_t [1:0]  d2_close,
 
   // poison found after the set copy left P
   output logic merge_read_poison,
@@ -293,7 +294,11 @@ module eyd_pipe_wd
     rsp_msg.has_data = (d2_ctl.rsp_dsrc != DSRC_NONE);
     rsp_msg.data = rsp_msg.has_data ? rsp_line : '0;
     rsp_msg.parity = line_parity(rsp_msg.data);
+    rsp_msg.dup_err = (d2_ctl.op.kind == OPK_ERR_RSP);
   end
+
+  assign d2_close[0] = rsp_close_of(d2_valid, d2_ctl);
+  assign d2_close[1] = ack_close_of(d2_valid, d2_ctl);
 
   always_comb begin
     dma_push = fire && d2_ctl.dma_rsp_valid;

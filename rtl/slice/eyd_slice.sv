@@ -16,6 +16,7 @@ module eyd_slice
   input  logic                           req_valid,
   output logic                           req_ready,
   input  msg_t                           req_msg,
+  input  logic                           req_dup,
   output logic          [NumSources-1:0] src_full,
   // inbound responses
   input  logic                           rsp_in_valid,
@@ -226,6 +227,16 @@ module eyd_slice
 
   logic          [NumAgents-1:0]            pipe_fence_req;
 
+  close_t        [NumSliceClose-1:0]        close_view;
+  close_t        [              1:0]        d2_close;
+  close_t        [              3:0]        out_close;
+
+  // closing messages past their retired trackers, in W, D2 and the output queues
+  assign close_view[0]   = rsp_close_of(w_valid, w_ctl);
+  assign close_view[1]   = ack_close_of(w_valid, w_ctl);
+  assign close_view[3:2] = d2_close;
+  assign close_view[7:4] = out_close;
+
   localparam int unsigned NumErrSrc = 7;
 
   logic       [NumErrSrc-1:0] err_src_valid;
@@ -246,6 +257,8 @@ module eyd_slice
     .req_valid   (req_valid),
     .req_ready   (req_ready),
     .req_msg     (req_msg),
+    .req_dup     (req_dup),
+    .close_view  (close_view),
     .dma_valid   (dma_valid),
     .dma_ready   (dma_ready),
     .dma_msg     (dma_msg),
@@ -383,6 +396,7 @@ module eyd_slice
     .rsp_msg       (rsp_push_msg),
     .dma_push      (dma_push),
     .dma_msg       (dma_push_msg),
+    .d2_close      (d2_close),
     .merge_read_poison(merge_read_poison),
     .w_lb_poison   (w_lb_poison),
     .data_err_valid(err_src_valid[2]),
@@ -421,7 +435,8 @@ module eyd_slice
     .rsp_msg      (rsp_msg),
     .dma_rsp_valid(dma_rsp_valid),
     .dma_rsp_ready(dma_rsp_ready),
-    .dma_rsp_msg  (dma_rsp_msg)
+    .dma_rsp_msg  (dma_rsp_msg),
+    .held_close   (out_close)
   );
 
   // ==========================================================================

@@ -4,7 +4,9 @@
 
 module eyd_slice_out
   import eyd_pkg::*;
-(
+#(
+  localparam int unsigned Depth = 2
+) (
   input logic clk,
   input logic rst_n,
 
@@ -32,10 +34,12 @@ module eyd_slice_out
 
   output logic          dma_rsp_valid,
   input  logic          dma_rsp_ready,
-  output dma_line_rsp_t dma_rsp_msg
+  output dma_line_rsp_t dma_rsp_msg,
+
+  // closing messages in the output queues, for the duplicate check
+  output close_t [2*Depth-1:0] held_close
 );
 
-  localparam int unsigned Depth = 2;
   localparam int unsigned CountW = $clog2(Depth + 1);
 
   logic [CountW-1:0] fwd_count;
@@ -57,19 +61,27 @@ module eyd_slice_out
   // Forward plane
   // ==========================================================================
 
-  eyd_fifo #(
+  logic [Depth-1:0] fwd_slot_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the duplicate check reads opcode, dest and addr
+  fwd_t [Depth-1:0] fwd_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  eyd_fifo_peek #(
     .Width($bits(fwd_t)),
     .Depth(Depth)
   ) u_fwd_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (fwd_push),
-    .in_ready (fwd_in_ready),
-    .in_data  (fwd_push_msg),
-    .out_valid(fwd_valid),
-    .out_ready(fwd_ready),
-    .out_data (fwd_msg),
-    .count    (fwd_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (fwd_push),
+    .in_ready  (fwd_in_ready),
+    .in_data   (fwd_push_msg),
+    .out_valid (fwd_valid),
+    .out_ready (fwd_ready),
+    .out_data  (fwd_msg),
+    .count     (fwd_count),
+    .slot_valid(fwd_slot_valid),
+    .slot_data (fwd_slot),
+    .slot_set  ('0)
   );
 
   // ==========================================================================
@@ -80,20 +92,45 @@ module eyd_slice_out
   logic rsp_q_ready;
   rsp_t rsp_q_msg;
 
-  eyd_fifo #(
+  logic [Depth-1:0] rsp_slot_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the duplicate check reads opcode, dest and addr
+  rsp_t [Depth-1:0] rsp_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  eyd_fifo_peek #(
     .Width($bits(rsp_t)),
     .Depth(Depth)
   ) u_rsp_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (rsp_push),
-    .in_ready (rsp_in_ready),
-    .in_data  (rsp_push_msg),
-    .out_valid(rsp_q_valid),
-    .out_ready(rsp_q_ready),
-    .out_data (rsp_q_msg),
-    .count    (rsp_count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (rsp_push),
+    .in_ready  (rsp_in_ready),
+    .in_data   (rsp_push_msg),
+    .out_valid (rsp_q_valid),
+    .out_ready (rsp_q_ready),
+    .out_data  (rsp_q_msg),
+    .count     (rsp_count),
+    .slot_valid(rsp_slot_valid),
+    .slot_data (rsp_slot),
+    .slot_set  ('0)
   );
+
+  // ==========================================================================
+  // Closing messages
+  // ==========================================================================
+
+  // Every response to an agent closes its request except the error response
+  // of a duplicate. A fill response is covered by its tracker until taken.
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      held_close[i].valid       = rsp_slot_valid[i] && !rsp_slot[i].dup_err;
+      held_close[i].agent       = rsp_slot[i].dest;
+      held_close[i].line        = rsp_slot[i].addr[AddrW-1:LineOffW];
+      held_close[Depth+i].valid = fwd_slot_valid[i] && (fwd_slot[i].opcode == OP_PUT_ACK);
+      held_close[Depth+i].agent = agent_of_mask(fwd_slot[i].dest);
+      held_close[Depth+i].line  = fwd_slot[i].addr[AddrW-1:LineOffW];
+    end
+  end
 
   eyd_slice_out_merge #(
     .T(rsp_t)

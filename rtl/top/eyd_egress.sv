@@ -26,6 +26,10 @@ module eyd_egress
     output logic [BeatParW-1:0] out_parity,
     output logic                out_last,
 
+    // closing messages held and taken, for the duplicate check
+    output close_t [EgressDepth-1:0] held_close,
+    output close_t                   taken_close,
+
     // drain rule
     input  logic [TimeoutW-1:0] timeout,
     input  logic                fenced,
@@ -39,7 +43,7 @@ module eyd_egress
     output logic       err_lost
 );
 
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueDepth = EgressDepth;
   localparam int unsigned MsgW = $bits(out_msg_t);
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
   localparam int unsigned DrainW = TimeoutW + 1;
@@ -92,20 +96,54 @@ module eyd_egress
   out_msg_t              head;
   logic     [CountW-1:0] count;
 
-  eyd_fifo #(
+  logic     [QueueDepth-1:0]           slot_valid;
+  out_msg_t [QueueDepth-1:0]           slot_msg;
+
+  eyd_fifo_peek #(
       .Width(MsgW),
       .Depth(QueueDepth)
   ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push),
-      .in_ready (push_ready),
-      .in_data  (push_msg),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
-      .count    (count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (push),
+      .in_ready  (push_ready),
+      .in_data   (push_msg),
+      .out_valid (head_valid),
+      .out_ready (head_pop),
+      .out_data  (head),
+      .count     (count),
+      .slot_valid(slot_valid),
+      .slot_data (slot_msg),
+      .slot_set  ('0)
   );
+
+  // ==========================================================================
+  // Closing messages
+  // ==========================================================================
+
+  // Data and error responses end the request they answer, except the error
+  // response of a duplicate. On the forward plane only a Put-Ack does.
+  // verilator lint_off UNUSEDSIGNAL
+  // only the header fields that name the request are read
+  function automatic close_t close_of(logic valid, out_msg_t m);
+    close_t c;
+    c.agent = AgentW'(Port);
+    c.line  = m.addr[AddrW-1:LineOffW];
+    if (Plane) begin
+      c.valid = valid && ((m.opcode == OP_DATA_RSP) || ((m.opcode == OP_ERR_RSP) && !m.dup_err));
+    end else begin
+      c.valid = valid && (m.opcode == OP_PUT_ACK);
+    end
+    return c;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int i = 0; i < QueueDepth; i++) begin
+      held_close[i] = close_of(slot_valid[i], slot_msg[i]);
+    end
+    taken_close = close_of((in_valid & in_ready) != '0, push_msg);
+  end
 
   // ==========================================================================
   // Beat split

@@ -26,12 +26,20 @@ module eyd_ingress
     // verilator lint_on UNUSEDSIGNAL
     input logic hold,
 
+    // closing messages toward this agent, for the duplicate check
+    // verilator lint_off UNUSEDSIGNAL
+    // the DMA plane has no duplicate check
+    input close_t [ NumHeldClose-1:0] close_held,
+    input close_t [NumTakenClose-1:0] close_taken,
+    // verilator lint_on UNUSEDSIGNAL
+
     // verilator lint_off UNUSEDSIGNAL
     // each plane kind leaves the ready of the other kind's output unused
     // agent message toward the crossbar
     output logic msg_valid,
     input  logic msg_ready,
     output msg_t msg,
+    output logic msg_dup,
 
     // DMA header and beats toward the DMA port
     output logic    dma_valid,
@@ -379,8 +387,63 @@ module eyd_ingress
 
     assign msg_valid = 1'b0;
     assign msg       = '0;
+    assign msg_dup   = 1'b0;
   end else begin : g_agent
-    msg_t entry;
+    msg_t                                entry;
+    logic [       1:0]                   slot_valid;
+    logic [       1:0][      MsgW:0]     slot_data;
+    logic [       1:0][      MsgW:0]     slot_set;
+    // verilator lint_off UNUSEDSIGNAL
+    // only the address of a waiting entry is compared
+    msg_t                                slot_msg  [2];
+    // verilator lint_on UNUSEDSIGNAL
+    logic [LineAddrW-1:0]                hdr_line;
+    logic                                held_hit;
+    logic                                taken_hit;
+    logic                                dup_now;
+    logic                                dup_q;
+
+    // ========================================================================
+    // Duplicate marks
+    // ========================================================================
+
+    // A request is a duplicate when its header meets a closing message for
+    // the same line in the egress queue or leaving a slice toward this
+    // agent. A request that already waits here is marked by a closing
+    // message taken later, until it leaves for the crossbar.
+    function automatic logic any_closes(close_t [NumTakenClose-1:0] taken,
+                                        logic [LineAddrW-1:0] line);
+      logic hit;
+      hit = 1'b0;
+      for (int k = 0; k < NumTakenClose; k++) hit |= closes_line(taken[k], PortSource, line);
+      return hit;
+    endfunction
+
+    assign hdr_line = hdr_cur.addr[AddrW-1:LineOffW];
+
+    always_comb begin
+      held_hit = 1'b0;
+      for (int k = 0; k < NumHeldClose; k++) begin
+        held_hit |= closes_line(close_held[k], PortSource, hdr_line);
+      end
+      taken_hit = any_closes(close_taken, hdr_line);
+    end
+
+    assign dup_now = (Plane == PLANE_REQ) && (first ? (held_hit || taken_hit) : (dup_q || taken_hit));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) dup_q <= 1'b0;
+      else dup_q <= dup_now;
+    end
+
+    always_comb begin
+      for (int i = 0; i < 2; i++) begin
+        slot_msg[i]       = msg_t'(slot_data[i][MsgW-1:0]);
+        slot_set[i]       = '0;
+        slot_set[i][MsgW] = (Plane == PLANE_REQ) && slot_valid[i] &&
+            any_closes(close_taken, slot_msg[i].addr[AddrW-1:LineOffW]);
+      end
+    end
 
     always_comb begin
       entry          = '0;
@@ -399,19 +462,22 @@ module eyd_ingress
 
     assign push = msg_good && !fenced_now;
 
-    eyd_fifo #(
-        .Width(MsgW),
+    eyd_fifo_peek #(
+        .Width(MsgW + 1),
         .Depth(2)
     ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (push),
-        .in_ready (push_ready),
-        .in_data  (entry),
-        .out_valid(msg_valid),
-        .out_ready(msg_ready),
-        .out_data (msg),
-        .count    (queue_count)
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (push),
+        .in_ready  (push_ready),
+        .in_data   ({dup_now, entry}),
+        .out_valid (msg_valid),
+        .out_ready (msg_ready),
+        .out_data  ({msg_dup, msg}),
+        .count     (queue_count),
+        .slot_valid(slot_valid),
+        .slot_data (slot_data),
+        .slot_set  (slot_set)
     );
 
     assign dma_valid = 1'b0;

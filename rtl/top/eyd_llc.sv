@@ -248,6 +248,7 @@ module eyd_llc
   logic     [  NumAgents-1:0] req_msg_valid;
   logic     [  NumAgents-1:0] req_msg_ready;
   msg_t                       req_msg       [  NumAgents];
+  logic     [  NumAgents-1:0] req_msg_dup;
   logic     [  NumAgents-1:0] rsp_msg_valid;
   logic     [  NumAgents-1:0] rsp_msg_ready;
   msg_t                       rsp_msg       [  NumAgents];
@@ -258,11 +259,16 @@ module eyd_llc
   logic     [NumDmaPorts-1:0] dma_in_ready;
   dma_in_t                    dma_in        [NumDmaPorts];
 
+  // closing messages toward each agent, held in and taken by its egress
+  close_t [NumAgents-1:0][ NumHeldClose-1:0] held_close;
+  close_t [NumAgents-1:0][NumTakenClose-1:0] taken_close;
+
   for (genvar a = 0; a < NumAgents; a++) begin : g_agent_in
     logic     unused_dma_valid;
     dma_in_t  unused_dma;
     logic     unused_rsp_ersp_valid;
     out_msg_t unused_rsp_ersp;
+    logic     unused_rsp_dup;
 
     eyd_ingress #(
         .Plane(PLANE_REQ),
@@ -277,9 +283,12 @@ module eyd_llc
         .in_last   (req_last[a]),
         .cfg       (cfg),
         .hold      (ports_hold),
+        .close_held (held_close[a]),
+        .close_taken(taken_close[a]),
         .msg_valid (req_msg_valid[a]),
         .msg_ready (req_msg_ready[a]),
         .msg       (req_msg[a]),
+        .msg_dup   (req_msg_dup[a]),
         .dma_valid (unused_dma_valid),
         .dma_ready (1'b0),
         .dma       (unused_dma),
@@ -310,9 +319,12 @@ module eyd_llc
         .in_last   (rsp_in_last[a]),
         .cfg       (cfg),
         .hold      (ports_hold),
+        .close_held ('0),
+        .close_taken('0),
         .msg_valid (rsp_msg_valid[a]),
         .msg_ready (rsp_msg_ready[a]),
         .msg       (rsp_msg[a]),
+        .msg_dup   (unused_rsp_dup),
         .dma_valid (unused_rsp_dma_valid),
         .dma_ready (1'b0),
         .dma       (unused_rsp_dma),
@@ -331,6 +343,7 @@ module eyd_llc
   for (genvar p = 0; p < NumDmaPorts; p++) begin : g_dma_in
     logic     unused_msg_valid;
     msg_t     unused_msg;
+    logic     unused_msg_dup;
     logic     unused_ersp_valid;
     out_msg_t unused_ersp;
 
@@ -347,9 +360,12 @@ module eyd_llc
         .in_last   (dma_req_last[p]),
         .cfg       (cfg),
         .hold      (ports_hold),
+        .close_held ('0),
+        .close_taken('0),
         .msg_valid (unused_msg_valid),
         .msg_ready (1'b0),
         .msg       (unused_msg),
+        .msg_dup   (unused_msg_dup),
         .dma_valid (dma_in_valid[p]),
         .dma_ready (dma_in_ready[p]),
         .dma       (dma_in[p]),
@@ -422,6 +438,8 @@ module eyd_llc
   logic      [NumSlices-1:0]                 slice_req_valid;
   logic      [NumSlices-1:0]                 slice_req_ready;
   msg_t                                      slice_req_msg      [NumSlices];
+  logic      [NumSlices-1:0]                 slice_req_dup;
+  close_t    [NumSlices-1:0][           1:0] slice_close;
   logic      [NumSlices-1:0][NumSources-1:0] slice_src_full;
   logic      [NumSlices-1:0]                 slice_rsp_in_valid;
   msg_t                                      slice_rsp_in_msg   [NumSlices];
@@ -435,6 +453,7 @@ module eyd_llc
       .req_valid      (req_msg_valid),
       .req_ready      (req_msg_ready),
       .req_msg        (req_msg),
+      .req_dup        (req_msg_dup),
       .rsp_valid      (rsp_msg_valid),
       .rsp_ready      (rsp_msg_ready),
       .rsp_msg        (rsp_msg),
@@ -444,6 +463,8 @@ module eyd_llc
       .slice_req_valid(slice_req_valid),
       .slice_req_ready(slice_req_ready),
       .slice_req_msg  (slice_req_msg),
+      .slice_req_dup  (slice_req_dup),
+      .slice_close    (slice_close),
       .slice_src_full (slice_src_full),
       .slice_rsp_valid(slice_rsp_in_valid),
       .slice_rsp_msg  (slice_rsp_in_msg),
@@ -473,6 +494,7 @@ module eyd_llc
         .req_valid    (slice_req_valid[s]),
         .req_ready    (slice_req_ready[s]),
         .req_msg      (slice_req_msg[s]),
+        .req_dup      (slice_req_dup[s]),
         .src_full     (slice_src_full[s]),
         .rsp_in_valid (slice_rsp_in_valid[s]),
         .rsp_in_msg   (slice_rsp_in_msg[s]),
@@ -567,6 +589,29 @@ module eyd_llc
   end
 
   // ==========================================================================
+  // Closing messages leaving the slices
+  // ==========================================================================
+
+  // These are the same handshakes that the egress reports as taken, seen
+  // from the slice side for the crossbar. A Put-Ack has one destination.
+  for (genvar s = 0; s < NumSlices; s++) begin : g_close
+    logic [NumAgents-1:0] ack_taken;
+
+    assign ack_taken = fan_valid[s] & fan_ready[s];
+
+    always_comb begin
+      slice_close[s][0].valid = slice_rsp_valid[s] && slice_rsp_ready[s] &&
+          ((slice_rsp_msg[s].opcode == OP_DATA_RSP) ||
+           ((slice_rsp_msg[s].opcode == OP_ERR_RSP) && !slice_rsp_msg[s].dup_err));
+      slice_close[s][0].agent = slice_rsp_msg[s].dest;
+      slice_close[s][0].line  = slice_rsp_msg[s].addr[AddrW-1:LineOffW];
+      slice_close[s][1].valid = (ack_taken != '0) && (slice_fwd_msg[s].opcode == OP_PUT_ACK);
+      slice_close[s][1].agent = agent_of_mask(ack_taken);
+      slice_close[s][1].line  = slice_fwd_msg[s].addr[AddrW-1:LineOffW];
+    end
+  end
+
+  // ==========================================================================
   // Egress
   // ==========================================================================
 
@@ -614,6 +659,8 @@ module eyd_llc
         .out_data   (fwd_data[a]),
         .out_parity (fwd_parity[a]),
         .out_last   (fwd_last[a]),
+        .held_close (held_close[a][2*EgressDepth-1:EgressDepth]),
+        .taken_close(taken_close[a][1]),
         .timeout    (cfg.egress_timeout),
         .fenced     (cfg.fence[a]),
         .drain_fence(fwd_drain),
@@ -642,6 +689,8 @@ module eyd_llc
         .out_data   (rsp_out_data[a]),
         .out_parity (rsp_out_parity[a]),
         .out_last   (rsp_out_last[a]),
+        .held_close (held_close[a][EgressDepth-1:0]),
+        .taken_close(taken_close[a][0]),
         .timeout    (cfg.egress_timeout),
         .fenced     (cfg.fence[a]),
         .drain_fence(rsp_drain),
@@ -670,6 +719,8 @@ module eyd_llc
     err_event_t unused_err_ev;
     logic       unused_err_fire;
     logic       unused_err_lost;
+    close_t     [EgressDepth-1:0] unused_held_close;
+    close_t     unused_taken_close;
 
     assign in_msg[0] = dma_out_msg[p];
 
@@ -689,6 +740,8 @@ module eyd_llc
         .out_data   (dma_rsp_data[p]),
         .out_parity (dma_rsp_parity[p]),
         .out_last   (dma_rsp_last[p]),
+        .held_close (unused_held_close),
+        .taken_close(unused_taken_close),
         .timeout    (cfg.egress_timeout),
         .fenced     (1'b0),
         .drain_fence(unused_drain),

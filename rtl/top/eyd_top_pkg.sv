@@ -25,6 +25,11 @@ package eyd_top_pkg;
 
   localparam int unsigned BeatIdxW = 8;
 
+  // messages per egress queue, and closing messages seen by one ingress
+  localparam int unsigned EgressDepth = 2;
+  localparam int unsigned NumHeldClose = 2 * EgressDepth;
+  localparam int unsigned NumTakenClose = 2;
+
   // ==========================================================================
   // Outbound message, one header and an optional line
   // ==========================================================================
@@ -43,6 +48,7 @@ package eyd_top_pkg;
     logic                has_data;
     logic [LineW-1:0]    data;
     logic [LineParW-1:0] parity;
+    logic                dup_err;
   } out_msg_t;
 
   // ==========================================================================
@@ -100,6 +106,7 @@ package eyd_top_pkg;
     m.has_data = r.has_data;
     m.data     = r.data;
     m.parity   = r.parity;
+    m.dup_err  = r.dup_err;
     return m;
   endfunction
 

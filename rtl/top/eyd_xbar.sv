@@ -12,6 +12,7 @@ module eyd_xbar
     input  logic [NumAgents-1:0] req_valid,
     output logic [NumAgents-1:0] req_ready,
     input  msg_t                 req_msg  [NumAgents],
+    input  logic [NumAgents-1:0] req_dup,
 
     // agent responses from ingress
     input  logic [NumAgents-1:0] rsp_valid,
@@ -27,6 +28,8 @@ module eyd_xbar
     output logic      [NumSlices-1:0]                 slice_req_valid,
     input  logic      [NumSlices-1:0]                 slice_req_ready,
     output msg_t                                      slice_req_msg  [NumSlices],
+    output logic      [NumSlices-1:0]                 slice_req_dup,
+    input  close_t    [NumSlices-1:0][           1:0] slice_close,
     input  logic      [NumSlices-1:0][NumSources-1:0] slice_src_full,
     output logic      [NumSlices-1:0]                 slice_rsp_valid,
     output msg_t                                      slice_rsp_msg  [NumSlices],
@@ -53,6 +56,13 @@ module eyd_xbar
     end
   end
 
+  // verilator lint_off UNUSEDSIGNAL
+  // request addresses are line-aligned
+  function automatic logic [LineAddrW-1:0] line_of(logic [AddrW-1:0] addr);
+    return addr[AddrW-1:LineOffW];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   logic [NumSlices-1:0][  NumAgents-1:0] req_grant;
   logic [NumSlices-1:0]                  req_load;
   logic [NumSlices-1:0][  NumAgents-1:0] rsp_grant;
@@ -69,15 +79,19 @@ module eyd_xbar
     logic [   AgentW-1:0] req_src_q;
     logic                 req_leaving;
     msg_t                 req_pick;
+    logic                 pick_dup;
+    logic                 pick_closed;
+    logic                 held_closed;
 
     // A source whose request leaves this cycle is skipped, so that the
     // quota flag of the slice already counts it when its next one is picked.
+    // A marked duplicate takes no tracker, so it passes a full quota.
     assign req_leaving = slice_req_valid[s] && slice_req_ready[s];
 
     always_comb begin
       for (int unsigned i = 0; i < NumAgents; i++) begin
-        req_cand[i] = req_valid[i] && (req_slice[i] == SliceW'(s)) && !slice_src_full[s][i] &&
-            !(req_leaving && req_src_q == AgentW'(i));
+        req_cand[i] = req_valid[i] && (req_slice[i] == SliceW'(s)) &&
+            (!slice_src_full[s][i] || req_dup[i]) && !(req_leaving && req_src_q == AgentW'(i));
       end
     end
 
@@ -95,14 +109,35 @@ module eyd_xbar
 
     always_comb begin
       req_pick = '0;
+      pick_dup = 1'b0;
       for (int unsigned i = 0; i < NumAgents; i++) begin
-        if (req_grant[s][i]) req_pick = req_msg[i];
+        if (req_grant[s][i]) begin
+          req_pick = req_msg[i];
+          pick_dup = req_dup[i];
+        end
       end
     end
 
     always_ff @(posedge clk) begin
       if (!rst_n) slice_req_valid[s] <= 1'b0;
       else if (req_load[s]) slice_req_valid[s] <= (req_cand != '0);
+    end
+
+    // A closing message leaving the slice marks the request of its agent
+    // and line that moves into the register or waits in it. The mark rides
+    // beside the message, which stays unchanged until taken.
+    assign pick_closed = closes_line(slice_close[s][0], req_pick.source, line_of(req_pick.addr)) ||
+        closes_line(slice_close[s][1], req_pick.source, line_of(req_pick.addr));
+    assign held_closed = closes_line(
+        slice_close[s][0], slice_req_msg[s].source, line_of(slice_req_msg[s].addr)
+    ) || closes_line(
+        slice_close[s][1], slice_req_msg[s].source, line_of(slice_req_msg[s].addr)
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) slice_req_dup[s] <= 1'b0;
+      else if (req_load[s]) slice_req_dup[s] <= (req_cand != '0) && (pick_dup || pick_closed);
+      else if (held_closed) slice_req_dup[s] <= 1'b1;
     end
 
     always_ff @(posedge clk) begin
