@@ -142,8 +142,37 @@ Tracker allocation in stage A is the serialization point of the slice. Sixty
 trackers serve requests and DMA lines, and four are reserved for victims, set
 recalls and maintenance. A slice offers ``src_full`` for every source that
 holds its quota (``SRC_QUOTA``, 16 after reset), and the crossbar does not
-offer requests of that source. A second live request of one source to one
-line is found by the same lookup and answered with an error response.
+offer requests of that source, except those already marked as duplicates.
+
+Duplicate Requests
+------------------
+
+A request of an agent is a duplicate when its header is taken while a
+request of the same agent to the same line is live, up to the cycle in which
+the last beat of its final message (Data, Put-Ack or an error response other
+than ERR_DUPLICATE) is taken. The check follows that message rather than the
+request, in three parts that meet without a gap.
+
+* While the final message is still in the slice, stage A compares a new
+  request with every requester tracker and with eight registers that can
+  hold a final message after its tracker has retired: stage W and stage D2
+  (one response and one Put-Ack each) and the two entries of each of the
+  response and forward output queues. A fill response keeps its tracker
+  until the output takes it, so the tracker covers it.
+* In the cycle in which the slice output hands a final message to the egress
+  queue of its agent, every request of that agent and line that waits
+  upstream is marked: in the ingress header register, in the two ingress
+  queue entries and in the crossbar register of the slice. The mark is a
+  bit beside the message (``msg_dup``, ``req_dup``), so the message itself
+  stays unchanged while it waits. A marked request is issued in stage A as an
+  error response with ERR_DUPLICATE, without a tracker and past a full quota.
+* A header taken while the final message waits in the egress queue of the
+  agent (two entries per plane, the head included while its beats are
+  taken) is compared with those entries and marked.
+
+A header taken in the same cycle as the last beat of the final message
+still finds it in the egress queue, so it is a duplicate. The compares are
+between registers, or between a port and registers, and search no RAM.
 
 Chains
 ------

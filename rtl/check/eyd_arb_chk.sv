@@ -14,6 +14,8 @@ module eyd_arb_chk
   input op_t        a_op,
   input logic       req_valid,
   input logic       req_ready,
+  input logic       req_dup,
+  input logic       closed_dup,
   input logic       dma_valid,
   input logic       dma_ready,
   input logic       wake_valid,
@@ -66,6 +68,17 @@ module eyd_arb_chk
   a_dup_is_err :
   assert property (
     alloc_valid && alloc_ready && alloc_duplicate |-> a_valid && (a_op.kind == OPK_ERR_RSP));
+
+  // a request marked upstream, or meeting a closing message of its source
+  // in the slice, leaves as an error response and allocates nothing
+  a_marked_is_err :
+  assert property (
+    req_valid && req_ready && req_dup |->
+      a_valid && (a_op.kind == OPK_ERR_RSP) && !alloc_valid);
+  a_closed_no_alloc :
+  assert property (closed_dup |-> !alloc_valid);
+  a_closed_is_err :
+  assert property (closed_dup && req_ready |-> a_valid && (a_op.kind == OPK_ERR_RSP));
 
   // ==========================================================================
   // Source handshakes
@@ -131,6 +144,8 @@ bind eyd_arb eyd_arb_chk u_arb_chk (
   .a_op           (a_op),
   .req_valid      (req_valid),
   .req_ready      (req_ready),
+  .req_dup        (req_dup),
+  .closed_dup     (closed_dup),
   .dma_valid      (dma_valid),
   .dma_ready      (dma_ready),
   .wake_valid     (trk.wake_valid),

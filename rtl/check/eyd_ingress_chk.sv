@@ -17,6 +17,7 @@ module eyd_ingress_chk
     input logic                   msg_valid,
     input logic                   msg_ready,
     input msg_t                   msg,
+    input logic                   msg_dup,
     input logic                   dma_valid,
     input logic                   dma_ready,
     input logic       [ DmaW-1:0] dma,
@@ -63,6 +64,11 @@ module eyd_ingress_chk
                    msg_valid |-> msg.has_data == (msg.opcode inside {OP_PUTM, OP_DATA,
                                                                      OP_INV_SET_DATA}));
 
+  // a duplicate mark is never taken back while its request waits
+  a_dup_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_valid && !msg_ready && msg_dup |=> msg_dup);
+
   a_queue_level :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2);
 
@@ -79,6 +85,7 @@ bind eyd_ingress eyd_ingress_chk #(
     .msg_valid  (msg_valid),
     .msg_ready  (msg_ready),
     .msg        (msg),
+    .msg_dup    (msg_dup),
     .dma_valid  (dma_valid),
     .dma_ready  (dma_ready),
     .dma        (dma),

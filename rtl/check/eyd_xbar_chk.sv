@@ -16,6 +16,7 @@ module eyd_xbar_chk
     input logic      [  NumSlices-1:0] slice_req_valid,
     input logic      [  NumSlices-1:0] slice_req_ready,
     input msg_t                        slice_req_msg  [NumSlices],
+    input logic      [  NumSlices-1:0] slice_req_dup,
     input logic      [  NumSlices-1:0] slice_rsp_valid,
     input msg_t                        slice_rsp_msg  [NumSlices],
     input logic      [  NumSlices-1:0] slice_dma_valid,
@@ -47,6 +48,11 @@ module eyd_xbar_chk
                      slice_req_valid[s] && $stable(
         req_flat[s]
     ));
+    // the duplicate mark rides beside a waiting request and only rises
+    a_req_dup_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     slice_req_valid[s] && !slice_req_ready[s] && slice_req_dup[s] |=>
+                     slice_req_dup[s]);
     a_dma_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
                      slice_dma_valid[s] && !slice_dma_ready[s] |=>
@@ -82,6 +88,7 @@ bind eyd_xbar eyd_xbar_chk u_xbar_chk (
     .slice_req_valid(slice_req_valid),
     .slice_req_ready(slice_req_ready),
     .slice_req_msg  (slice_req_msg),
+    .slice_req_dup  (slice_req_dup),
     .slice_rsp_valid(slice_rsp_valid),
     .slice_rsp_msg  (slice_rsp_msg),
     .slice_dma_valid(slice_dma_valid),

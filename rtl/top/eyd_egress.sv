@@ -91,13 +91,13 @@ module eyd_egress
   // Message queue
   // ==========================================================================
 
-  logic                  head_valid;
-  logic                  head_pop;
-  out_msg_t              head;
-  logic     [CountW-1:0] count;
+  logic                      head_valid;
+  logic                      head_pop;
+  out_msg_t                  head;
+  logic     [    CountW-1:0] count;
 
-  logic     [QueueDepth-1:0]           slot_valid;
-  out_msg_t [QueueDepth-1:0]           slot_msg;
+  logic     [QueueDepth-1:0] slot_valid;
+  out_msg_t [QueueDepth-1:0] slot_msg;
 
   eyd_fifo_peek #(
       .Width(MsgW),

@@ -389,19 +389,19 @@ module eyd_ingress
     assign msg       = '0;
     assign msg_dup   = 1'b0;
   end else begin : g_agent
-    msg_t                                entry;
-    logic [       1:0]                   slot_valid;
-    logic [       1:0][      MsgW:0]     slot_data;
-    logic [       1:0][      MsgW:0]     slot_set;
+    msg_t                         entry;
+    logic [          1:0]         slot_valid;
+    logic [          1:0][MsgW:0] slot_data;
+    logic [          1:0][MsgW:0] slot_set;
     // verilator lint_off UNUSEDSIGNAL
     // only the address of a waiting entry is compared
-    msg_t                                slot_msg  [2];
+    msg_t                         slot_msg   [2];
     // verilator lint_on UNUSEDSIGNAL
-    logic [LineAddrW-1:0]                hdr_line;
-    logic                                held_hit;
-    logic                                taken_hit;
-    logic                                dup_now;
-    logic                                dup_q;
+    logic [LineAddrW-1:0]         hdr_line;
+    logic                         held_hit;
+    logic                         taken_hit;
+    logic                         dup_now;
+    logic                         dup_q;
 
     // ========================================================================
     // Duplicate marks
@@ -438,8 +438,8 @@ module eyd_ingress
 
     always_comb begin
       for (int i = 0; i < 2; i++) begin
-        slot_msg[i]       = msg_t'(slot_data[i][MsgW-1:0]);
-        slot_set[i]       = '0;
+        slot_msg[i] = msg_t'(slot_data[i][MsgW-1:0]);
+        slot_set[i] = '0;
         slot_set[i][MsgW] = (Plane == PLANE_REQ) && slot_valid[i] &&
             any_closes(close_taken, slot_msg[i].addr[AddrW-1:LineOffW]);
       end

@@ -126,8 +126,11 @@ module eyd_xbar
     // A closing message leaving the slice marks the request of its agent
     // and line that moves into the register or waits in it. The mark rides
     // beside the message, which stays unchanged until taken.
-    assign pick_closed = closes_line(slice_close[s][0], req_pick.source, line_of(req_pick.addr)) ||
-        closes_line(slice_close[s][1], req_pick.source, line_of(req_pick.addr));
+    assign pick_closed = closes_line(
+        slice_close[s][0], req_pick.source, line_of(req_pick.addr)
+    ) || closes_line(
+        slice_close[s][1], req_pick.source, line_of(req_pick.addr)
+    );
     assign held_closed = closes_line(
         slice_close[s][0], slice_req_msg[s].source, line_of(slice_req_msg[s].addr)
     ) || closes_line(
