@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_top_xbar.sv : crossbar routing, quota skip and fairness
+// tb_top_xbar.sv : crossbar routing, quota skip, fairness, duplicate marks
 // ============================================================================
 
 module tb_top_xbar;
@@ -51,6 +51,9 @@ module tb_top_xbar;
   logic      [  NumSlices-1:0]                 slice_dma_valid;
   logic      [  NumSlices-1:0]                 slice_dma_ready;
   dma_line_t                                   slice_dma_msg   [  NumSlices];
+  logic      [  NumAgents-1:0]                 req_dup_in;
+  logic      [  NumSlices-1:0]                 slice_req_dup;
+  close_t    [  NumSlices-1:0][           1:0] slice_close;
 
   eyd_xbar u_dut (
       .clk            (clk),
@@ -58,7 +61,7 @@ module tb_top_xbar;
       .req_valid      (req_valid),
       .req_ready      (req_ready),
       .req_msg        (req_msg),
-      .req_dup        ('0),
+      .req_dup        (req_dup_in),
       .rsp_valid      (rsp_valid),
       .rsp_ready      (rsp_ready),
       .rsp_msg        (rsp_msg),
@@ -68,8 +71,8 @@ module tb_top_xbar;
       .slice_req_valid(slice_req_valid),
       .slice_req_ready(slice_req_ready),
       .slice_req_msg  (slice_req_msg),
-      .slice_req_dup  (),
-      .slice_close    ('0),
+      .slice_req_dup  (slice_req_dup),
+      .slice_close    (slice_close),
       .slice_src_full (slice_src_full),
       .slice_rsp_valid(slice_rsp_valid),
       .slice_rsp_msg  (slice_rsp_msg),
@@ -129,6 +132,9 @@ module tb_top_xbar;
   int quota = 2;
   int ready_pct = 70;
   int offer_pct = 80;
+  // marked requests offered, and closing messages leaving each slice output
+  int dup_pct = 0;
+  int close_pct = 0;
 
   // ==========================================================================
   // Agent and port drivers: valid and message held until taken
@@ -152,9 +158,11 @@ module tb_top_xbar;
         req_taken[i]    = 1'b0;
         rsp_taken_by[i] = 1'b0;
         if (!req_valid[i] && req_sent[i] < req_quota[i] && $urandom_range(99) < offer_pct) begin
-          req_valid[i] = 1'b1;
-          req_msg[i]   = random_msg(i, addr_in_slice(hot < 0 ? $urandom_range(3) : hot));
+          req_valid[i]  = 1'b1;
+          req_msg[i]    = random_msg(i, addr_in_slice(hot < 0 ? $urandom_range(3) : hot));
+          req_dup_in[i] = ($urandom_range(99) < dup_pct);
         end
+        if (!req_valid[i]) req_dup_in[i] = 1'b0;
         if (!rsp_valid[i] && rsp_sent[i] < rsp_quota[i] && $urandom_range(99) < offer_pct) begin
           rsp_valid[i] = 1'b1;
           rsp_msg[i]   = random_msg(i, 40'({$urandom, $urandom}));
@@ -186,11 +194,40 @@ module tb_top_xbar;
     end
   end
 
+  // Closing messages name an agent and usually the line of one of its
+  // requests, waiting at the input or in the crossbar register.
+  msg_t exp_req[NumAgents][NumSlices][$];
+  bit   exp_req_dup[NumAgents][NumSlices][$];
+
+  always @(negedge clk) begin
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        int a;
+        a                       = $urandom_range(NumAgents - 1);
+        slice_close[s][k].valid = rst_n && ($urandom_range(99) < close_pct);
+        slice_close[s][k].agent = AgentW'(a);
+        slice_close[s][k].line  = 34'({$urandom, $urandom});
+        if (exp_req[a][s].size() > 0 && $urandom_range(1) == 0)
+          slice_close[s][k].line = exp_req[a][s][0].addr[39:6];
+        else if (req_valid[a] && ref_slice(req_msg[a].addr) == 2'(s) && $urandom_range(3) != 0)
+          slice_close[s][k].line = req_msg[a].addr[39:6];
+      end
+    end
+  end
+
+  function automatic bit closed_now(input int s, input int a, input logic [33:0] line);
+    for (int k = 0; k < 2; k++) begin
+      if (slice_close[s][k].valid && int'(slice_close[s][k].agent) == a &&
+          slice_close[s][k].line == line)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
 
-  msg_t      exp_req              [  NumAgents] [NumSlices] [$];
   dma_line_t exp_dma              [NumDmaPorts] [NumSlices] [$];
   msg_t      exp_rsp              [  NumSlices] [        $];
   int        req_bypass           [  NumAgents];
@@ -201,6 +238,9 @@ module tb_top_xbar;
   int        worst_dma_bypass = 0;
   int        full_blocks = 0;
   int        quota_takes = 0;
+  int        dup_marked = 0;
+  int        dup_closed = 0;
+  int        dup_at_quota = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -252,12 +292,21 @@ module tb_top_xbar;
           end else begin
             if (slice_req_msg[s] != exp_req[src][s][0])
               fail($sformatf("slice %0d: request from agent %0d out of order or altered", s, src));
+            if (slice_req_dup[s] != exp_req_dup[src][s][0])
+              fail($sformatf("slice %0d: request from agent %0d with duplicate mark %0d, expected %0d",
+                             s, src, slice_req_dup[s], exp_req_dup[src][s][0]));
             void'(exp_req[src][s].pop_front());
+            void'(exp_req_dup[src][s].pop_front());
           end
-          if (src < NumSources && held[s][src] >= quota)
-            fail($sformatf("slice %0d: agent %0d offered at its quota", s, src));
-          if (src < NumSources && held[s][src] == quota - 1) quota_takes++;
-          if (src < NumSources) held[s][src]++;
+          // a marked duplicate takes no tracker and may pass a full quota
+          if (slice_req_dup[s]) begin
+            if (src < NumSources && held[s][src] >= quota) dup_at_quota++;
+          end else begin
+            if (src < NumSources && held[s][src] >= quota)
+              fail($sformatf("slice %0d: agent %0d offered at its quota", s, src));
+            if (src < NumSources && held[s][src] == quota - 1) quota_takes++;
+            if (src < NumSources) held[s][src]++;
+          end
         end
       end
 
@@ -283,6 +332,21 @@ module tb_top_xbar;
         if (req_valid[i] && req_ready[i]) begin
           req_granted[ref_slice(req_msg[i].addr)] = 1'b1;
           exp_req[i][ref_slice(req_msg[i].addr)].push_back(req_msg[i]);
+          exp_req_dup[i][ref_slice(req_msg[i].addr)].push_back(req_dup_in[i]);
+          if (req_dup_in[i]) dup_marked++;
+        end
+      end
+
+      // a closing message marks every request of its agent and line that
+      // enters or waits in the register in that cycle
+      for (int s = 0; s < NumSlices; s++) begin
+        for (int a = 0; a < NumAgents; a++) begin
+          foreach (exp_req[a][s][j]) begin
+            if (!exp_req_dup[a][s][j] && closed_now(s, a, exp_req[a][s][j].addr[39:6])) begin
+              exp_req_dup[a][s][j] = 1'b1;
+              dup_closed++;
+            end
+          end
         end
       end
       for (int i = 0; i < NumAgents; i++) begin
@@ -421,6 +485,7 @@ module tb_top_xbar;
     slice_req_ready = '0;
     slice_dma_ready = '0;
     slice_src_full  = '0;
+    req_dup_in      = '0;
     for (int i = 0; i < NumAgents; i++) begin
       req_msg[i] = '0;
       rsp_msg[i] = '0;
@@ -452,6 +517,10 @@ module tb_top_xbar;
     run_phase("one slice, no quota", 2, 1000, 100, PerPhase);
     run_phase("one slice, quota 1", 1, 1, 50, PerPhase);
     run_phase("one slice, slow", 3, 1000, 20, PerPhase);
+    dup_pct   = 10;
+    close_pct = 20;
+    run_phase("spread, quota 1, duplicates", -1, 1, 50, PerPhase);
+    run_phase("one slice, quota 1, duplicates", 0, 1, 30, PerPhase);
 
     $display("worst bypass: requests %0d, responses %0d, DMA %0d", worst_req_bypass,
              worst_rsp_bypass, worst_dma_bypass);
@@ -469,6 +538,9 @@ module tb_top_xbar;
     if (worst_req_bypass < NumAgents - 1) fail("requests never contended across all agents");
     if (worst_rsp_bypass < NumAgents - 1) fail("responses never contended across all agents");
     if (full_blocks == 0 || quota_takes == 0) fail("quota never reached");
+    $display("duplicates marked at the input %0d, by a closing message %0d, passing a full quota %0d",
+             dup_marked, dup_closed, dup_at_quota);
+    if (dup_marked == 0 || dup_closed == 0 || dup_at_quota == 0) fail("duplicate marks never tested");
 
     if (errors == 0) $display("TEST PASSED top_xbar");
     else $display("TEST FAILED top_xbar: %0d mismatches", errors);
