@@ -227,6 +227,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 195b9a7) | no negative slack | WNS -67.4 ps, 64 failing ends, 359,826 std cells, 44,993.5 um2, 89 macros | `make synth-256` |
 | Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit 195b9a7) | no negative slack | WNS -5,219.9 ps, 5,375 failing ends, 406,263 std cells, 49,126.9 um2, 509 macros | `make synth-2048` |
 | Layout of the data array at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: setup WNS -796.9 ps, hold WNS -855.1 ps, not routed | `make pnr-data_array` |
+| Layout of the AXI master with fill output at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: no setup violation, hold WNS -132.1 ps after repair, not routed | `make pnr-axi_master` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
 | Whole-cache flush of an idle block, four slices at once, command write to DONE | none stated | 5,712 cycles | `make test TEST=maint_all_cycles` |
@@ -268,16 +269,20 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`).
   Coverage and formal in CI are not built.
 - `make pnr` does not pass. It lays out the Sets=256 slice unit by unit
-  (`syn/README.rst` section 8). The data array (`make pnr-data_array`,
-  commit 66abd87) stops in the flow's cts step. Its clock reaches the 30
-  RAM macros about 936 ps after the `clk` port, so paths from the inputs
-  (50 ps minimum delay) miss hold and paths to the outputs miss setup. The
-  cts repair left a setup WNS of -796.9 ps at 467 ends, inserted 6,013
-  hold buffers for 1,538 ends, left a hold WNS of -855.1 ps and stopped at
-  its maximum buffer count, so the block was not routed. The tracker file (84,730 cells of its own) and the
-  writeback buffer (41,405) are over the 40,000 cells of one layout and
-  need reduced sizes, which are not built. The other units were not laid
-  out.
+  (`syn/README.rst` section 8), and both units run so far stop in the
+  flow's cts step, so neither was routed. The port budgets take the clock
+  at the `clk` port with no latency, so every input path to a register
+  (50 ps minimum delay) misses hold by about the block's clock insertion
+  delay, and hold repair reaches its maximum buffer count. The data array
+  (`make pnr-data_array`, commit 66abd87, clock at the RAM macros about
+  936 ps after the port) also misses setup at its outputs: WNS -796.9 ps
+  at 467 ends, hold WNS -855.1 ps after 6,013 hold buffers. The AXI master
+  with fill output (`make pnr-axi_master`, commit 66abd87) has no setup
+  violation and a hold WNS of -132.1 ps after 6,940 hold buffers (1,850
+  ends, -282.7 ps before repair). The tracker file (84,730 cells of its
+  own) and the writeback buffer (41,405) are over the 40,000 cells of one
+  layout and need reduced sizes, which are not built. The other units were
+  not laid out.
 - A 2-core run of `make test` was not measured. At 3,428 CPU-seconds
   (`bash .ci/run` on 8 cores, 498 s wall) it is expected near 30 minutes,
   inside the 120-minute limit. A mutant that runs into its 1,500 s
