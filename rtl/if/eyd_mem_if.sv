@@ -20,6 +20,7 @@ interface eyd_mem_if
   rsp_t                 rd_rsp;
   dma_line_rsp_t        rd_dma_rsp;
   logic                 rd_needs_op;
+  logic                 rd_dma_full;
 
   // fill buffer read in P by a fill op, data in W
   logic                 fb_rd_valid;
@@ -38,7 +39,7 @@ interface eyd_mem_if
 
   modport axi (
     input  rd_valid, rd_trk, rd_line, rd_set, rd_way, rd_to_dma, rd_rsp, rd_dma_rsp,
-    input  rd_needs_op,
+    input  rd_needs_op, rd_dma_full,
     output rd_avail,
     input  fb_rd_valid, fb_rd_trk,
     output fb_rd_data, fb_rd_poison,
@@ -56,7 +57,7 @@ interface eyd_mem_if
   // stage P and stage W/D2 each drive only their own half of the pipe side
   modport pipe_p (
     output rd_valid, rd_trk, rd_line, rd_set, rd_way, rd_to_dma, rd_rsp, rd_dma_rsp,
-    output rd_needs_op,
+    output rd_needs_op, rd_dma_full,
     input  rd_avail,
     output fb_rd_valid, fb_rd_trk
   );

@@ -83,6 +83,7 @@ module eyd_axi_master
     logic [DmaSlotW-1:0]  dma_slot;
     logic                 dma_poison;
     logic                 dma_error;
+    logic                 dma_full;
     logic [LineAddrW-1:0] line;
   } meta_t;
 
@@ -193,6 +194,7 @@ module eyd_axi_master
     meta_in.dma_slot   = mem.rd_dma_rsp.slot;
     meta_in.dma_poison = mem.rd_dma_rsp.poison;
     meta_in.dma_error  = mem.rd_dma_rsp.error;
+    meta_in.dma_full   = mem.rd_dma_full;
     meta_in.line       = mem.rd_line;
   end
 
@@ -629,6 +631,7 @@ module eyd_axi_master
     op_in.line = meta_out.line;
     op_in.has_data = 1'b1;
     op_in.dma_write = meta_out.to_dma && meta_out.dma_write;
+    op_in.dma_full_mask = meta_out.to_dma && meta_out.dma_full;
     op_in.dma_port = meta_out.dma_port;
     op_in.dma_slot = meta_out.dma_slot;
     op_in.way = meta_out.way;

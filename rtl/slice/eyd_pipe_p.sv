@@ -363,6 +363,7 @@ module eyd_pipe_p
   assign mem.rd_way      = line_way;
   assign mem.rd_to_dma   = is_dma;
   assign mem.rd_needs_op = pout.fill_merge;
+  assign mem.rd_dma_full = p_op.dma_write && p_op.dma_full_mask;
 
   always_comb begin
     mem.rd_rsp            = '0;

@@ -213,6 +213,8 @@ module eyd_proto_cpl
             next.poison = 1'b1;
             next.dirty  = entry.dirty || op.rsp.data_dirty;
           end
+          // a full-mask DMA write replaces every byte of the poisoned fill
+          if (is_dma && op.dma_write && op.dma_full_mask) next.poison = 1'b0;
           if (is_dma && op.dma_write) begin
             next.dirty = 1'b1;
             out = with_array_write(out, DSRC_FMRG);

@@ -51,6 +51,7 @@ module eyd_mem_dut
     input  rsp_t                          mem_rd_rsp,
     input  dma_line_rsp_t                 mem_rd_dma_rsp,
     input  logic                          mem_rd_needs_op,
+    input  logic                          mem_rd_dma_full,
     input  logic                          fb_rd_valid,
     input  logic          [     TrkW-1:0] fb_rd_trk,
     output logic          [    LineW-1:0] fb_rd_data,
@@ -216,6 +217,7 @@ module eyd_mem_dut
   assign mem_if.rd_rsp        = mem_rd_rsp;
   assign mem_if.rd_dma_rsp    = mem_rd_dma_rsp;
   assign mem_if.rd_needs_op   = mem_rd_needs_op;
+  assign mem_if.rd_dma_full   = mem_rd_dma_full;
   assign mem_if.fb_rd_valid   = fb_rd_valid;
   assign mem_if.fb_rd_trk     = fb_rd_trk;
   assign fb_rd_data           = mem_if.fb_rd_data;

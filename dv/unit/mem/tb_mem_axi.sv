@@ -56,6 +56,7 @@ module tb_mem_axi;
   rsp_t                          mem_rd_rsp;
   dma_line_rsp_t                 mem_rd_dma_rsp;
   logic                          mem_rd_needs_op;
+  logic                          mem_rd_dma_full;
   logic                          fb_rd_valid;
   logic          [     TrkW-1:0] fb_rd_trk;
   logic          [    LineW-1:0] fb_rd_data;
@@ -358,6 +359,7 @@ module tb_mem_axi;
     mem_rd_way            = trk[t].way;
     mem_rd_to_dma         = (kind != K_AGENT);
     mem_rd_needs_op       = (kind == K_DMA_WRITE_PART);
+    mem_rd_dma_full       = (kind == K_DMA_WRITE_FULL);
     mem_rd_rsp            = '0;
     mem_rd_rsp.opcode     = OP_DATA_RSP;
     mem_rd_rsp.dest       = trk[t].dest;
@@ -622,6 +624,8 @@ module tb_mem_axi;
           if (!o.has_data || !o.rsp.data_valid)
             fail($sformatf("op for trk %0d does not carry its fill data", t));
           if (o.rsp.requester_fenced) n_fenced_ops++;
+          if (o.dma_full_mask != (trk[t].kind == K_DMA_WRITE_FULL))
+            fail($sformatf("trk %0d op dma_full_mask %0d", t, o.dma_full_mask));
           if (o.rsp.data_dirty) n_dirty_ops++;
           if (o.rsp.requester_fenced != exp_fenced(t))
             fail($sformatf(
@@ -1247,6 +1251,7 @@ module tb_mem_axi;
     mem_rd_rsp      = '0;
     mem_rd_dma_rsp  = '0;
     mem_rd_needs_op = 1'b0;
+    mem_rd_dma_full = 1'b0;
     foreach (trk[t]) trk[t].busy = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;

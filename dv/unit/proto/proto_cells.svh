@@ -662,6 +662,16 @@ task automatic run_table();
   o.trk_action = TRK_RETIRE;
   check("fill_err_dma_write", in, o);
 
+  in = base_in(OPK_FILL_ERR, OP_DATA_RSP, DmaSrc);
+  in.op.dma_write     = 1'b1;
+  in.op.dma_full_mask = 1'b1;
+  in.hit              = 1'b1;
+  in.entry            = ent(DIR_V, '0, '0, 1'b1, 1'b0);
+  o = e_awrite(blank(), DSRC_FMRG);
+  o = e_dma(o, 1'b0, DSRC_NONE);
+  o.trk_action = TRK_RETIRE;
+  check("fill_err_dma_write_full", in, o);
+
   in = base_in(OPK_FILL_ERR, OP_DATA_RSP, SourceW'(Req));
   in.op.rsp.data_dirty = 1'b1;
   in.hit   = 1'b1;
