@@ -186,6 +186,7 @@ static uint16_t  g_fence_open;  /* fences not yet known to be in force in every 
 static uint16_t  g_rogue;
 static int       g_ack_any_tid;  /* triage only: Put-Ack matched by line, not by tag */
 static long      g_rogue_dropped;
+static long      g_duplicates;  /* requests answered with ERR_DUPLICATE */
 static char      g_err[4096];
 static long      g_requests;
 static long      g_checks;
@@ -216,6 +217,20 @@ static uint8_t   g_set_loss[EYD_NUM_SLICES][MAX_SETS];
 static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
 static uint8_t   g_req_valid[EYD_NUM_AGENTS][256];
 static uint8_t   g_req_open[EYD_NUM_AGENTS][256];  /* no Data or error response seen yet */
+
+/* Live requests, by agent and tag: from the cycle of the header handshake up
+ * to and including the cycle of the last beat of the Data response, Put-Ack
+ * or error response. A duplicate is never live. This is seen at the ports, so
+ * it is kept once and not per hypothesis. The testbench hands the inputs of a
+ * cycle to the model ahead of its outputs, so a header taken in the cycle of
+ * that last beat finds the request still live. */
+static uint8_t   g_live[EYD_NUM_AGENTS][256];
+static uint64_t  g_live_line[EYD_NUM_AGENTS][256];
+
+/* liveness of the line named by the header of the message in progress */
+static uint8_t   g_head_seen[EYD_NUM_AGENTS];
+static uint64_t  g_head_line[EYD_NUM_AGENTS];
+static uint8_t   g_head_dup[EYD_NUM_AGENTS];
 
 static const char *state_name[] = {"I", "V", "S", "E", "M"};
 
@@ -483,6 +498,8 @@ static int input_free(const hyp_t *h, const txn_t *t);
  * that leaves only fenced sharers, which keeps the line in S when ordered
  * ahead of the fence. */
 static int variants(const hyp_t *h, const txn_t *t) {
+  /* a full-mask DMA write miss reads memory, and discards the data, when its victim is written back */
+  if (t->kind == K_DMA_WR && t->full && h->state == EYD_DIR_I) return 2;
   /* a Put that leaves only sharers being fenced may have been ordered ahead of their fence */
   if ((t->kind == K_PUTS || t->kind == K_PUTM) && h->state == EYD_DIR_S && (h->gone & t->around) &&
       !(h->sharers & ~(1u << t->src)))
@@ -589,7 +606,7 @@ static int start(hyp_t *h, line_t *l, const txn_t *t, int variant) {
   case K_DMA_RD:
   case K_DMA_WR:
     if (s == EYD_DIR_I) {
-      if (t->kind == K_DMA_WR && t->full) return finish(h, l);
+      if (t->kind == K_DMA_WR && t->full && !variant) return finish(h, l);
       a->on = 1;
       a->need_fill = 1;
       return pool_add(h, X_AR, 0, 0, 0, 0, 0, NULL, t->id);
@@ -1001,38 +1018,40 @@ static int add_pending(line_t *l, const txn_t *t) {
   return 0;
 }
 
-/* a second live request of one agent to one line is answered with an error */
-static int add_agent_request(line_t *l, const txn_t *t) {
-  hset_t out = {NULL, NULL, 0, 0};
+/* A second live request of one agent to one line is answered with an
+ * error and leaves the line alone; any other request joins the line. */
+static int add_agent_request(line_t *l, const txn_t *t, int duplicate) {
   if (l->ignored) return 0;
   for (int i = 0; i < l->nhyp; i++) {
-    hyp_t h = l->hyp[i];
-    int live = 0;
-    for (int j = 0; j < h.npend; j++)
-      if (h.pend[j].src == t->src) live = 1;
-    if (h.act.on && h.act.t.src == t->src && h.act.t.kind != K_EVICT && h.act.t.src != MAINT_SRC)
-      live = 1;
-    int answered = 0;
-    for (int j = 0; j < h.npool; j++)
-      if ((h.pool[j].kind == X_DATA_RSP || h.pool[j].kind == X_PUT_ACK) && h.pool[j].dest == t->src)
-        answered = 1;
-    if (live || answered) {
-      hyp_t e = h;
-      if (pool_add(&e, X_ERR_RSP, t->src, t->tid, 0, 0, 0, NULL, t->id)) hset_add(&out, &e);
+    hyp_t *h = &l->hyp[i];
+    if (duplicate) {
+      if (!pool_add(h, X_ERR_RSP, t->src, t->tid, 0, 0, 0, NULL, t->id))
+        return fail("model limit: expected message pool full");
+      continue;
     }
-    if (!live) {
-      if (h.npend >= MAX_PEND) {
-        hset_free(&out);
-        return fail("model limit: more than %d requests queued on one line", MAX_PEND);
-      }
-      h.pend[h.npend++] = *t;
-      hset_add(&out, &h);
-    }
+    if (h->npend >= MAX_PEND) return fail("model limit: more than %d requests queued on one line",
+                                          MAX_PEND);
+    h->pend[h->npend++] = *t;
   }
-  free(l->hyp);
-  free(out.key);
-  l->hyp = out.v;
-  l->nhyp = out.n;
+  return 0;
+}
+
+/* a Put-Ack ends its Put, found by tag or, in triage, by line */
+static void put_ack_taken(int agent, int tid, uint64_t ln) {
+  if (!g_ack_any_tid) {
+    g_live[agent][tid] = 0;
+    return;
+  }
+  for (int t = 0; t < 256; t++)
+    if (g_live[agent][t] && g_live_line[agent][t] == ln) {
+      g_live[agent][t] = 0;
+      return;
+    }
+}
+
+static int live_on_line(int agent, uint64_t ln) {
+  for (int t = 0; t < 256; t++)
+    if (g_live[agent][t] && g_live_line[agent][t] == ln) return 1;
   return 0;
 }
 
@@ -1146,6 +1165,12 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
     return 0;
   }
 
+  /* a request is a duplicate when its line had a live request at its header */
+  int duplicate = g_head_seen[port] && g_head_line[port] == addr >> 6
+                    ? g_head_dup[port]
+                    : live_on_line(port, addr >> 6);
+  g_head_seen[port] = 0;
+
   if (opcode != EYD_OP_GETS && opcode != EYD_OP_GETM && opcode != EYD_OP_PUTS &&
       opcode != EYD_OP_PUTM)
     return 0;
@@ -1170,15 +1195,22 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
   if (t.kind == K_PUTM && line) line_bytes(line, t.data);
 
   line_t *l = find_line(addr >> 6, 1);
+  if (g_live[port][tid])
+    return fail("agent %d reused tag 0x%02x while its request to line 0x%010llx is live", port,
+                tid, (unsigned long long)(g_live_line[port][tid] << 6));
   g_req_line[port][tid] = addr >> 6;
   g_req_valid[port][tid] = 1;
   g_req_open[port][tid] = 1;
+  /* a duplicate is never live itself */
+  g_live[port][tid] = (uint8_t)!duplicate;
+  g_live_line[port][tid] = addr >> 6;
+  if (duplicate && !fenced) g_duplicates++;
   if (fenced) {
     if (!l->ignored)
       for (int i = 0; i < l->nhyp; i++) pool_add(&l->hyp[i], X_ERR_RSP, port, tid, 0, 0, 0, NULL, t.id);
     return 0;
   }
-  return add_agent_request(l, &t);
+  return add_agent_request(l, &t, duplicate);
 }
 
 int eyd_ref_dma_beat(int port, const uint32_t *beat) {
@@ -1378,7 +1410,10 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
 
   case EYD_PLANE_FWD_OUT:
     /* a fenced agent's forward queue may still drain what it held */
-    if ((g_fence >> port) & 1) return 0;
+    if ((g_fence >> port) & 1) {
+      if (opcode == EYD_OP_PUT_ACK) put_ack_taken(port, o.tid, ln);
+      return 0;
+    }
     if (opcode == EYD_OP_INV_SET)
       return inv_set_out(port, o.tid, (int)bits(hdr, 88, 2), (int)bits(hdr, 90, 11));
     switch (opcode) {
@@ -1418,6 +1453,7 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
       if (r) return r;
     }
     g_req_open[port][o.tid] = 0;
+    g_live[port][o.tid] = 0;
     return 0;
 
   case EYD_PLANE_DMA_RSP:
@@ -1456,7 +1492,9 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
   default:
     return fail("unknown plane %d", plane);
   }
-  return observe(find_line(ln, 1), &o);
+  int r = observe(find_line(ln, 1), &o);
+  if (!r && o.kind == X_PUT_ACK) put_ack_taken(port, (int)bits(hdr, 16, 8), ln);
+  return r;
 }
 
 /* ==========================================================================
@@ -1543,10 +1581,13 @@ void eyd_ref_init(int sets) {
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
   memset(g_req_open, 0, sizeof g_req_open);
+  memset(g_live, 0, sizeof g_live);
+  memset(g_head_seen, 0, sizeof g_head_seen);
   g_fence = 0;
   g_fence_open = 0;
   g_rogue = 0;
   g_rogue_dropped = 0;
+  g_duplicates = 0;
   g_sets = sets;
   memset(g_recall, 0, sizeof g_recall);
   memset(g_set_loss, 0, sizeof g_set_loss);
@@ -1578,6 +1619,8 @@ void eyd_ref_reset(void) {
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
   memset(g_req_open, 0, sizeof g_req_open);
+  memset(g_live, 0, sizeof g_live);
+  memset(g_head_seen, 0, sizeof g_head_seen);
   memset(g_recall, 0, sizeof g_recall);
   memset(g_set_loss, 0, sizeof g_set_loss);
   g_fence = 0;
@@ -1665,8 +1708,17 @@ int eyd_ref_config(int item, int index, uint64_t value) {
     g_fence = next;
     g_fence_open = (uint16_t)((g_fence_open | added) & next);
     if (released) apply_release(released);
+    /* a released agent was reset, and its egress may have dropped answers */
+    for (int a = 0; a < EYD_NUM_AGENTS; a++)
+      if ((released >> a) & 1) memset(g_live[a], 0, sizeof g_live[a]);
     return added ? apply_fence(added) : 0;
   }
+  case EYD_CFG_REQ_HEADER:
+    if (index < 0 || index >= EYD_NUM_AGENTS) return fail("request port %d out of range", index);
+    g_head_seen[index] = 1;
+    g_head_line[index] = value >> 6;
+    g_head_dup[index] = (uint8_t)live_on_line(index, value >> 6);
+    return 0;
   case EYD_CFG_FENCE_SETTLED:
     g_fence_open &= (uint16_t)~value;
     return 0;
@@ -1914,6 +1966,10 @@ int eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, int shar
 
 long eyd_ref_rogue_dropped(void) {
   return g_rogue_dropped;
+}
+
+long eyd_ref_duplicates(void) {
+  return g_duplicates;
 }
 
 int eyd_ref_hypotheses(uint64_t addr) {

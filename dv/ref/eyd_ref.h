@@ -45,7 +45,8 @@ enum eyd_cfg_item {
   EYD_CFG_POISON        = 4,  /* value: line address whose data was made uncorrectable */
   EYD_CFG_TAG_LOST      = 5,  /* value: line address whose directory entry was made unreadable */
   EYD_CFG_LOSS_CLEAR    = 6,  /* index: slice or -1, value: set or -1 */
-  EYD_CFG_FENCE_SETTLED = 7   /* value: agents whose fence is in force in every slice */
+  EYD_CFG_FENCE_SETTLED = 7,  /* value: agents whose fence is in force in every slice */
+  EYD_CFG_REQ_HEADER    = 8   /* index: agent, value: address of a request header just taken */
 };
 
 /* opcodes, as in eyd_pkg */
@@ -103,6 +104,7 @@ int         eyd_ref_dir_check(uint64_t addr, int present, int state, int owner, 
                               int dirty, int poison);
 int         eyd_ref_hypotheses(uint64_t addr);
 long        eyd_ref_rogue_dropped(void);
+long        eyd_ref_duplicates(void);
 const char *eyd_ref_error(void);
 void        eyd_ref_stats(long *requests, long *checks, long *max_hyps, long *dropped);
 

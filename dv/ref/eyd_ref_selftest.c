@@ -290,6 +290,37 @@ static void case_dma(void) {
   expect(eyd_ref_final(), 1, "final");
 }
 
+/* a full-mask DMA write miss may read memory for its victim and drop the data */
+static void case_dma_full_write_miss(void) {
+  uint64_t x = 0x300200;
+  begin("dma_full_write_miss_read");
+  msg_t m = hdr(EYD_OP_DMA_WRITE, 12, 0x22, x);
+  put_bits(m.hdr, 72, 13, 64);
+  expect(eyd_ref_request(12, m.hdr, NULL), 1, "DMA write header");
+  uint32_t beat[8];
+  for (int k = 0; k < 8; k++) beat[k] = 0xc0c0c0c0u + (uint32_t)k;
+  expect(eyd_ref_dma_beat(0, beat), 1, "DMA write beat 0");
+  expect(eyd_ref_dma_beat(0, beat), 1, "DMA write beat 1");
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR of the full write");
+  expect(mem(EYD_MEM_R, x, 1, 0x55), 1, "poisoned read data, discarded");
+  msg_t ack = hdr(EYD_OP_DMA_WACK, 0, 0x22, x);
+  expect(eyd_ref_response(EYD_PLANE_DMA_RSP, 0, ack.hdr, NULL), 1, "write ack");
+  req(3, EYD_OP_GETS, 1, x, 0);
+  msg_t d = hdr(EYD_OP_DATA_RSP, 0, 1, x);
+  put_bits(d.hdr, 29, 2, 2);
+  for (int k = 0; k < 16; k++) d.line[k] = beat[k & 7];
+  expect(eyd_ref_response(EYD_PLANE_RSP_OUT, 3, d.hdr, d.line), 1, "DMA bytes, not poisoned");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("dma_full_write_miss_no_read");
+  expect(eyd_ref_request(12, m.hdr, NULL), 1, "DMA write header");
+  expect(eyd_ref_dma_beat(0, beat), 1, "DMA write beat 0");
+  expect(eyd_ref_dma_beat(0, beat), 1, "DMA write beat 1");
+  expect(eyd_ref_response(EYD_PLANE_DMA_RSP, 0, ack.hdr, NULL), 1, "write ack without a read");
+  expect(mem(EYD_MEM_AR, x, 0, 0), 0, "AR after the write completed");
+  expect(eyd_ref_final(), 1, "final");
+}
+
 static void case_duplicate(void) {
   uint64_t x = 0x400140;
   begin("duplicate_request");
@@ -299,6 +330,80 @@ static void case_duplicate(void) {
   expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
   expect(mem(EYD_MEM_R, x, 0, 0x33), 1, "fill");
   expect(data_rsp(6, 1, x, 2, 0, 0x33), 1, "Data E");
+  expect(eyd_ref_final(), 1, "final");
+
+  /* the first is live until its Data is taken, even after the home sent it */
+  begin("duplicate_while_data_waits");
+  req(6, EYD_OP_GETS, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x33), 1, "fill");
+  req(6, EYD_OP_GETS, 2, x, 0);
+  expect(data_rsp(6, 2, x, 1, 0, 0x33), 0, "Data to the second request");
+  expect(err_rsp(6, 2, x), 1, "error response to the second request");
+  expect(data_rsp(6, 1, x, 2, 0, 0x33), 1, "Data E");
+  req(6, EYD_OP_PUTS, 3, x, 0);
+  expect(fwd(6, EYD_OP_PUT_ACK, x, 3), 1, "Put-Ack");
+  req(6, EYD_OP_GETS, 4, x, 0);
+  expect(err_rsp(6, 4, x), 0, "error response after the Put-Ack was taken");
+  expect(data_rsp(6, 4, x, 2, 0, 0x33), 1, "Data E from V");
+  expect(eyd_ref_final(), 1, "final");
+
+  /* liveness is decided at the header handshake of the second request */
+  begin("duplicate_at_header");
+  req(6, EYD_OP_GETS, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x33), 1, "fill");
+  expect(eyd_ref_config(EYD_CFG_REQ_HEADER, 6, x), 1, "header of the second request");
+  expect(data_rsp(6, 1, x, 2, 0, 0x33), 1, "Data E taken before the last beat");
+  msg_t put = hdr(EYD_OP_PUTM, 6, 2, x);
+  fill(&put, 0x44);
+  expect(eyd_ref_request(6, put.hdr, put.line), 1, "PutM whose header met the live GetS");
+  expect(fwd(6, EYD_OP_PUT_ACK, x, 2), 0, "Put-Ack to the duplicate");
+  expect(err_rsp(6, 2, x), 1, "error response to the duplicate PutM");
+  expect(eyd_ref_final(), 1, "final");
+
+  /* a Put is live until its Put-Ack is taken */
+  begin("duplicate_putm");
+  req(2, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x10), 1, "fill");
+  expect(data_rsp(2, 1, x, 3, 0, 0x10), 1, "Data M");
+  req(2, EYD_OP_PUTM, 2, x, 0x20);
+  req(2, EYD_OP_PUTM, 3, x, 0x30);
+  expect(fwd(2, EYD_OP_PUT_ACK, x, 3), 0, "Put-Ack to the duplicate");
+  expect(err_rsp(2, 3, x), 1, "error response to the duplicate PutM");
+  expect(fwd(2, EYD_OP_PUT_ACK, x, 2), 1, "Put-Ack");
+  req(2, EYD_OP_GETS, 4, x, 0);
+  expect(data_rsp(2, 4, x, 2, 0, 0x30), 0, "data of the duplicate PutM");
+  expect(data_rsp(2, 4, x, 2, 0, 0x20), 1, "data of the first PutM");
+  expect(eyd_ref_final(), 1, "final");
+
+  /* a duplicate is never live, so its pending error response binds nothing */
+  begin("request_after_duplicate");
+  req(6, EYD_OP_GETS, 1, x, 0);
+  req(6, EYD_OP_GETS, 2, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x33), 1, "fill");
+  expect(data_rsp(6, 1, x, 2, 0, 0x33), 1, "Data E");
+  req(6, EYD_OP_PUTS, 3, x, 0);
+  expect(err_rsp(6, 3, x), 0, "error response to a PutS behind a duplicate");
+  expect(fwd(6, EYD_OP_PUT_ACK, x, 3), 1, "Put-Ack");
+  expect(err_rsp(6, 2, x), 1, "error response to the duplicate");
+  expect(eyd_ref_final(), 1, "final");
+
+  /* an error response other than ERR_DUPLICATE keeps its request live */
+  begin("duplicate_while_error_waits");
+  req(6, EYD_OP_GETS, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x33), 1, "fill");
+  expect(data_rsp(6, 1, x, 2, 0, 0x33), 1, "Data E");
+  req(6, EYD_OP_GETS, 2, x, 0);
+  req(6, EYD_OP_PUTS, 3, x, 0);
+  expect(fwd(6, EYD_OP_PUT_ACK, x, 3), 0, "Put-Ack to the duplicate PutS");
+  expect(err_rsp(6, 3, x), 1, "error response to the duplicate PutS");
+  expect(err_rsp(6, 2, x), 1, "error response to the GetS of the owner");
+  req(6, EYD_OP_PUTS, 4, x, 0);
+  expect(fwd(6, EYD_OP_PUT_ACK, x, 4), 1, "Put-Ack");
   expect(eyd_ref_final(), 1, "final");
 }
 
@@ -481,6 +586,7 @@ int main(void) {
   case_evict_m_with_putm();
   case_silent_clean_eviction();
   case_dma();
+  case_dma_full_write_miss();
   case_duplicate();
   case_write_error();
   case_fenced_owner();

@@ -72,6 +72,7 @@ package eyd_tb_pkg;
     input int poison
   );
   import "DPI-C" function longint eyd_ref_rogue_dropped();
+  import "DPI-C" function longint eyd_ref_duplicates();
   import "DPI-C" function string eyd_ref_error();
   import "DPI-C" function void eyd_ref_stats(
     output longint requests,
@@ -105,6 +106,7 @@ package eyd_tb_pkg;
   localparam int CfgTagLost = 5;
   localparam int CfgLossClear = 6;
   localparam int CfgFenceSettled = 7;
+  localparam int CfgReqHeader = 8;
 
   // a fence is in force in every slice this many cycles after it shows
   localparam int FenceSettleCycles = 8;
@@ -216,6 +218,7 @@ package eyd_tb_pkg;
     int port;
     longint unsigned stamp;  // cycle of the header beat handshake
     longint unsigned data_stamp;  // cycle of the first data beat handshake
+    longint unsigned last_stamp;  // cycle of the last beat handshake
     bit bad_parity;
     int corrupt_beat;  // beat sent with one parity bit flipped, -1 for none
 

@@ -89,6 +89,7 @@ class eyd_tb_rx;
   int                 stall_pct;  // chance of holding ready low in a cycle
   int                 max_stall;  // longest run of low ready
   int                 hold;  // test control: ready forced low
+  int                 allow;  // test control: beats still taken while hold is set
   int                 pace;  // test control: one beat taken per pace cycles
 
   function new(virtual eyd_beat_if vif);
@@ -96,6 +97,7 @@ class eyd_tb_rx;
     stall_pct = 0;
     max_stall = 8;
     hold = 0;
+    allow = 0;
     pace = 0;
   endfunction
 
@@ -109,10 +111,11 @@ class eyd_tb_rx;
     forever begin
       @(posedge vif.clk);
       took = vif.valid && vif.ready;
+      if (took && hold != 0 && allow > 0) allow--;
       @(negedge vif.clk);
       since = took ? 0 : since + 1;
       if (hold != 0) begin
-        vif.ready = 1'b0;
+        vif.ready = allow > 0;
       end else if (pace != 0) begin
         vif.ready = since >= pace - 1;
       end else if (stall_pct != 0 && run_length < max_stall && $urandom_range(99) < stall_pct) begin
@@ -211,6 +214,8 @@ class eyd_tb_mon;
         if (messages == 0) first_cycle = cycle;
         if (home_drives && m.hdr.reserved_hi != '0)
           tb_error($sformatf("%s reserved header bits set: %s", name, m.show()));
+        // a request is live from its header handshake on
+        if (plane == PlReq) sb.req_header(port, m.addr());
         // The block may write a line of a burst before the burst ends, so the
         // header and each beat of a DMA write reach the model as taken.
         if (dma_request && m.hdr.opcode == OP_DMA_WRITE && expected_beats(m.hdr) > 1)
@@ -239,6 +244,7 @@ class eyd_tb_mon;
       if (got == want) begin
         got = 0;
         messages++;
+        m.last_stamp = cycle;
         if (!(dma_request && m.hdr.opcode == OP_DMA_WRITE && want > 1)) sb.observe(this, m);
         if (out != null) void'(out.try_put(m));
       end

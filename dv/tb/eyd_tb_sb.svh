@@ -68,6 +68,18 @@ class eyd_tb_sb;
     if (mon.plane == PlRspOut && m.hdr.opcode == OP_DATA_RSP) lines_out[slice_index(e.addr)]++;
   endfunction
 
+  // header of an agent request, ahead of the whole message
+  function void req_header(int port, longint unsigned addr);
+    event_t e;
+    e.plane = PlReq;
+    e.port = port;
+    e.m = null;
+    e.addr = addr;
+    e.flag = 2;
+    e.line = '0;
+    inputs.push_back(e);
+  endfunction
+
   // one data beat of a DMA write, after its header
   function void dma_beat(int port, bit [255:0] beat);
     event_t e;
@@ -124,7 +136,10 @@ class eyd_tb_sb;
               e.flag
               ));
     case (e.plane)
-      PlReq: rc = eyd_ref_request(e.port, e.m.hdr, e.m.line);
+      PlReq: begin
+        if (e.m == null) rc = eyd_ref_config(CfgReqHeader, e.port, e.addr);
+        else rc = eyd_ref_request(e.port, e.m.hdr, e.m.line);
+      end
       PlDmaReq: begin
         if (e.m == null) rc = eyd_ref_dma_beat(e.port, e.line[255:0]);
         else rc = eyd_ref_request(NumAgents + e.port, e.m.hdr, e.m.line);
