@@ -199,6 +199,7 @@ class eyd_tb_tests;
         if (!found) run_ecc(found);
         if (!found) run_maint_regs(found);
         if (!found) run_dma(found);
+        if (!found) run_duplicate(found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1162,6 +1163,10 @@ class eyd_tb_tests;
     check_class("wrong sources", ERR_SOURCE, injected[FAULT_SOURCE], 1);
     check_class("forbidden partitions", ERR_PARTITION, injected[FAULT_PARTITION], 1);
     check_class("duplicate requests", ERR_DUPLICATE, injected[FAULT_DUPLICATE], 0);
+    read_count(ERR_DUPLICATE, count);
+    if (count != int'(eyd_ref_duplicates()))
+      tb_error($sformatf("ERR_COUNT[DUPLICATE] reads %0d, the model found %0d duplicates", count,
+                         eyd_ref_duplicates()));
     check_class("unexpected Inv-Acks and Data", ERR_UNEXPECTED,
                 injected[FAULT_UNEXPECTED_ACK] + injected[FAULT_UNEXPECTED_DATA] +
                 injected[FAULT_SHARER_DATA],
@@ -1606,4 +1611,5 @@ class eyd_tb_tests;
   `include "eyd_tb_tests_ecc.svh"
   `include "eyd_tb_tests_maint_regs.svh"
   `include "eyd_tb_tests_dma.svh"
+  `include "eyd_tb_tests_duplicate.svh"
 endclass

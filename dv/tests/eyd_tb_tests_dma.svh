@@ -8,6 +8,7 @@
       "dma_write_line_before_burst_end":  dma_write_line_before_burst_end();
       "fence_release_keeps_other_fenced": fence_release_keeps_other_fenced();
       "fence_after_fill_left_buffer":     fence_after_fill_left_buffer();
+      "dma_full_write_dirty_victim":      dma_full_write_dirty_victim();
       default:                            found = 0;
     endcase
   endtask
@@ -243,5 +244,74 @@
     wait_state(1, l[0], L2_E, 3000);
     if (!env.agent[1].lines[l[0]].poison)
       tb_error($sformatf("line 0x%010h of fenced owner 0 not poisoned for agent 1", l[0] << 6));
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // dma_full_write_dirty_victim
+  // ==========================================================================
+
+  // Set 9 of slice 0 holds 16 dirty lines written back by cores 0 to 7. A
+  // full-mask coherent DMA write to a 17th line of the set evicts one of them,
+  // and memory answers the next read of the slice with SLVERR. The block may
+  // read memory for the DMA line and must drop that data and its error: the
+  // line holds the DMA bytes unpoisoned, each AXI read error is logged as
+  // ERR_AXI_READ, and the victim's data reaches memory.
+  task dma_full_write_dirty_victim();
+    longint unsigned l[$];
+    longint unsigned target;
+    int              read_errors;
+    int              count;
+    int              state;
+    int              owner;
+    int              sharers;
+    int              dirty;
+    int              poison;
+    int              evicted;
+    set_lines(0, 9, 1, 17, l);
+    target = l[16];
+    bring_up();
+
+    phase = "16 dirty lines in set 9";
+    for (int k = 0; k < 16; k++) env.agent[k / 2].store(l[k]);
+    for (int k = 0; k < 16; k++) wait_state(k / 2, l[k], L2_M, 3000);
+    for (int k = 0; k < 16; k++) env.agent[k / 2].evict(l[k]);
+    for (int a = 0; a < 8; a++) wait_idle(a, 3000);
+    wait_cycles(50);
+
+    phase = "full-mask coherent DMA write to a 17th line of the set";
+    env.mem[0].force_read_err = 1;
+    env.dma[0].burst(1, 0, target << 6, 64, 1);
+    env.dma[0].drain(5000);
+    wait_cycles(50);
+    read_errors = 1 - env.mem[0].force_read_err;
+    env.mem[0].force_read_err = 0;
+    tb_note($sformatf("the write miss %s memory", read_errors != 0 ? "read" : "did not read"));
+
+    phase = "the DMA line read back by DMA and by a core";
+    env.dma[1].burst(0, 0, target << 6, 64, 1);
+    env.dma[1].drain(5000);
+    env.agent[3].load(target);
+    wait_idle(3, 3000);
+    if (env.agent[3].lines[target].poison)
+      tb_error($sformatf("line 0x%010h poisoned after a full-mask DMA write", target << 6));
+
+    phase = "victim data in memory";
+    evicted = 0;
+    for (int k = 0; k < 16; k++) begin
+      if (eyd_ref_dir(l[k] << 6, state, owner, sharers, dirty, poison) != 0) continue;
+      if (state != DIR_I) continue;
+      evicted++;
+      if (!env.mem[0].data.exists(l[k]) || env.mem[0].data[l[k]] != env.golden.current(l[k]))
+        tb_error($sformatf("victim line 0x%010h: memory does not hold its last written data",
+                           l[k] << 6));
+    end
+    if (evicted == 0) tb_error("no line of set 9 was evicted by the DMA write");
+
+    phase = "error counters";
+    read_count(ERR_AXI_READ, count);
+    if (count != read_errors)
+      tb_error($sformatf("ERR_COUNT[AXI_READ] reads %0d, %0d reads were answered with SLVERR", count,
+                         read_errors));
     finish(5000);
   endtask

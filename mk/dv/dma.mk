@@ -3,4 +3,4 @@
 # ============================================================================
 
 DV_TESTS += dma_write_line_before_burst_end fence_release_keeps_other_fenced \
-            fence_after_fill_left_buffer
+            fence_after_fill_left_buffer dma_full_write_dirty_victim
