@@ -275,7 +275,8 @@ The following table lists the findings.
        victim tracker wakes the head of its line, which may already be in
        the pipeline and then proceeds.
      - pipeline model (``make model``), ``trk_unit`` (lookup on a retiring
-       victim), ``slice_victim_stale_park``, ``model_victim_stale_park``
+       victim), ``slice_victim_stale_park`` (assertion
+       ``a_park_head_linked``), ``model_victim_stale_park``
 
 Loss Flag Test
 ==============

@@ -75,8 +75,9 @@ $(eval $(call slice_tb_run,slice_put_race,+turn=0))
 # a masked DMA write whose merge slots hold the replay back by two cycles
 $(eval $(call slice_tb_run,slice_victim_replay,))
 
-# an op parked behind a victim whose owner answers the recall at once, with 0
-# to 6 cycles between requests
+# an op behind a victim whose owner answers the recall at once, with 0 to 6
+# cycles between requests, then a GetM from the replay queue that reaches P
+# in the cycle in which the victim of its line retires
 $(eval $(call slice_tb_run,slice_victim_stale_park,))
 
 # coherent byte-masked DMA writes over an M copy and into a one-way partition

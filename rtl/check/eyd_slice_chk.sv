@@ -40,7 +40,12 @@ module eyd_slice_chk
   input logic                     rsp_push_ready,
   input logic                     dma_push,
   input logic                     dma_push_ready,
-  input logic                     err_lost
+  input logic                     err_lost,
+  // tracker file
+  input logic                     trk_upd_valid,
+  input trk_action_e              trk_upd_action,
+  input logic          [TrkW-1:0] trk_upd_id,
+  input logic   [NumTrackers-1:0] trk_pred_valid_next
 );
 
   default clocking cb @(posedge clk);
@@ -96,6 +101,13 @@ module eyd_slice_chk
       dir_way
   ) + 1'b1));
 
+  // An op parks behind a head at P only while it is linked behind a live
+  // tracker that will wake it. A victim that retires in the cycle of the
+  // lookup has already cleared that link, so it must not park the op.
+  a_park_head_linked :
+  assert property (trk_upd_valid && (trk_upd_action == TRK_PARK_HEAD) |->
+                   trk_pred_valid_next[trk_upd_id]);
+
   c_err_lost :
   cover property (err_lost);
   c_out_stall :
@@ -104,37 +116,41 @@ module eyd_slice_chk
 endmodule
 
 bind eyd_slice eyd_slice_chk u_slice_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .sweep_busy    (sweep_busy),
-  .pipe_adv      (pipe_adv),
-  .req_valid     (req_valid),
-  .req_ready     (req_ready),
-  .req_msg       (req_msg),
-  .dma_valid     (dma_valid),
-  .dma_ready     (dma_ready),
-  .dma_msg       (dma_msg),
-  .fwd_valid     (fwd_valid),
-  .fwd_ready     (fwd_ready),
-  .fwd_msg       (fwd_msg),
-  .rsp_valid     (rsp_valid),
-  .rsp_ready     (rsp_ready),
-  .rsp_msg       (rsp_msg),
-  .dma_rsp_valid (dma_rsp_valid),
-  .dma_rsp_ready (dma_rsp_ready),
-  .dma_rsp_msg   (dma_rsp_msg),
-  .err_valid     (err_valid),
-  .err_ready     (err_ready),
-  .err_ev        (err_ev),
-  .dir_valid     (dir_valid),
-  .dir_way       (dir_way),
-  .w_valid       (w_valid),
-  .w_ctl         (w_ctl),
-  .fwd_push      (fwd_push),
-  .fwd_push_ready(u_out.fwd_in_ready),
-  .rsp_push      (rsp_push),
-  .rsp_push_ready(u_out.rsp_in_ready),
-  .dma_push      (dma_push),
-  .dma_push_ready(u_out.dma_in_ready),
-  .err_lost      (err_lost)
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .sweep_busy         (sweep_busy),
+  .pipe_adv           (pipe_adv),
+  .req_valid          (req_valid),
+  .req_ready          (req_ready),
+  .req_msg            (req_msg),
+  .dma_valid          (dma_valid),
+  .dma_ready          (dma_ready),
+  .dma_msg            (dma_msg),
+  .fwd_valid          (fwd_valid),
+  .fwd_ready          (fwd_ready),
+  .fwd_msg            (fwd_msg),
+  .rsp_valid          (rsp_valid),
+  .rsp_ready          (rsp_ready),
+  .rsp_msg            (rsp_msg),
+  .dma_rsp_valid      (dma_rsp_valid),
+  .dma_rsp_ready      (dma_rsp_ready),
+  .dma_rsp_msg        (dma_rsp_msg),
+  .err_valid          (err_valid),
+  .err_ready          (err_ready),
+  .err_ev             (err_ev),
+  .dir_valid          (dir_valid),
+  .dir_way            (dir_way),
+  .w_valid            (w_valid),
+  .w_ctl              (w_ctl),
+  .fwd_push           (fwd_push),
+  .fwd_push_ready     (u_out.fwd_in_ready),
+  .rsp_push           (rsp_push),
+  .rsp_push_ready     (u_out.rsp_in_ready),
+  .dma_push           (dma_push),
+  .dma_push_ready     (u_out.dma_in_ready),
+  .err_lost           (err_lost),
+  .trk_upd_valid      (u_trk_file.upd_q_valid),
+  .trk_upd_action     (u_trk_file.upd_q_action),
+  .trk_upd_id         (u_trk_file.upd_q_id),
+  .trk_pred_valid_next(u_trk_file.pred_valid_d)
 );

@@ -278,6 +278,7 @@ module slice_tb;
   // answers of an agent for one line can be held back and released later
   bit                          hold_on      [NumAgents];
   logic            [LineAddrW-1:0] hold_line [NumAgents];
+  bit                          hold_all     [NumAgents];
   msg_t                        held_q       [        $];
   longint unsigned             answered     [NumAgents] [logic [LineAddrW-1:0]];
   longint unsigned             data_seen    [NumAgents] [logic [LineAddrW-1:0]];
@@ -399,12 +400,15 @@ module slice_tb;
   function automatic void queue_answer(msg_t msg);
     int unsigned a;
     a = int'(msg.source);
-    if (hold_on[a] && (hold_line[a] == msg.addr[AddrW-1:LineOffW])) held_q.push_back(msg);
+    if (hold_all[a] || (hold_on[a] && (hold_line[a] == msg.addr[AddrW-1:LineOffW]))) begin
+      held_q.push_back(msg);
+    end
     else answer_q.push_back(msg);
   endfunction
 
   function automatic void release_hold(int unsigned agent);
-    hold_on[agent] = 0;
+    hold_on[agent]  = 0;
+    hold_all[agent] = 0;
     for (int i = 0; i < held_q.size(); i++) begin
       if (int'(held_q[i].source) == agent) begin
         answer_q.push_back(held_q[i]);
@@ -523,6 +527,25 @@ module slice_tb;
       end
       if (u_dut.u_pipe_p.pout.vic_trk_alloc) begin
         victim_trk[u_dut.u_pipe_p.vic_line] = u_dut.u_trk_if.vic_id;
+      end
+    end
+  end
+
+  // An op that may start a transaction fires at P in the cycle in which a
+  // victim tracker of its line retires.
+  int unsigned stale_meets;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.p_valid && u_dut.pipe_adv && u_dut.p_op.trk_valid &&
+        (u_dut.p_op.kind inside {OPK_REQ, OPK_DMA, OPK_REPLAY, OPK_MAINT})) begin
+      for (int i = 0; i < NumTrackers; i++) begin
+        if (u_dut.u_trk_file.valid_q[i] && u_dut.u_trk_file.victim_q[i] &&
+            u_dut.u_trk_file.freeing[i] && (u_dut.u_trk_file.line[i] == u_dut.p_op.line) &&
+            (u_dut.p_op.trk != TrkW'(i))) begin
+          stale_meets++;
+          $display("[%0d] op of tracker %0d on line %h at P while victim tracker %0d retires",
+                   cycle, u_dut.p_op.trk, u_dut.p_op.line, i);
+        end
       end
     end
   end
@@ -757,11 +780,13 @@ module slice_tb;
   // Watchdog
   // ==========================================================================
 
-  // the victim replay rounds each hold a recall for RecallHold cycles
+  // the victim replay rounds each hold a recall for RecallHold cycles, and
+  // the stale park rounds fill 32 lines each
   initial begin
     int unsigned limit;
     #1;
-    limit = (test_name == "slice_victim_replay") ? 4 * Watchdog : Watchdog;
+    limit = (test_name inside {"slice_victim_replay", "slice_victim_stale_park"}) ? 4 * Watchdog
+                                                                                 : Watchdog;
     repeat (limit) @(posedge clk);
     errors++;
     $display("TEST FAILED %s: watchdog after %0d cycles", test_name, limit);
@@ -1427,10 +1452,121 @@ module slice_tb;
     $display("[%0d] %s: done", cycle, name);
   endtask
 
+  localparam int unsigned RunLines = 32;
+
+  // Agent 4 takes L1 from agent 3, and the GetM L1 of agent 1 waits behind it.
+  // Held answers then release a run of completions, which go ahead of every
+  // replay, so the GetM L1 stays in the replay queue, and the miss on L0
+  // enters only once it has aged out. The miss picks L1 as its victim. Agent
+  // 4 answers the recall some cycles after the run, and in some round the
+  // replay of L1 enters A right behind the completion of the victim.
+  task automatic victim_stale_park_run(input int unsigned round, input int unsigned delay);
+    logic            [   AddrW-1:0] z;
+    logic            [   AddrW-1:0] l0;
+    logic            [   AddrW-1:0] l1;
+    logic            [   AddrW-1:0] run_line [RunLines];
+    logic            [  TagIdW-1:0] run_tid  [RunLines];
+    logic            [  TagIdW-1:0] tid_z;
+    logic            [  TagIdW-1:0] tid_take;
+    logic            [  TagIdW-1:0] tid_wait;
+    logic            [  TagIdW-1:0] tid_miss;
+    longint unsigned                accepted;
+    longint unsigned                start;
+    longint unsigned                seen;
+    int unsigned                    latency;
+    int unsigned                    meets;
+    int unsigned                    waited;
+    string                          name;
+
+    z    = round_line(30, round + 60);
+    l0   = round_line(31, round + 60);
+    l1   = round_line(32, round + 60);
+    name = $sformatf("victim_stale_park delay %0d", delay);
+
+    get({name, " z"}, 0, OP_GETM, PartTwo, z, GRANT_M, latency);
+    get({name, " l1"}, 3, OP_GETM, PartTwo, l1, GRANT_M, latency);
+
+    // agents 8 to 11 own the lines of the run, one set each
+    for (int k = 0; k < RunLines; k++) begin
+      run_line[k] = AddrW'({26'(60 + round), 8'(10 + k), 6'd0});
+      run_tid[k]  = next_tid++;
+      send(make_msg(OP_GETM, 8 + k % 4, run_tid[k], '0, run_line[k], 1'b0, 1'b0, '0),
+           accepted);
+    end
+    for (int k = 0; k < RunLines; k++) begin
+      take_data($sformatf("%s run %0d", name, k), 8 + k % 4, run_tid[k], run_line[k], GRANT_M,
+                seen);
+    end
+    idle(agent_turn);
+
+    // agent 0 withholds Z, so the partition offers the miss no other way
+    hold_on[0]   = 1;
+    hold_line[0] = line_of(z);
+    tid_z        = next_tid++;
+    send(make_msg(OP_GETM, 1, tid_z, PartTwo, z, 1'b0, 1'b0, '0), accepted);
+    wait_held(0, 1, name);
+
+    // agent 4 takes L1 from agent 3, agent 1 waits behind it
+    hold_on[3]   = 1;
+    hold_line[3] = line_of(l1);
+    tid_take     = next_tid++;
+    send(make_msg(OP_GETM, 4, tid_take, PartTwo, l1, 1'b0, 1'b0, '0), accepted);
+    wait_held(3, 1, name);
+    tid_wait = next_tid++;
+    send(make_msg(OP_GETM, 1, tid_wait, PartTwo, l1, 1'b0, 1'b0, '0), accepted);
+
+    // agents 5 to 7 read the lines of the run, and the owners hold every answer
+    for (int a = 8; a < 12; a++) hold_all[a] = 1;
+    for (int k = 0; k < RunLines; k++) begin
+      run_tid[k] = next_tid++;
+      send(make_msg(OP_GETS, 5 + k % 3, run_tid[k], '0, run_line[k], 1'b0, 1'b0, '0), accepted);
+    end
+    for (int a = 8; a < 12; a++) wait_held(a, RunLines / 4, name);
+
+    // the answer of agent 3 first, then the run
+    hold_on[4]   = 1;
+    hold_line[4] = line_of(l1);
+    meets        = stale_meets;
+    release_hold(3);
+    for (int a = 8; a < 12; a++) release_hold(a);
+    idle(3);
+    tid_miss = next_tid++;
+    send(make_msg(OP_GETM, 2, tid_miss, PartTwo, l0, 1'b0, 1'b0, '0), accepted);
+    start = accepted;
+    wait_held(4, 1, name);
+    waited = 0;
+    while ((answer_q.size() != 0) && (waited < RspWait)) begin
+      idle(1);
+      waited++;
+    end
+    idle(delay);
+    release_hold(4);
+
+    take_data({name, " l1 to agent 4"}, 4, tid_take, l1, GRANT_M, seen);
+    for (int k = 0; k < RunLines; k++) begin
+      take_data($sformatf("%s run %0d to agent %0d", name, k, 5 + k % 3), 5 + k % 3, run_tid[k],
+                run_line[k], GRANT_S, seen);
+    end
+    take_data({name, " l0"}, 2, tid_miss, l0, GRANT_M, seen);
+    take_data({name, " l1 to agent 1"}, 1, tid_wait, l1, GRANT_M, seen);
+    if (!answered[4].exists(line_of(l1)) || (seen <= answered[4][line_of(l1)])) begin
+      fail($sformatf("%s: Data(M) L1 to agent 1 before agent 4 answered the recall", name));
+    end
+    if (seen - start > 4000) fail($sformatf("%s: L1 took %0d cycles", name, seen - start));
+    release_hold(0);
+    take_data({name, " z"}, 1, tid_z, z, GRANT_M, seen);
+    idle(20);
+    $display("[%0d] %s: done, %0d ops at P while a victim of their line retired", cycle, name,
+             stale_meets - meets);
+  endtask
+
   task automatic run_victim_stale_park();
     auto_copy    = 1;
     fast_answers = 1;
     for (int unsigned gap = 0; gap <= 6; gap++) victim_stale_park_round(gap, gap);
+    for (int unsigned delay = 0; delay <= 4; delay++) victim_stale_park_run(delay, delay);
+    $display("ops at P while a victim of their line retired: %0d", stale_meets);
+    if (stale_meets == 0) fail("no op reached P in the cycle in which a victim of its line retired");
   endtask
 
   initial begin
@@ -1451,6 +1587,8 @@ module slice_tb;
     fast_answers   = 0;
     auto_copy      = 0;
     foreach (hold_on[a]) hold_on[a] = 0;
+    foreach (hold_all[a]) hold_all[a] = 0;
+    stale_meets    = 0;
     rst_n          = 1'b0;
     req_valid      = 1'b0;
     req_msg        = '0;
