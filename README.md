@@ -250,9 +250,11 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   slice) and `duplicate_gets_at_quota` (the agent's quota in the slice is
   reached) show the same result. All three are listed known failures.
 - Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
-  The fault of DR-25 cannot be reached at the slice ports, where a stale
-  park costs one replay and loses nothing, so its fix is shown only in
-  `trk_unit`. The fault of DR-24 leaves the data at the ports right and is
+  The fault of DR-25 costs one replay and loses nothing at the slice ports.
+  `slice_victim_stale_park` replays an op right behind the completion of
+  the victim of its line, and with the fix removed the slice checker's
+  assertion `a_park_head_linked` fails on it (row r03), as does the victim
+  lookup check of `trk_unit` (row r02). The fault of DR-24 leaves the data at the ports right and is
   caught only by the slice bench's check at stage P. m16 is waived as
   equivalent with a formal proof. m18 is waived as equivalent by reading the
   code, because its formal check (`dv/mutants/eqy/run m18`) gave no result
