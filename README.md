@@ -250,11 +250,12 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   `slice_victim_stale_park` replays an op right behind the completion of
   the victim of its line, and with the fix removed the slice checker's
   assertion `a_park_head_linked` fails on it (row r03), as does the victim
-  lookup check of `trk_unit` (row r02). The fault of DR-24 leaves the data at the ports right and is
-  caught only by the slice bench's check at stage P. m16 is waived as
-  equivalent with a formal proof. m18 is waived as equivalent by reading the
-  code, because its formal check (`dv/mutants/eqy/run m18`) gave no result
-  within 3,000 seconds.
+  lookup check of `trk_unit` (row r02). The fault of DR-24 leaves the data
+  at the ports right and is caught only by the slice bench's check at stage
+  P. m16 and m18 are waived as equivalent, each with a formal proof
+  (`dv/mutants/eqy/run ID`, Yosys equivalence passes). The proof of m18
+  replaces the RAM wrappers of the AXI master with shells whose read data
+  both builds share.
   `eyd_xbar.sv` is not an enabled unit, because its test needs a top-level
   build in each copy. m13 was run by hand and is killed by `mesi_random`.
 - The slice misses 333 MHz at the slow corner (`syn/README.rst` section
