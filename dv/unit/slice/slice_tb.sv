@@ -403,8 +403,9 @@ module slice_tb;
     a = int'(msg.source);
     if (hold_all[a] || (hold_on[a] && (hold_line[a] == msg.addr[AddrW-1:LineOffW]))) begin
       held_q.push_back(msg);
+    end else begin
+      answer_q.push_back(msg);
     end
-    else answer_q.push_back(msg);
   endfunction
 
   function automatic void release_hold(int unsigned agent);
@@ -781,13 +782,11 @@ module slice_tb;
   // Watchdog
   // ==========================================================================
 
-  // the victim replay rounds each hold a recall for RecallHold cycles, and
-  // the stale park rounds fill 32 lines each
+  // the victim replay rounds each hold a recall for RecallHold cycles
   initial begin
     int unsigned limit;
     #1;
-    limit = (test_name inside {"slice_victim_replay", "slice_victim_stale_park"}) ? 4 * Watchdog
-                                                                                 : Watchdog;
+    limit = (test_name == "slice_victim_replay") ? 4 * Watchdog : Watchdog;
     repeat (limit) @(posedge clk);
     errors++;
     $display("TEST FAILED %s: watchdog after %0d cycles", test_name, limit);
