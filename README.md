@@ -282,7 +282,11 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   at 467 ends, hold WNS -855.1 ps after 6,013 hold buffers. The AXI master
   with fill output (`make pnr-axi_master`, commit 66abd87) has no setup
   violation and a hold WNS of -132.1 ps after 6,940 hold buffers (1,850
-  ends, -282.7 ps before repair). The tracker file (84,730 cells of its
+  ends, -282.7 ps before repair). Continued once by hand past cts without
+  hold repair (a one-off run, not the make target), it routes globally
+  without overflow, meets setup at WC with 995.7 ps to spare and misses
+  hold by 228.6 ps at WC and 165.1 ps at BC (1,307 ends). Its detailed
+  routing did not finish in the time available. The tracker file (84,730 cells of its
   own) and the writeback buffer (41,405) are over the 40,000 cells of one
   layout and need reduced sizes, which are not built. The other units were
   not laid out.
