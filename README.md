@@ -274,22 +274,22 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
 - `make pnr` does not pass. It lays out the Sets=256 slice unit by unit
   (`syn/README.rst` section 8), and both units run so far stop in the
   flow's cts step, so neither was routed. The port budgets take the clock
-  at the `clk` port with no latency, so every input path to a register
-  (50 ps minimum delay) misses hold by about the block's clock insertion
-  delay, and hold repair reaches its maximum buffer count. The data array
-  (`make pnr-data_array`, commit 66abd87, clock at the RAM macros about
-  936 ps after the port) also misses setup at its outputs: WNS -796.9 ps
-  at 467 ends, hold WNS -855.1 ps after 6,013 hold buffers. The AXI master
-  with fill output (`make pnr-axi_master`, commit 66abd87) has no setup
-  violation and a hold WNS of -132.1 ps after 6,940 hold buffers (1,850
-  ends, -282.7 ps before repair). Continued once by hand past cts without
-  hold repair (a one-off run, not the make target), it routes globally
-  without overflow, meets setup at WC with 995.7 ps to spare and misses
-  hold by 228.6 ps at WC and 165.1 ps at BC (1,307 ends). Its detailed
-  routing did not finish in the time available. The tracker file (84,730 cells of its
-  own) and the writeback buffer (41,405) are over the 40,000 cells of one
-  layout and need reduced sizes, which are not built. The other units were
-  not laid out.
+  at the `clk` port with no latency, so an input path with little logic
+  to a register (50 ps minimum delay) misses hold by about the block's
+  clock insertion delay, and hold repair reaches its maximum buffer count.
+  The data array (`make pnr-data_array`, commit 66abd87, clock at the RAM
+  macros about 936 ps after the port) also misses setup at its outputs:
+  WNS -796.9 ps at 467 ends, hold WNS -855.1 ps after 6,013 hold buffers.
+  The AXI master with fill output (`make pnr-axi_master`, commit 66abd87)
+  has no setup violation and a hold WNS of -132.1 ps after 6,940 hold
+  buffers (1,850 ends, -282.7 ps before repair). Continued once by hand
+  past cts without hold repair (a one-off run, not the make target), it
+  routes globally without overflow, meets setup at WC with 995.7 ps to
+  spare and misses hold by 228.6 ps at WC and 165.1 ps at BC (1,307 ends).
+  Its detailed routing did not finish in the time available. The tracker
+  file (84,730 cells of its own) and the writeback buffer (41,405) are
+  over the 40,000 cells of one layout and need reduced sizes, which are
+  not built. The other units were not laid out.
 - A 2-core run of `make test` was not measured. At 3,428 CPU-seconds
   (`bash .ci/run` on 8 cores, 498 s wall) it is expected near 30 minutes,
   inside the 120-minute limit. A mutant that runs into its 1,500 s
