@@ -286,7 +286,8 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   past cts without hold repair (a one-off run, not the make target), it
   routes globally without overflow, meets setup at WC with 995.7 ps to
   spare and misses hold by 228.6 ps at WC and 165.1 ps at BC (1,307 ends).
-  Its detailed routing did not finish in the time available. The tracker
+  Its detailed routing was stopped during pin access, because it could
+  not finish in the time left. The tracker
   file (84,730 cells of its own) and the writeback buffer (41,405) are
   over the 40,000 cells of one layout and need reduced sizes, which are
   not built. The other units were not laid out.
