@@ -10,14 +10,7 @@ PNR_LIBS    := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
                WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$(1) \
-               PNR_UNIT=$(1) NUM_CORES=$(PNR_CORES) \
-               PNR_CLOCK_LATENCY=$(PNR_LATENCY_$(1))
-
-# Clock insertion delay of each unit (ps), the source latency of the port
-# budgets in syn/pnr/eyd_pnr.sdc. Largest WC value after the cts step of
-# the unit's first layout run, rounded up to 10 ps.
-PNR_LATENCY_axi_master ?= 210
-PNR_LATENCY_data_array ?= 940
+               PNR_UNIT=$(1) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr
 
@@ -55,7 +48,6 @@ $(PNR_BUILD)/%/eyd_pnr.v: $(PNR_CARVED) syn/pnr/block_ports.py
 # ----------------------------------------------------------------------------
 
 pnr-%: $(PNR_BUILD)/%/eyd_pnr.v
-	@test -n "$(PNR_LATENCY_$*)" || { echo "pnr: PNR_LATENCY_$* is not set"; exit 1; }
 	@echo "pnr: $* from $(shell git rev-parse --short HEAD), started $$(date -u +%H:%M)"
 	@cd $(PNR_BUILD)/$* && start=$$(date +%s) \
 	  && TMPDIR=/tmp $(call PNR_FLOW,$*) synth floorplan place cts route finish > flow.log 2>&1 \

@@ -5,9 +5,6 @@
 ifeq ($(PNR_UNIT),)
 $(error PNR_UNIT is not set)
 endif
-ifeq ($(PNR_CLOCK_LATENCY),)
-$(error PNR_CLOCK_LATENCY is not set)
-endif
 
 export PLATFORM           = asap7
 export DESIGN_NAME        = eyd_pnr_$(PNR_UNIT)
@@ -16,7 +13,6 @@ export DESIGN_NICKNAME    = eyd_pnr_$(PNR_UNIT)
 # The block is the unit's carved modules of the Sets=256 slice
 export VERILOG_FILES      = $(WORK_HOME)/eyd_pnr.v
 export SDC_FILE           = $(abspath $(dir $(DESIGN_CONFIG)))/eyd_pnr.sdc
-export PNR_CLOCK_LATENCY
 
 # ----------------------------------------------------------------------------
 # Synthesis
