@@ -120,7 +120,7 @@ bind eyd_slice eyd_tag_pipe_chk #(
   .sweep_busy  (sweep_busy),
   .tag_we      (u_tag_pipe.tag_we),
   .rrip_we     (u_tag_pipe.rrip_we),
-  .wr_addr     (u_tag_pipe.wr_addr),
+  .wr_addr     (sweep_busy ? u_tag_pipe.sweep_set : w_set[$clog2(Sets)-1:0]),
   .wr_entries  (u_tag_pipe.enc_entries),
   .wr_rrip_row (u_tag_pipe.rrip_wdata),
   .p_valid     (p_valid),

@@ -8,6 +8,7 @@ module eyd_ram_1r1w #(
     parameter  int unsigned Width        = 64,
     parameter  int unsigned Depth        = 256,
     parameter  int unsigned MacroMinBits = 4097,
+    parameter  bit          AddrEarly    = 1'b0,
     localparam int unsigned AddrW        = $clog2(Depth)
 ) (
     input  logic             clk,
@@ -23,7 +24,8 @@ module eyd_ram_1r1w #(
       .Width       (Width),
       .Depth       (Depth),
       .MaskW       (1),
-      .MacroMinBits(MacroMinBits)
+      .MacroMinBits(MacroMinBits),
+      .AddrEarly   (AddrEarly)
   ) u_ram (
       .clk  (clk),
       .re   (re),

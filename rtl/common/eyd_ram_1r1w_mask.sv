@@ -8,11 +8,17 @@
 // cycle after a read. With EYD_ASAP7_MACROS defined, an array of at least
 // MacroMinBits bits is tiled from fakeregfile_128x64, whose bit mask takes
 // the expanded lanes.
+//
+// With AddrEarly set, raddr and waddr carry the addresses of the next cycle
+// and are registered here. Each macro row then has its own copy, loaded
+// only when the row is addressed, because one register driving every row
+// of a deep array cannot switch 200 or more macro pins within the cycle.
 module eyd_ram_1r1w_mask #(
     parameter  int unsigned Width        = 576,
     parameter  int unsigned Depth        = 64,
     parameter  int unsigned MaskW        = 64,
     parameter  int unsigned MacroMinBits = 4097,
+    parameter  bit          AddrEarly    = 1'b0,
     localparam int unsigned AddrW        = $clog2(Depth)
 ) (
     input  logic             clk,
@@ -50,8 +56,11 @@ module eyd_ram_1r1w_mask #(
     logic [Cols*MacroWidth-1:0]                      wide_wmask;
     logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
     logic [           RowW-1:0]                      rrow;
-    logic [           RowW-1:0]                      wrow;
     logic [           RowW-1:0]                      rrow_q;
+    logic [           Rows-1:0]                      row_ren;
+    logic [           Rows-1:0]                      row_wen;
+    logic [           Rows-1:0][      MacroAddrW-1:0] row_raddr;
+    logic [           Rows-1:0][      MacroAddrW-1:0] row_waddr;
 
     always_comb begin
       wide_wdata            = '0;
@@ -59,8 +68,41 @@ module eyd_ram_1r1w_mask #(
       wide_wmask            = '0;
       for (int m = 0; m < MaskW; m++) wide_wmask[m*LaneW+:LaneW] = {LaneW{wmask[m]}};
     end
-    assign rrow = (Rows > 1) ? RowW'(32'(raddr) >> MacroAddrW) : '0;
-    assign wrow = (Rows > 1) ? RowW'(32'(waddr) >> MacroAddrW) : '0;
+
+    if (AddrEarly) begin : g_early
+      logic [RowW-1:0] rrow_next;
+      logic [RowW-1:0] wrow_next;
+      logic [Rows-1:0] rsel_q;
+      logic [Rows-1:0] wsel_q;
+
+      assign rrow_next = (Rows > 1) ? RowW'(32'(raddr) >> MacroAddrW) : '0;
+      assign wrow_next = (Rows > 1) ? RowW'(32'(waddr) >> MacroAddrW) : '0;
+
+      always_ff @(posedge clk) begin
+        rrow <= rrow_next;
+        for (int r = 0; r < Rows; r++) begin
+          rsel_q[r] <= rrow_next == RowW'(r);
+          wsel_q[r] <= wrow_next == RowW'(r);
+          if (rrow_next == RowW'(r)) row_raddr[r] <= MacroAddrW'(raddr);
+          if (wrow_next == RowW'(r)) row_waddr[r] <= MacroAddrW'(waddr);
+        end
+      end
+
+      assign row_ren = {Rows{re}} & rsel_q;
+      assign row_wen = {Rows{we}} & wsel_q;
+    end else begin : g_late
+      logic [RowW-1:0] wrow;
+
+      assign rrow = (Rows > 1) ? RowW'(32'(raddr) >> MacroAddrW) : '0;
+      assign wrow = (Rows > 1) ? RowW'(32'(waddr) >> MacroAddrW) : '0;
+
+      for (genvar r = 0; r < Rows; r++) begin : g_sel
+        assign row_ren[r]   = re && (rrow == RowW'(r));
+        assign row_wen[r]   = we && (wrow == RowW'(r));
+        assign row_raddr[r] = MacroAddrW'(raddr);
+        assign row_waddr[r] = MacroAddrW'(waddr);
+      end
+    end
 
     // the output row follows the last read
     always_ff @(posedge clk) begin
@@ -71,12 +113,12 @@ module eyd_ram_1r1w_mask #(
       for (genvar c = 0; c < Cols; c++) begin : g_col
         fakeregfile_128x64 u_macro (
             .rclk     (clk),
-            .ren_in   (re && (rrow == RowW'(r))),
-            .raddr_in (MacroAddrW'(raddr)),
+            .ren_in   (row_ren[r]),
+            .raddr_in (row_raddr[r]),
             .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth]),
             .wclk     (clk),
-            .wen_in   (we && (wrow == RowW'(r))),
-            .waddr_in (MacroAddrW'(waddr)),
+            .wen_in   (row_wen[r]),
+            .waddr_in (row_waddr[r]),
             .wdata_in (wide_wdata[c*MacroWidth+:MacroWidth]),
             .wmask_in (wide_wmask[c*MacroWidth+:MacroWidth])
         );
@@ -85,13 +127,25 @@ module eyd_ram_1r1w_mask #(
 
     assign rdata = row_rdata[rrow_q][Width-1:0];
   end else begin : g_model
-    logic [Width-1:0] mem[Depth];
+    logic [Width-1:0] mem  [Depth];
+    logic [AddrW-1:0] raddr_now;
+    logic [AddrW-1:0] waddr_now;
+
+    if (AddrEarly) begin : g_early
+      always_ff @(posedge clk) begin
+        raddr_now <= raddr;
+        waddr_now <= waddr;
+      end
+    end else begin : g_late
+      assign raddr_now = raddr;
+      assign waddr_now = waddr;
+    end
 
     always_ff @(posedge clk) begin
-      if (re) rdata <= mem[raddr];
+      if (re) rdata <= mem[raddr_now];
       if (we) begin
         for (int m = 0; m < MaskW; m++) begin
-          if (wmask[m]) mem[waddr][m*LaneW+:LaneW] <= wdata[m*LaneW+:LaneW];
+          if (wmask[m]) mem[waddr_now][m*LaneW+:LaneW] <= wdata[m*LaneW+:LaneW];
         end
       end
     end

@@ -43,6 +43,8 @@ module eyd_line_buf
   logic [   LanesW-1:0]            hold_q;
   logic                            fresh_q;
   logic [NumTrackers-1:0][LineBytes-1:0] mask_mem;
+  logic [LineBytes-1:0]                  mask_snap_q;
+  logic [LineBytes-1:0]                  mask_hold_q;
 
   // ==========================================================================
   // Byte lanes
@@ -103,8 +105,16 @@ module eyd_line_buf
   always_ff @(posedge clk) begin
     if (mask_wr_valid) mask_mem[mask_wr_id] <= mask_wr_data;
     if (mask_clr_valid) mask_mem[mask_clr_id] <= '0;
-    if (rd_valid) rd_mask <= mask_mem[rd_id];
   end
+
+  // The read valid is decided late in stage P, so the mask of rd_id is taken
+  // in every cycle and the read valid only selects it, as for the lanes.
+  always_ff @(posedge clk) begin
+    mask_snap_q <= mask_mem[rd_id];
+    if (fresh_q) mask_hold_q <= mask_snap_q;
+  end
+
+  assign rd_mask = fresh_q ? mask_snap_q : mask_hold_q;
 
   assign mask = mask_mem[mask_id];
 

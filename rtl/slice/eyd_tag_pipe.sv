@@ -63,14 +63,25 @@ module eyd_tag_pipe
   // ==========================================================================
 
   logic [SetIdxW-1:0] sweep_set;
+  logic               sweep_busy_next;
+  logic [SetIdxW-1:0] sweep_set_next;
+
+  always_comb begin
+    sweep_busy_next = sweep_busy;
+    sweep_set_next  = sweep_set;
+    if (sweep_busy) begin
+      sweep_set_next = sweep_set + 1'b1;
+      if (sweep_set == SetIdxW'(Sets - 1)) sweep_busy_next = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_busy <= 1'b1;
       sweep_set  <= '0;
-    end else if (sweep_busy) begin
-      sweep_set <= sweep_set + 1'b1;
-      if (sweep_set == SetIdxW'(Sets - 1)) sweep_busy <= 1'b0;
+    end else begin
+      sweep_busy <= sweep_busy_next;
+      sweep_set  <= sweep_set_next;
     end
   end
 
@@ -91,7 +102,8 @@ module eyd_tag_pipe
   logic       [ NumWays-1:0][DirCheckW-1:0] enc_check;
   logic                                     tag_we;
   logic                                     rrip_we;
-  logic       [ SetIdxW-1:0]                wr_addr;
+  logic       [ SetIdxW-1:0]                rd_addr_next;
+  logic       [ SetIdxW-1:0]                wr_addr_next;
 
   // the sweep writes invalid ways with their own check bits
   assign enc_entries = sweep_busy ? '0 : w_entries;
@@ -110,31 +122,45 @@ module eyd_tag_pipe
   assign rrip_wdata = sweep_busy ? {1'b0, {NumWays{RripW'(RripMax)}}} : {w_loss, w_rrip};
   assign tag_we     = sweep_busy || w_tag_we;
   assign rrip_we    = sweep_busy || w_rrip_we;
-  assign wr_addr    = sweep_busy ? sweep_set : w_set[SetIdxW-1:0];
+
+  // The RAMs register their addresses per macro row, so both are given one
+  // cycle ahead. The read address is the next t1_set, and the write address
+  // the next of the sweep set or w_set, which stage W loads from p_set on
+  // every advance.
+  assign rd_addr_next = pipe_adv ? a_set[SetIdxW-1:0] : t1_set[SetIdxW-1:0];
+
+  always_comb begin
+    if (!rst_n) wr_addr_next = '0;
+    else if (sweep_busy_next) wr_addr_next = sweep_set_next;
+    else if (pipe_adv) wr_addr_next = p_set[SetIdxW-1:0];
+    else wr_addr_next = w_set[SetIdxW-1:0];
+  end
 
   eyd_ram_1r1w #(
-    .Width(TagRowW),
-    .Depth(Sets)
+    .Width    (TagRowW),
+    .Depth    (Sets),
+    .AddrEarly(1'b1)
   ) u_tag_ram (
     .clk  (clk),
     .re   (pipe_adv),
-    .raddr(t1_set[SetIdxW-1:0]),
+    .raddr(rd_addr_next),
     .rdata(tag_rdata),
     .we   (tag_we),
-    .waddr(wr_addr),
+    .waddr(wr_addr_next),
     .wdata(tag_wdata)
   );
 
   eyd_ram_1r1w #(
-    .Width(RripRowW),
-    .Depth(Sets)
+    .Width    (RripRowW),
+    .Depth    (Sets),
+    .AddrEarly(1'b1)
   ) u_rrip_ram (
     .clk  (clk),
     .re   (pipe_adv),
-    .raddr(t1_set[SetIdxW-1:0]),
+    .raddr(rd_addr_next),
     .rdata(rrip_rdata),
     .we   (rrip_we),
-    .waddr(wr_addr),
+    .waddr(wr_addr_next),
     .wdata(rrip_wdata)
   );
 
