@@ -134,11 +134,18 @@ module eyd_data_array
   end
 
   logic [   LineCodeW-1:0]                 rd_code;
+  logic [   LineCodeW-1:0]                 rd_hold;
   logic [WordsPerLine-1:0]                 word_single;
   logic [WordsPerLine-1:0]                 word_double;
   logic [WordsPerLine-1:0][DataCheckW-1:0] word_syndrome;
 
-  assign rd_code = bank_rdata[rd_bank_q];
+  // The macro output is valid only in the cycle after a read, and a fill
+  // write in a stall of D2 replaces it, so the line is held from then on.
+  always_ff @(posedge clk) begin
+    if (rd_valid_q) rd_hold <= bank_rdata[rd_bank_q];
+  end
+
+  assign rd_code = rd_valid_q ? bank_rdata[rd_bank_q] : rd_hold;
 
   for (genvar w = 0; w < WordsPerLine; w++) begin : g_dec
     eyd_secded_dec #(

@@ -248,6 +248,28 @@ module eyd_tag_pipe
     end
   end
 
+  // The macros keep read data for one cycle only, so a stalled T2 holds it.
+  logic                t2_fresh;
+  logic [ TagRowW-1:0] tag_hold;
+  logic [RripRowW-1:0] rrip_hold;
+  logic [ TagRowW-1:0] tag_row;
+  logic [RripRowW-1:0] rrip_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) t2_fresh <= 1'b0;
+    else t2_fresh <= pipe_adv;
+  end
+
+  always_ff @(posedge clk) begin
+    if (t2_fresh) begin
+      tag_hold  <= tag_rdata;
+      rrip_hold <= rrip_rdata;
+    end
+  end
+
+  assign tag_row  = t2_fresh ? tag_rdata : tag_hold;
+  assign rrip_row = t2_fresh ? rrip_rdata : rrip_hold;
+
   // SECDED of every way
   dir_entry_t [NumWays-1:0]                dec_entries;
   logic       [NumWays-1:0][DirCheckW-1:0] dec_syndrome;
@@ -259,8 +281,8 @@ module eyd_tag_pipe
       .DataW (DirEntryW),
       .CheckW(DirCheckW)
     ) u_dec (
-      .data_i    (tag_rdata[w*DirCodeW+:DirEntryW]),
-      .check_i   (tag_rdata[w*DirCodeW+DirEntryW+:DirCheckW]),
+      .data_i    (tag_row[w*DirCodeW+:DirEntryW]),
+      .check_i   (tag_row[w*DirCodeW+DirEntryW+:DirCheckW]),
       .data_o    (dec_entries[w]),
       .syndrome_o(dec_syndrome[w]),
       .single_o  (dec_single[w]),
@@ -276,8 +298,8 @@ module eyd_tag_pipe
   logic       [       15:0]            t2_syndrome;
 
   assign t2_entries = t2_tag_ovr ? t2_tag_row : dec_entries;
-  assign t2_rrip    = t2_rrip_ovr ? t2_rrip_row : rrip_rdata[NumWays*RripW-1:0];
-  assign t2_loss    = t2_rrip_ovr ? t2_loss_row : rrip_rdata[NumWays*RripW];
+  assign t2_rrip    = t2_rrip_ovr ? t2_rrip_row : rrip_row[NumWays*RripW-1:0];
+  assign t2_loss    = t2_rrip_ovr ? t2_loss_row : rrip_row[NumWays*RripW];
   assign t2_single  = !t2_tag_ovr && (dec_single != '0);
   assign t2_double  = !t2_tag_ovr && (dec_double != '0);
 
