@@ -223,8 +223,8 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,047 cycles | `make test TEST=rogue_agents SEED=3` |
-| Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 195b9a7) | no negative slack | WNS -67.4 ps, 64 failing ends, 359,826 std cells, 44,993.5 um2, 89 macros | `make synth-256` |
-| Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit 195b9a7) | no negative slack | WNS -5,219.9 ps, 5,375 failing ends, 406,263 std cells, 49,126.9 um2, 509 macros | `make synth-2048` |
+| Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 430b625) | no negative slack | WNS +71.2 ps, 0 failing ends, 363,750 std cells, 45,387.4 um2, 89 macros | `make synth-256` |
+| Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit 195b9a7; not run since the address fix of 430b625) | no negative slack | WNS -5,219.9 ps, 5,375 failing ends, 406,263 std cells, 49,126.9 um2, 509 macros | `make synth-2048` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
 | Whole-cache flush of an idle block, four slices at once, command write to DONE | none stated | 5,712 cycles | `make test TEST=maint_all_cycles` |
@@ -255,12 +255,15 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   within 3,000 seconds.
   `eyd_xbar.sv` is not an enabled unit, because its test needs a top-level
   build in each copy. m13 was run by hand and is killed by `mesi_random`.
-- The slice misses 333 MHz at the slow corner (`syn/README.rst` section
-  7.2). At Sets=256 (`make synth-256`, commit 195b9a7) the worst path runs
-  from the op in stage P through the victim choice and the protocol
-  decision to the line buffer's read mask register (-67.4 ps, 64 failing
-  ends). At Sets=2048 the tag and RRIP macro addresses are driven without
-  buffering (-5,219.9 ps in `make synth-2048` of commit 195b9a7). The line
+- Slice timing at Sets=2048 is not measured for the current RTL. The last
+  `make synth-2048` (commit 195b9a7) missed 333 MHz at the slow corner by
+  -5,219.9 ps, because one tag and RRIP macro address drove 240 macro
+  pins. Commit 430b625 registers that address once per macro row, and
+  `make synth-256` of that commit meets timing with 71.2 ps of slack (the
+  line buffer's read mask, which missed by -86.1 ps in the run of 66abd87,
+  is fixed there too), but `make synth-2048` was not run for it. The read
+  holds of the tag pipeline and data array added after 430b625 are not
+  synthesized (`syn/README.rst` sections 4.1 and 7). The line
   buffer, the tracker payload and the AXI read line addresses sit in macros;
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`,
