@@ -59,8 +59,8 @@ module eyd_ram_1r1w_mask #(
     logic [           RowW-1:0]                      rrow_q;
     logic [           Rows-1:0]                      row_ren;
     logic [           Rows-1:0]                      row_wen;
-    logic [           Rows-1:0][      MacroAddrW-1:0] row_raddr;
-    logic [           Rows-1:0][      MacroAddrW-1:0] row_waddr;
+    logic [           Rows-1:0][     MacroAddrW-1:0] row_raddr;
+    logic [           Rows-1:0][     MacroAddrW-1:0] row_waddr;
 
     always_comb begin
       wide_wdata            = '0;
@@ -127,7 +127,7 @@ module eyd_ram_1r1w_mask #(
 
     assign rdata = row_rdata[rrow_q][Width-1:0];
   end else begin : g_model
-    logic [Width-1:0] mem  [Depth];
+    logic [Width-1:0] mem[Depth];
     logic [AddrW-1:0] raddr_now;
     logic [AddrW-1:0] waddr_now;
 

@@ -37,14 +37,14 @@ module eyd_line_buf
   localparam int unsigned LaneW = 9;
   localparam int unsigned LanesW = LineBytes * LaneW;
 
-  logic [LineBytes-1:0][LaneW-1:0] lane_wdata;
-  logic [LineBytes-1:0][LaneW-1:0] lane_rdata;
-  logic [   LanesW-1:0]            ram_rdata;
-  logic [   LanesW-1:0]            hold_q;
-  logic                            fresh_q;
+  logic [  LineBytes-1:0][    LaneW-1:0] lane_wdata;
+  logic [  LineBytes-1:0][    LaneW-1:0] lane_rdata;
+  logic [     LanesW-1:0]                ram_rdata;
+  logic [     LanesW-1:0]                hold_q;
+  logic                                  fresh_q;
   logic [NumTrackers-1:0][LineBytes-1:0] mask_mem;
-  logic [LineBytes-1:0]                  mask_snap_q;
-  logic [LineBytes-1:0]                  mask_hold_q;
+  logic [  LineBytes-1:0]                mask_snap_q;
+  logic [  LineBytes-1:0]                mask_hold_q;
 
   // ==========================================================================
   // Byte lanes
