@@ -225,7 +225,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,047 cycles | `make test TEST=rogue_agents SEED=3` |
 | Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 430b625) | no negative slack | WNS +71.2 ps, 0 failing ends, 363,750 std cells, 45,387.4 um2, 89 macros | `make synth-256` |
-| Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit 195b9a7; not run since the address fix of 430b625) | no negative slack | WNS -5,219.9 ps, 5,375 failing ends, 406,263 std cells, 49,126.9 um2, 509 macros | `make synth-2048` |
+| Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit a15d153) | no negative slack | WNS -1,600.2 ps, 2,880 failing ends, 411,808 std cells, 50,029.9 um2, 509 macros | `make synth-2048` |
 | Layout of the data array at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: setup WNS -796.9 ps, hold WNS -855.1 ps, not routed | `make pnr-data_array` |
 | Layout of the AXI master with fill output at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: no setup violation, hold WNS -132.1 ps after repair, not routed | `make pnr-axi_master` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
@@ -261,15 +261,16 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   both builds share.
   `eyd_xbar.sv` is not an enabled unit, because its test needs a top-level
   build in each copy. m13 was run by hand and is killed by `mesi_random`.
-- Slice timing at Sets=2048 is not measured for the current RTL. The last
-  `make synth-2048` (commit 195b9a7) missed 333 MHz at the slow corner by
-  -5,219.9 ps, because one tag and RRIP macro address drove 240 macro
-  pins. Commit 430b625 registers that address once per macro row, and
-  `make synth-256` of that commit meets timing with 71.2 ps of slack (the
-  line buffer's read mask, which missed by -86.1 ps in the run of 66abd87,
-  is fixed there too), but `make synth-2048` was not run for it. The read
-  holds of the tag pipeline and data array added after 430b625 are not
-  synthesized (`syn/README.rst` sections 4.1 and 7). The line
+- The slice misses 333 MHz at the slow corner at Sets=2048 (`make
+  synth-2048`, commit a15d153, WNS -1,600.2 ps, 2,880 failing ends). Every
+  failing end is in stage W, whose worst path ends at a data array macro's
+  write enable, because one bank enable, write enable and address drive
+  the 120 macros of a bank (`syn/README.rst`
+  section 7.2, group 6). The tag and RRIP address fanout of the earlier
+  run (-5,219.9 ps, commit 195b9a7) is fixed by per-row address registers,
+  and at Sets=256 `make synth-256` of commit 430b625 meets timing with
+  71.2 ps of slack. The read holds of the tag pipeline and data array
+  (commit a0fb7aa) were not synthesized at Sets=256. The line
   buffer, the tracker payload and the AXI read line addresses sit in macros;
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`).
