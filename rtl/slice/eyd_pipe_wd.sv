@@ -111,9 +111,10 @@ module eyd_pipe_wd
         w_wdata   = w_fb_data;
         w_wpoison = w_fb_poison;
       end
+      // fill poison counts only where a fill byte is kept
       DSRC_FMRG: begin
         w_wdata   = w_fmrg_data;
-        w_wpoison = w_fb_poison || w_lb_bad;
+        w_wpoison = (w_fb_poison && !(&trk.lb_rd_mask)) || w_lb_bad;
       end
       DSRC_MERGE: begin
         w_wdata   = merge_data;
@@ -238,13 +239,13 @@ module eyd_pipe_wd
   endfunction
 
   function automatic logic poison_of(data_src_e src, logic array_bad, logic lb_parity_bad,
-                                     logic fb_bad);
+                                     logic fb_bad, logic lb_full);
     case (src)
       DSRC_ARRAY: return array_bad;
       DSRC_LBUF:  return lb_parity_bad;
       DSRC_MERGE: return array_bad || lb_parity_bad;
       DSRC_FILL:  return fb_bad;
-      DSRC_FMRG:  return fb_bad || lb_parity_bad;
+      DSRC_FMRG:  return (fb_bad && !lb_full) || lb_parity_bad;
       default:    return 1'b0;
     endcase
   endfunction
@@ -289,7 +290,7 @@ module eyd_pipe_wd
     rsp_msg.tid = d2_ctl.op.tid;
     rsp_msg.grant = d2_ctl.rsp_grant;
     rsp_msg.poison = d2_ctl.rsp_poison ||
-        poison_of(d2_ctl.rsp_dsrc, array_double, lb_bad, d2_fb_poison);
+        poison_of(d2_ctl.rsp_dsrc, array_double, lb_bad, d2_fb_poison, &d2_lb_mask);
     rsp_msg.addr = {d2_ctl.op.line, LineOffW'(0)};
     rsp_msg.has_data = (d2_ctl.rsp_dsrc != DSRC_NONE);
     rsp_msg.data = rsp_msg.has_data ? rsp_line : '0;
@@ -307,7 +308,7 @@ module eyd_pipe_wd
     dma_msg.port = d2_ctl.op.dma_port;
     dma_msg.slot = d2_ctl.op.dma_slot;
     dma_msg.poison = d2_ctl.dma_rsp_poison ||
-        poison_of(d2_ctl.dma_rsp_dsrc, array_double, lb_bad, d2_fb_poison) ||
+        poison_of(d2_ctl.dma_rsp_dsrc, array_double, lb_bad, d2_fb_poison, &d2_lb_mask) ||
         (d2_ctl.array_write && (d2_ctl.array_dsrc inside {DSRC_LBUF, DSRC_FMRG}) && lb_bad);
     dma_msg.error = d2_ctl.dma_rsp_error;
     dma_msg.data = (d2_ctl.dma_rsp_dsrc != DSRC_NONE) ? dma_line : '0;
@@ -322,7 +323,7 @@ module eyd_pipe_wd
   assign wb.data_keep = d2_ctl.wb_keep;
   assign wb.data = wb_line;
   assign wb.data_poison = d2_ctl.wb_poison || poison_of(
-      d2_ctl.wb_dsrc, array_double, lb_bad, d2_fb_poison
+      d2_ctl.wb_dsrc, array_double, lb_bad, d2_fb_poison, &d2_lb_mask
   );
 
   // ==========================================================================
