@@ -8,15 +8,23 @@
 module eyd_trk_formal
   import eyd_pkg::*;
 #(
-  parameter int unsigned       Slots    = 4,
-  parameter int unsigned       Bound    = 10,
-  parameter int unsigned       ReadyGap = 2,
-  parameter int unsigned       PipeMin  = 2,
-  parameter int unsigned       Budget   = 0,
-  parameter bit                Stray    = 1'b1,
-  parameter bit                Stalls   = 1'b1,
-  parameter bit                Eager    = 1'b0,
-  parameter logic [SliceW-1:0] SliceId  = 2'd1
+  parameter int unsigned       Slots     = 6,
+  parameter int unsigned       Bound     = 6,
+  parameter int unsigned       LifeBound = 120,
+  parameter int unsigned       ReadyGap  = 2,
+  parameter int unsigned       PipeMin   = 2,
+  parameter int unsigned       PipeMax   = 4,
+  parameter int unsigned       FillMax   = 4,
+  parameter int unsigned       ResMax    = 4,
+  parameter int unsigned       Visits    = 3,
+  parameter int unsigned       Timeout   = 4,
+  parameter int unsigned       Budget    = 0,
+  parameter bit                Stray     = 1'b1,
+  parameter bit                Stalls    = 1'b1,
+  parameter bit                Victims   = 1'b1,
+  parameter bit                Fences    = 1'b1,
+  parameter logic [       4:0] Check     = '1,
+  parameter logic [SliceW-1:0] SliceId   = 2'd1
 ) (
   input logic clk,
   input logic rst_n,
@@ -28,33 +36,42 @@ module eyd_trk_formal
 
   // stage P choice
   input logic       upd_go,
-  input logic [1:0] upd_pick,
+  input logic [2:0] upd_pick,
   input logic [1:0] upd_choice,
   input logic [1:0] pend_choice,
   input logic       owner_choice,
   input logic       res_choice,
 
+  // victim choice
+  input logic       vic_go,
+  input logic [1:0] vic_pend_choice,
+  input logic       vic_owner_choice,
+
   // fill choice
   input logic       fill_go,
-  input logic [1:0] fill_pick,
+  input logic [2:0] fill_pick,
 
   // response choice
   input logic            rsp_go,
   input logic            rsp_agent,
   input logic            rsp_is_data,
   input logic            rsp_stray,
-  input logic [     1:0] rsp_pick,
+  input logic [     2:0] rsp_pick,
   input logic [TrkW-1:0] rsp_stray_id,
   input logic            rsp_stray_line,
 
-  // resources and arbiter
-  input logic read_free,
-  input logic wb_free,
-  input logic wake_ready_in
+  // resources, fences and arbiter
+  input logic       read_free,
+  input logic       wb_free,
+  input logic [1:0] fence_in,
+  input logic       wake_ready_in
 );
 
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned WaitW = $clog2(Bound + 2);
+  localparam int unsigned LifeW = $clog2(LifeBound + 2);
+  localparam int unsigned EnvW  = $clog2(PipeMax + FillMax + ResMax + 2);
+  localparam int unsigned RspW  = $clog2(Timeout + Bound + 4);
 
   localparam logic [LineAddrW-1:0] LineA = LineAddrW'(34'h0_1234_5678);
   localparam logic [LineAddrW-1:0] LineB = LineAddrW'(34'h0_1234_5679);
@@ -81,11 +98,13 @@ module eyd_trk_formal
     .rst_n(rst_n)
   );
 
-  cfg_t cfg;
+  cfg_t     cfg;
+  err_inc_t err_count;
+  logic     err_lost;
 
   always_comb begin
     cfg             = '0;
-    cfg.fwd_timeout = '1;
+    cfg.fwd_timeout = TimeoutW'(Timeout);
     for (int s = 0; s < NumSources; s++) cfg.quota[s] = (TrkW + 1)'(QuotaReset);
   end
 
@@ -93,11 +112,13 @@ module eyd_trk_formal
     .Sets   (SetsFull),
     .SliceId(SliceId)
   ) dut (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .cfg  (cfg),
-    .trk  (trk.trk),
-    .err  (err.src)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .cfg      (cfg),
+    .trk      (trk.trk),
+    .err      (err.src),
+    .err_count(err_count),
+    .err_lost (err_lost)
   );
 
   assign err.ready = 1'b1;
@@ -109,15 +130,20 @@ module eyd_trk_formal
   logic        [Slots-1:0]                used_q;
   logic        [Slots-1:0][     TrkW-1:0] id_q;
   logic        [Slots-1:0]                line_q;
-  logic        [Slots-1:0]                source_q;
+  logic        [Slots-1:0]                victim_q;
   slot_state_e [Slots-1:0]                state_q;
   logic        [Slots-1:0]                complete_q;
-  logic        [Slots-1:0][          1:0] age_q;
+  logic        [Slots-1:0]                way_q;
+  logic        [Slots-1:0][     EnvW-1:0] env_q;
   logic        [Slots-1:0][          1:0] pend_q;
   logic        [Slots-1:0]                owner_valid_q;
   logic        [Slots-1:0]                owner_q;
   logic        [Slots-1:0][    Slots-1:0] older_q;
   logic        [Slots-1:0][    WaitW-1:0] wait_q;
+  logic        [Slots-1:0][     RspW-1:0] rsp_age_q;
+  logic        [Slots-1:0][          1:0] visits_q;
+  logic        [Slots-1:0][    LifeW-1:0] life_q;
+  logic        [      1:0]                evicted_q;
   logic        [ WaitW-1:0]               gap_q;
   logic        [      7:0]                allocs_q;
 
@@ -131,24 +157,37 @@ module eyd_trk_formal
 
   logic             free_found;
   logic [SlotW-1:0] free_slot;
+  logic             free_two;
+  logic [SlotW-1:0] vic_slot;
   logic             wake_fire;
   logic             alloc_fire;
   logic             alloc_take;
+  logic             budget_ok;
   op_t              new_op;
 
+  // requests take the lowest free slot, victims the highest
   always_comb begin
     free_found = 1'b0;
     free_slot  = '0;
+    free_two   = 1'b0;
+    vic_slot   = '0;
     for (int s = Slots - 1; s >= 0; s--) begin
       if (!used_q[s]) begin
+        free_two   = free_found;
         free_found = 1'b1;
         free_slot  = SlotW'(s);
       end
     end
+    for (int s = 0; s < Slots; s++) begin
+      if (!used_q[s]) vic_slot = SlotW'(s);
+    end
   end
 
+  // a request budget keeps the proof small, zero means no limit
+  assign budget_ok = (Budget == 0) || (allocs_q < 8'(Budget));
+
   // the arbiter grants one class per cycle, so a request never meets a wake
-  assign trk.wake_ready = Eager || wake_ready_in || (gap_q == WaitW'(ReadyGap));
+  assign trk.wake_ready = wake_ready_in || (gap_q == WaitW'(ReadyGap));
   assign wake_fire      = trk.wake_valid && trk.wake_ready;
 
   always_comb begin
@@ -161,9 +200,7 @@ module eyd_trk_formal
     new_op.trk_valid = 1'b0;
   end
 
-  // a request budget keeps the proof small, zero means no limit
-  assign trk.alloc_valid    = rst_n && new_valid && free_found && !wake_fire
-                              && ((Budget == 0) || (allocs_q < 8'(Budget)));
+  assign trk.alloc_valid    = rst_n && new_valid && free_found && !wake_fire && budget_ok;
   assign trk.alloc_reserved = 1'b0;
   assign trk.alloc_op       = new_op;
   assign trk.alloc_data     = '0;
@@ -174,35 +211,47 @@ module eyd_trk_formal
   assign alloc_take = alloc_fire && !trk.alloc_duplicate;
 
   // ==========================================================================
-  // Pipeline side
+  // Stage P
   // ==========================================================================
 
-  logic [     1:0] upd_pend;
-  logic            upd_owner;
-  logic            fill_fire;
-  logic [Slots-1:0] retiring;
-
-  assign upd_pend  = (pend_choice == 2'b00) ? 2'b11 : pend_choice;
-  assign upd_owner = (upd_pend == 2'b11) ? res_choice : upd_pend[1];
-
-  // Without stalls every op reaches P exactly PipeMin cycles after stage A.
+  // An op may wait at P from PipeMin cycles after its wake or allocation. At
+  // PipeMax cycles P must take it, so a stall is always bounded.
+  logic [Slots-1:0] at_p;
+  logic [Slots-1:0] must_p;
   logic [SlotW-1:0] upd_slot;
   logic             upd_due;
 
   always_comb begin
-    upd_slot = upd_pick;
-    upd_due  = upd_go && used_q[upd_pick] && (state_q[upd_pick] == SL_PIPE)
-               && (age_q[upd_pick] == 2'(PipeMin));
-    if (!Stalls) begin
-      upd_due = 1'b0;
-      for (int s = 0; s < Slots; s++) begin
-        if (used_q[s] && (state_q[s] == SL_PIPE) && (age_q[s] == 2'(PipeMin))) begin
+    for (int s = 0; s < Slots; s++) begin
+      at_p[s]   = used_q[s] && (state_q[s] == SL_PIPE) && (env_q[s] >= EnvW'(PipeMin));
+      must_p[s] = at_p[s] && (!Stalls || (env_q[s] >= EnvW'(PipeMax)));
+    end
+    upd_slot = SlotW'(upd_pick);
+    upd_due  = Stalls && upd_go && (upd_pick < 3'(Slots)) && at_p[upd_slot];
+    if (!upd_due) begin
+      for (int s = Slots - 1; s >= 0; s--) begin
+        if (must_p[s]) begin
           upd_slot = SlotW'(s);
           upd_due  = 1'b1;
         end
       end
     end
   end
+
+  logic [1:0] upd_pend;
+  logic       upd_owner;
+  logic       upd_last;
+  logic       upd_head;
+
+  assign upd_pend  = (pend_choice == 2'b00) ? 2'b11 : pend_choice;
+  assign upd_owner = (upd_pend == 2'b11) ? res_choice : upd_pend[1];
+  assign upd_last  = (visits_q[upd_slot] >= 2'(Visits - 1));
+
+  // a live victim on the line of a request turns the request back behind it
+  assign trk.vic_query_line      = line_of(line_q[upd_slot]);
+  assign trk.vic_query_trk       = id_q[upd_slot];
+  assign trk.vic_query_trk_valid = 1'b1;
+  assign upd_head                = !complete_q[upd_slot] && trk.vic_query_hit;
 
   assign trk.upd_valid = rst_n && upd_due;
   assign trk.upd_id    = id_q[upd_slot];
@@ -213,7 +262,13 @@ module eyd_trk_formal
     trk.upd_pending     = '0;
     trk.upd_owner_valid = 1'b0;
     trk.upd_owner       = '0;
-    if (!complete_q[upd_slot]) begin
+    if (upd_head) begin
+      trk.upd_action = TRK_PARK_HEAD;
+    end else if (upd_last) begin
+      trk.upd_action = TRK_RETIRE;
+    end else if (complete_q[upd_slot]) begin
+      trk.upd_action = upd_choice[0] ? TRK_PARK_RES : TRK_RETIRE;
+    end else begin
       case (upd_choice)
         2'd1: begin
           trk.upd_action      = TRK_WAIT_RSP;
@@ -228,38 +283,78 @@ module eyd_trk_formal
     end
   end
 
-  assign trk.upd_set   = SetW'(line_of(line_q[upd_slot]));
-  assign trk.upd_way   = WayW'(upd_slot);
-  assign trk.busy_set  = '0;
+  assign trk.upd_set     = SetW'(line_of(line_q[upd_slot]));
+  assign trk.upd_way     = WayW'(upd_slot);
+  assign trk.upd_fill    = 1'b0;
+  assign trk.busy_set    = '0;
   assign trk.lb_rd_valid = 1'b0;
-  assign trk.lb_rd_id  = '0;
+  assign trk.lb_rd_id    = '0;
 
-  // fill-op retires and the victim head lookup are not driven in the proof
-  assign trk.upd_fill            = 1'b0;
-  assign trk.vic_query_line      = '0;
-  assign trk.vic_query_trk       = '0;
-  assign trk.vic_query_trk_valid = 1'b0;
+  // ==========================================================================
+  // Victims
+  // ==========================================================================
 
-  assign trk.vic_valid       = 1'b0;
-  assign trk.vic_op          = '0;
-  assign trk.vic_pending     = '0;
-  assign trk.vic_owner_valid = 1'b0;
-  assign trk.vic_owner       = '0;
-  assign trk.vic_set         = '0;
-  assign trk.vic_way         = '0;
+  // A miss in P on one line may evict the other. The evicted line holds no
+  // way of a live tracker, and it is not evicted again before a request
+  // of its own has filled it.
+  logic       vic_line;
+  logic       vic_busy;
+  logic       vic_fire;
+  logic [1:0] vic_pend;
 
-  // An eager environment answers every fill and response in the first cycle
-  // it can, so that only the requests and the P decisions stay free.
-  logic [SlotW-1:0] fill_slot;
-  logic             fill_due;
+  assign vic_line = !line_q[upd_slot];
+  assign vic_pend = (vic_pend_choice == 2'b00) ? 2'b11 : vic_pend_choice;
 
   always_comb begin
-    fill_slot = fill_pick;
-    fill_due  = fill_go && used_q[fill_pick] && (state_q[fill_pick] == SL_FILL);
-    if (Eager) begin
-      fill_due = 1'b0;
+    vic_busy = evicted_q[vic_line];
+    for (int s = 0; s < Slots; s++) begin
+      if (used_q[s] && (line_q[s] == vic_line) && way_q[s]) vic_busy = 1'b1;
+    end
+  end
+
+  assign vic_fire = Victims && trk.upd_valid && !upd_head && !complete_q[upd_slot]
+                    && ((trk.upd_action == TRK_WAIT_FILL) || (trk.upd_action == TRK_WAIT_RSP))
+                    && vic_go && !vic_busy && trk.vic_avail && free_two && budget_ok;
+
+  always_comb begin
+    trk.vic_valid           = vic_fire;
+    trk.vic_op              = '0;
+    trk.vic_op.kind         = OPK_COMPLETE;
+    trk.vic_op.trk          = trk.vic_id;
+    trk.vic_op.trk_valid    = 1'b1;
+    trk.vic_op.opcode       = vic_owner_choice ? OP_FWD_GETM : OP_INV;
+    trk.vic_op.source       = SourceNone;
+    trk.vic_op.line         = line_of(vic_line);
+    trk.vic_pending         = NumAgents'(vic_pend);
+    trk.vic_owner_valid     = vic_owner_choice;
+    trk.vic_owner           = AgentW'(vic_pend[1] && !vic_pend[0]);
+    trk.vic_set             = SetW'(line_of(vic_line));
+    trk.vic_way             = WayW'(Slots);
+  end
+
+  // ==========================================================================
+  // Fill path and resources
+  // ==========================================================================
+
+  logic [Slots-1:0] must_fill;
+  logic [SlotW-1:0] fill_slot;
+  logic             fill_due;
+  logic             res_due;
+  logic             fill_fire;
+  logic [Slots-1:0] retiring;
+
+  always_comb begin
+    res_due = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      must_fill[s] = used_q[s] && (state_q[s] == SL_FILL) && (env_q[s] >= EnvW'(FillMax));
+      if (used_q[s] && (state_q[s] == SL_PARK) && (env_q[s] >= EnvW'(ResMax))) res_due = 1'b1;
+    end
+    fill_slot = SlotW'(fill_pick);
+    fill_due  = fill_go && (fill_pick < 3'(Slots)) && used_q[fill_slot]
+                && (state_q[fill_slot] == SL_FILL);
+    if (!fill_due) begin
       for (int s = Slots - 1; s >= 0; s--) begin
-        if (used_q[s] && (state_q[s] == SL_FILL)) begin
+        if (must_fill[s]) begin
           fill_slot = SlotW'(s);
           fill_due  = 1'b1;
         end
@@ -271,9 +366,9 @@ module eyd_trk_formal
   assign trk.fill_done_id    = id_q[fill_slot];
   assign fill_fire           = trk.fill_done_valid;
 
-  assign trk.read_free = rst_n && read_free;
-  assign trk.wb_free   = rst_n && wb_free;
-  assign trk.fence     = '0;
+  assign trk.read_free = rst_n && (read_free || res_due);
+  assign trk.wb_free   = rst_n && (wb_free || res_due);
+  assign trk.fence     = Fences ? NumAgents'(fence_in) : '0;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -288,41 +383,21 @@ module eyd_trk_formal
 
   logic [TrkW-1:0]  rsp_id;
   logic             rsp_line;
-  logic             rsp_send;
-  logic             rsp_from;
-  logic             rsp_data;
   logic [SlotW-1:0] rsp_slot;
   logic [Slots-1:0] rsp_match;
 
-  always_comb begin
-    rsp_send = rsp_go;
-    rsp_slot = rsp_pick;
-    rsp_from = rsp_agent;
-    rsp_data = rsp_is_data;
-    if (Eager) begin
-      rsp_send = 1'b0;
-      for (int s = Slots - 1; s >= 0; s--) begin
-        if (used_q[s] && (state_q[s] == SL_RSP) && (pend_q[s] != '0)) begin
-          rsp_send = 1'b1;
-          rsp_slot = SlotW'(s);
-          rsp_from = !pend_q[s][0];
-          rsp_data = owner_valid_q[s] && (owner_q[s] == !pend_q[s][0]);
-        end
-      end
-    end
-  end
-
+  assign rsp_slot = (rsp_pick < 3'(Slots)) ? SlotW'(rsp_pick) : '0;
   assign rsp_id   = (Stray && rsp_stray) ? rsp_stray_id : id_q[rsp_slot];
   assign rsp_line = (Stray && rsp_stray) ? rsp_stray_line : line_q[rsp_slot];
 
   always_comb begin
-    trk.rsp_valid        = rst_n && rsp_send;
+    trk.rsp_valid        = rst_n && rsp_go;
     trk.rsp_msg          = '0;
-    trk.rsp_msg.opcode   = rsp_data ? OP_DATA : OP_INV_ACK;
-    trk.rsp_msg.source   = SourceW'(rsp_from);
+    trk.rsp_msg.opcode   = rsp_is_data ? OP_DATA : OP_INV_ACK;
+    trk.rsp_msg.source   = SourceW'(rsp_agent);
     trk.rsp_msg.tid      = {SliceId, rsp_id};
     trk.rsp_msg.addr     = {line_of(rsp_line), LineOffW'(0)};
-    trk.rsp_msg.has_data = rsp_data;
+    trk.rsp_msg.has_data = rsp_is_data;
   end
 
   // An Inv-Ack clears its sender, Data only the named owner. Anything else
@@ -330,9 +405,8 @@ module eyd_trk_formal
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       rsp_match[s] = trk.rsp_valid && used_q[s] && (state_q[s] == SL_RSP)
-                     && (id_q[s] == rsp_id) && (line_q[s] == rsp_line)
-                     && pend_q[s][rsp_from]
-                     && (!rsp_data || (owner_valid_q[s] && (owner_q[s] == rsp_from)));
+                     && (id_q[s] == rsp_id) && (line_q[s] == rsp_line) && pend_q[s][rsp_agent]
+                     && (!rsp_is_data || (owner_valid_q[s] && (owner_q[s] == rsp_agent)));
     end
   end
 
@@ -343,70 +417,118 @@ module eyd_trk_formal
   logic [Slots-1:0] wake_hit;
   logic [Slots-1:0] chain_ready;
   logic [Slots-1:0] cmpl_ready;
+  logic [Slots-1:0] live_now;
+  logic             vic_take;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       wake_hit[s]    = wake_fire && used_q[s] && (id_q[s] == trk.wake_op.trk);
-      chain_ready[s] = used_q[s] && (state_q[s] == SL_CHAIN) && (older_q[s] == '0);
+      chain_ready[s] = used_q[s] && (state_q[s] == SL_CHAIN) && ((older_q[s] & used_q) == '0);
       cmpl_ready[s]  = used_q[s] && (state_q[s] == SL_RSP) && (pend_q[s] == '0);
+      live_now[s]    = used_q[s] && !retiring[s];
     end
   end
 
+  assign vic_take = vic_fire;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      used_q   <= '0;
-      gap_q    <= '0;
-      allocs_q <= '0;
+      used_q    <= '0;
+      evicted_q <= '0;
+      gap_q     <= '0;
+      allocs_q  <= '0;
     end else begin
       gap_q <= (trk.wake_valid && !trk.wake_ready) ? gap_q + 1'b1 : '0;
-      if (alloc_fire && (allocs_q != '1)) allocs_q <= allocs_q + 1'b1;
+      if (allocs_q != '1) allocs_q <= allocs_q + 8'(alloc_take) + 8'(vic_take);
 
       for (int s = 0; s < Slots; s++) begin
-        if (used_q[s] && (state_q[s] == SL_PIPE) && (age_q[s] != 2'(PipeMin))) begin
-          age_q[s] <= age_q[s] + 1'b1;
+        if (used_q[s] && (env_q[s] != '1)) env_q[s] <= env_q[s] + 1'b1;
+        if (used_q[s] && (life_q[s] != '1)) life_q[s] <= life_q[s] + 1'b1;
+        if (used_q[s] && (state_q[s] == SL_RSP) && (rsp_age_q[s] != '1)) begin
+          rsp_age_q[s] <= rsp_age_q[s] + 1'b1;
         end
 
         wait_q[s] <= (chain_ready[s] || cmpl_ready[s]) ? wait_q[s] + 1'b1 : '0;
 
-        if (rsp_match[s]) pend_q[s][rsp_from] <= 1'b0;
+        pend_q[s] <= pend_q[s] & ~(Fences ? fence_in : 2'b00);
+        if (rsp_match[s]) pend_q[s][rsp_agent] <= 1'b0;
 
         if (wake_hit[s]) begin
           state_q[s]    <= SL_PIPE;
           complete_q[s] <= (trk.wake_op.kind == OPK_COMPLETE);
-          age_q[s]      <= '0;
+          env_q[s]      <= '0;
         end
 
         if (trk.upd_valid && (upd_slot == SlotW'(s))) begin
+          env_q[s] <= '0;
+          if (!upd_head) visits_q[s] <= visits_q[s] + 1'b1;
           case (trk.upd_action)
             TRK_WAIT_RSP: begin
               state_q[s]       <= SL_RSP;
-              pend_q[s]        <= upd_pend;
+              way_q[s]         <= 1'b1;
+              pend_q[s]        <= upd_pend & ~(Fences ? fence_in : 2'b00);
               owner_valid_q[s] <= trk.upd_owner_valid;
               owner_q[s]       <= upd_owner;
+              rsp_age_q[s]     <= '0;
             end
-            TRK_WAIT_FILL: state_q[s] <= SL_FILL;
+            TRK_WAIT_FILL: begin
+              state_q[s] <= SL_FILL;
+              way_q[s]   <= 1'b1;
+            end
             TRK_PARK_RES:  state_q[s] <= SL_PARK;
+            TRK_PARK_HEAD: state_q[s] <= SL_CHAIN;
             default:       ;
           endcase
         end
 
-        if (retiring[s]) used_q[s] <= 1'b0;
+        if (retiring[s]) begin
+          used_q[s] <= 1'b0;
+          if (way_q[s] && !victim_q[s]) evicted_q[line_q[s]] <= 1'b0;
+        end
         older_q[s] <= older_q[s] & ~retiring;
+
+        // a victim heads its line, older than every tracker already there
+        if (vic_take && live_now[s] && (line_q[s] == vic_line)) older_q[s][vic_slot] <= 1'b1;
       end
 
       if (alloc_take) begin
         used_q[free_slot]     <= 1'b1;
         id_q[free_slot]       <= trk.alloc_id;
         line_q[free_slot]     <= new_line;
-        source_q[free_slot]   <= new_source;
+        victim_q[free_slot]   <= 1'b0;
         state_q[free_slot]    <= trk.alloc_chained ? SL_CHAIN : SL_PIPE;
         complete_q[free_slot] <= 1'b0;
-        age_q[free_slot]      <= '0;
+        way_q[free_slot]      <= 1'b0;
+        env_q[free_slot]      <= '0;
         pend_q[free_slot]     <= '0;
         wait_q[free_slot]     <= '0;
+        visits_q[free_slot]   <= '0;
+        life_q[free_slot]     <= '0;
+        rsp_age_q[free_slot]  <= '0;
         for (int s = 0; s < Slots; s++) begin
-          older_q[free_slot][s] <= used_q[s] && !retiring[s] && (line_q[s] == new_line);
+          older_q[free_slot][s] <= live_now[s] && (line_q[s] == new_line);
         end
+        if (vic_take && (new_line == vic_line)) older_q[free_slot][vic_slot] <= 1'b1;
+      end
+
+      if (vic_take) begin
+        evicted_q[vic_line]      <= 1'b1;
+        used_q[vic_slot]         <= 1'b1;
+        id_q[vic_slot]           <= trk.vic_id;
+        line_q[vic_slot]         <= vic_line;
+        victim_q[vic_slot]       <= 1'b1;
+        state_q[vic_slot]        <= SL_RSP;
+        complete_q[vic_slot]     <= 1'b0;
+        way_q[vic_slot]          <= 1'b1;
+        env_q[vic_slot]          <= '0;
+        pend_q[vic_slot]         <= vic_pend & ~(Fences ? fence_in : 2'b00);
+        owner_valid_q[vic_slot]  <= trk.vic_owner_valid;
+        owner_q[vic_slot]        <= trk.vic_owner[0];
+        older_q[vic_slot]        <= '0;
+        wait_q[vic_slot]         <= '0;
+        visits_q[vic_slot]       <= '0;
+        life_q[vic_slot]         <= '0;
+        rsp_age_q[vic_slot]      <= '0;
       end
     end
   end
@@ -415,25 +537,35 @@ module eyd_trk_formal
   // Properties
   // ==========================================================================
 
-  logic [Slots-1:0] live_now;
   logic [Slots-1:0] chain_wake;
   logic [Slots-1:0] cmpl_wake;
+  logic [Slots-1:0] tmo_wake;
+  logic [Slots-1:0] older_live;
+  logic [Slots-1:0] older_req_live;
   logic             same_line_live;
   logic             alloc_id_live;
+  logic             vic_id_live;
   logic             wake_known;
 
   always_comb begin
     same_line_live = 1'b0;
     alloc_id_live  = 1'b0;
+    vic_id_live    = 1'b0;
     wake_known     = 1'b0;
     for (int s = 0; s < Slots; s++) begin
-      live_now[s]   = used_q[s] && !retiring[s];
+      older_live[s]     = (older_q[s] & used_q & ~retiring) != '0;
+      older_req_live[s] = (older_q[s] & used_q & ~retiring & ~victim_q) != '0;
       chain_wake[s] = wake_hit[s] && (state_q[s] == SL_CHAIN) && (trk.wake_op.kind == OPK_REPLAY);
       cmpl_wake[s]  = wake_hit[s] && (trk.wake_op.kind == OPK_COMPLETE);
+      tmo_wake[s]   = cmpl_wake[s] && (state_q[s] == SL_RSP) && (pend_q[s] != '0);
       if (live_now[s] && (line_q[s] == new_line)) same_line_live = 1'b1;
       if (live_now[s] && (id_q[s] == trk.alloc_id)) alloc_id_live = 1'b1;
-      if (wake_hit[s] && trk.wake_op.trk_valid
-          && ((state_q[s] == SL_CHAIN) || (state_q[s] == SL_PARK)) && (trk.wake_op.kind == OPK_REPLAY))
+      if (used_q[s] && (id_q[s] == trk.vic_id)) vic_id_live = 1'b1;
+      if (wake_hit[s] && trk.wake_op.trk_valid && (state_q[s] == SL_CHAIN)
+          && (trk.wake_op.kind == OPK_REPLAY))
+        wake_known = 1'b1;
+      if (wake_hit[s] && trk.wake_op.trk_valid && (state_q[s] == SL_PARK)
+          && (trk.wake_op.kind == (complete_q[s] ? OPK_COMPLETE : OPK_REPLAY)))
         wake_known = 1'b1;
       if (wake_hit[s] && trk.wake_op.trk_valid
           && (state_q[s] == SL_RSP) && (trk.wake_op.kind == OPK_COMPLETE))
@@ -452,27 +584,39 @@ module eyd_trk_formal
     assume (rst_n == started);
   end
 
+  // Check selects the groups asserted in one run: order, naming, wake
+  // bound, response bound and tracker life.
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      // same-line order
       for (int s = 0; s < Slots; s++) begin
-        assert (!wake_hit[s] || ((older_q[s] & ~retiring) == '0));
+        if (Check[0]) begin
+          assert (!retiring[s] || !older_live[s]);
+          assert (!(wake_hit[s] && (state_q[s] == SL_CHAIN)) || !older_req_live[s]);
+        end
+        if (Check[2]) begin
+          assert (!chain_ready[s] || (wait_q[s] < WaitW'(Bound)));
+          assert (!cmpl_ready[s] || (wait_q[s] < WaitW'(Bound)));
+        end
+        if (Check[3]) begin
+          assert (!tmo_wake[s] || (rsp_age_q[s] >= RspW'(Timeout)));
+          assert (!(used_q[s] && (state_q[s] == SL_RSP))
+                  || (rsp_age_q[s] < RspW'(Timeout + Bound + 2)));
+        end
+        if (Check[4]) assert (!used_q[s] || (life_q[s] < LifeW'(LifeBound)));
       end
-      assert (!alloc_take || trk.alloc_chained || !same_line_live);
-
-      // wake and allocation name the right trackers
-      assert (!wake_fire || wake_known);
-      assert (!alloc_take || !alloc_id_live);
-
-      // progress within the bound
-      for (int s = 0; s < Slots; s++) begin
-        assert (!chain_ready[s] || (wait_q[s] < WaitW'(Bound)));
-        assert (!cmpl_ready[s] || (wait_q[s] < WaitW'(Bound)));
+      if (Check[0]) assert (!alloc_take || trk.alloc_chained || !same_line_live);
+      if (Check[1]) begin
+        assert (!wake_fire || wake_known);
+        assert (!alloc_take || !alloc_id_live);
+        assert (!vic_take || !vic_id_live);
       end
 
       // reachability
       cover (|chain_wake);
       cover (|cmpl_wake);
+      cover (|tmo_wake);
+      cover (trk.upd_valid && (trk.upd_action == TRK_PARK_HEAD));
+      cover (|(retiring & victim_q));
     end
   end
 
@@ -483,17 +627,30 @@ module eyd_trk_formal
   // ==========================================================================
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
-    order_wake : assert property (@(posedge clk) disable iff (!rst_n)
-      wake_hit[s] |-> ((older_q[s] & ~retiring) == '0));
+    retire_order : assert property (@(posedge clk) disable iff (!rst_n)
+      retiring[s] |-> !older_live[s]);
+
+    chain_order : assert property (@(posedge clk) disable iff (!rst_n)
+      wake_hit[s] && (state_q[s] == SL_CHAIN) |-> !older_req_live[s]);
 
     chain_bound : assert property (@(posedge clk) disable iff (!rst_n)
       $rose(chain_ready[s]) |-> ##[1:Bound] !chain_ready[s]);
 
     cmpl_bound : assert property (@(posedge clk) disable iff (!rst_n)
       $rose(cmpl_ready[s]) |-> ##[1:Bound] !cmpl_ready[s]);
+
+    tmo_early : assert property (@(posedge clk) disable iff (!rst_n)
+      tmo_wake[s] |-> $past(used_q[s] && (state_q[s] == SL_RSP), Timeout));
+
+    rsp_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(used_q[s] && (state_q[s] == SL_RSP))
+      |-> ##[1:Timeout + Bound + 2] !(used_q[s] && (state_q[s] == SL_RSP)));
+
+    life_bound : assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(used_q[s]) |-> ##[1:LifeBound] !used_q[s]);
   end
 
-  order_alloc : assert property (@(posedge clk) disable iff (!rst_n)
+  alloc_order : assert property (@(posedge clk) disable iff (!rst_n)
     alloc_take && !trk.alloc_chained |-> !same_line_live);
 
   wake_named : assert property (@(posedge clk) disable iff (!rst_n)
@@ -501,6 +658,9 @@ module eyd_trk_formal
 
   alloc_free : assert property (@(posedge clk) disable iff (!rst_n)
     alloc_take |-> !alloc_id_live);
+
+  victim_free : assert property (@(posedge clk) disable iff (!rst_n)
+    vic_take |-> !vic_id_live);
 
 `endif
 

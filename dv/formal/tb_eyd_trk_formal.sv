@@ -2,8 +2,12 @@
 // tb_eyd_trk_formal.sv : random run of the tracker proof harness
 // ============================================================================
 
-module tb_eyd_trk_formal;
+module tb_eyd_trk_formal
   import eyd_pkg::*;
+#(
+  parameter int unsigned Bound     = 16,
+  parameter int unsigned LifeBound = 160
+);
 
   localparam int unsigned Cycles = 40000;
 
@@ -13,25 +17,34 @@ module tb_eyd_trk_formal;
   logic            new_source;
   logic            new_line;
   logic            upd_go;
-  logic [     1:0] upd_pick;
+  logic [     2:0] upd_pick;
   logic [     1:0] upd_choice;
   logic [     1:0] pend_choice;
   logic            owner_choice;
   logic            res_choice;
+  logic            vic_go;
+  logic [     1:0] vic_pend_choice;
+  logic            vic_owner_choice;
   logic            fill_go;
-  logic [     1:0] fill_pick;
+  logic [     2:0] fill_pick;
   logic            rsp_go;
   logic            rsp_agent;
   logic            rsp_is_data;
   logic            rsp_stray;
-  logic [     1:0] rsp_pick;
+  logic [     2:0] rsp_pick;
   logic [TrkW-1:0] rsp_stray_id;
   logic            rsp_stray_line;
   logic            read_free;
   logic            wb_free;
+  logic [     1:0] fence_in;
   logic            wake_ready_in;
 
-  eyd_trk_formal harness (.*);
+  eyd_trk_formal #(
+    .Bound    (Bound),
+    .LifeBound(LifeBound)
+  ) harness (
+    .*
+  );
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -47,49 +60,60 @@ module tb_eyd_trk_formal;
   int unsigned seed;
   int unsigned replays;
   int unsigned completions;
+  int unsigned timeouts;
+  int unsigned head_parks;
+  int unsigned victims;
   int unsigned longest_wait;
+  int unsigned longest_life;
 
   always_ff @(negedge clk) begin
-    new_valid      <= chance(30);
-    new_source     <= chance(50);
-    new_line       <= chance(50);
-    upd_go         <= chance(60);
-    upd_pick       <= 2'($urandom);
-    upd_choice     <= 2'($urandom);
-    pend_choice    <= 2'($urandom);
-    owner_choice   <= chance(50);
-    res_choice     <= chance(50);
-    fill_go        <= chance(20);
-    fill_pick      <= 2'($urandom);
-    rsp_go         <= chance(40);
-    rsp_agent      <= chance(50);
-    rsp_is_data    <= chance(40);
-    rsp_stray      <= chance(10);
-    rsp_pick       <= 2'($urandom);
-    rsp_stray_id   <= TrkW'($urandom);
-    rsp_stray_line <= chance(50);
-    read_free      <= chance(15);
-    wb_free        <= chance(15);
-    wake_ready_in  <= chance(60);
+    new_valid        <= chance(30);
+    new_source       <= chance(50);
+    new_line         <= chance(50);
+    upd_go           <= chance(60);
+    upd_pick         <= 3'($urandom);
+    upd_choice       <= 2'($urandom);
+    pend_choice      <= 2'($urandom);
+    owner_choice     <= chance(50);
+    res_choice       <= chance(50);
+    vic_go           <= chance(30);
+    vic_pend_choice  <= 2'($urandom);
+    vic_owner_choice <= chance(50);
+    fill_go          <= chance(20);
+    fill_pick        <= 3'($urandom);
+    rsp_go           <= chance(40);
+    rsp_agent        <= chance(50);
+    rsp_is_data      <= chance(40);
+    rsp_stray        <= chance(10);
+    rsp_pick         <= 3'($urandom);
+    rsp_stray_id     <= TrkW'($urandom);
+    rsp_stray_line   <= chance(50);
+    read_free        <= chance(15);
+    wb_free          <= chance(15);
+    fence_in         <= {chance(2), chance(2)};
+    wake_ready_in    <= chance(60);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       replays      <= 0;
       completions  <= 0;
+      timeouts     <= 0;
+      head_parks   <= 0;
+      victims      <= 0;
       longest_wait <= 0;
+      longest_life <= 0;
     end else begin
+      if (harness.trk.upd_valid && (harness.trk.upd_action == TRK_PARK_HEAD)) head_parks <= head_parks + 1;
       for (int s = 0; s < harness.Slots; s++) begin
-        if ((harness.chain_ready[s] || harness.cmpl_ready[s]) && (harness.wait_q[s] > longest_wait)) begin
-          longest_wait <= harness.wait_q[s];
+        if ((harness.chain_ready[s] || harness.cmpl_ready[s]) && (32'(harness.wait_q[s]) > longest_wait)) begin
+          longest_wait <= 32'(harness.wait_q[s]);
         end
-        if (harness.wake_hit[s] && (harness.trk.wake_op.kind == OPK_REPLAY)
-            && (harness.state_q[s] == harness.SL_CHAIN)) begin
-          replays <= replays + 1;
-        end
-        if (harness.wake_hit[s] && (harness.trk.wake_op.kind == OPK_COMPLETE)) begin
-          completions <= completions + 1;
-        end
+        if (harness.used_q[s] && (32'(harness.life_q[s]) > longest_life)) longest_life <= 32'(harness.life_q[s]);
+        if (harness.chain_wake[s]) replays <= replays + 1;
+        if (harness.cmpl_wake[s]) completions <= completions + 1;
+        if (harness.tmo_wake[s]) timeouts <= timeouts + 1;
+        if (harness.retiring[s] && harness.victim_q[s]) victims <= victims + 1;
       end
     end
   end
@@ -100,15 +124,21 @@ module tb_eyd_trk_formal;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($test$plusargs("trace")) begin
+      $dumpfile("tb_eyd_trk_formal.fst");
+      $dumpvars;
+    end
     void'($urandom(seed));
     rst_n       = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (Cycles) @(posedge clk);
-    $display("chain replays %0d, completions %0d, longest wait %0d cycles", replays, completions,
-             longest_wait);
-    if (replays == 0 || completions == 0) begin
-      $display("TEST FAILED trk_formal_sva: no chain replay or completion was reached");
+    $display("chain replays %0d, completions %0d, timeouts %0d, head parks %0d, victims %0d",
+             replays, completions, timeouts, head_parks, victims);
+    $display("longest wake wait %0d cycles, longest tracker life %0d cycles", longest_wait,
+             longest_life);
+    if (replays == 0 || completions == 0 || timeouts == 0 || head_parks == 0 || victims == 0) begin
+      $display("TEST FAILED trk_formal_sva: a chain replay, completion, timeout, head park or victim was never reached");
       $finish;
     end
     $display("TEST PASSED trk_formal_sva");

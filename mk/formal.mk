@@ -1,0 +1,145 @@
+# ============================================================================
+# formal.mk : SymbiYosys proofs and their concurrent assertion runs
+# ============================================================================
+
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_LIMIT ?= 300
+SBY          ?= sby
+
+FORMAL_TRK_RTL := rtl/if/eyd_trk_if.sv rtl/if/eyd_err_if.sv \
+                  rtl/common/eyd_fifo.sv rtl/common/eyd_ram_1r1w.sv \
+                  rtl/common/eyd_ram_1r1w_mask.sv rtl/slice/eyd_line_buf.sv \
+                  rtl/slice/eyd_trk_pick.sv rtl/slice/eyd_trk_alloc.sv \
+                  rtl/slice/eyd_trk_rsp.sv rtl/slice/eyd_trk_wake.sv \
+                  rtl/slice/eyd_trk_err.sv rtl/slice/eyd_trk_file.sv
+
+FORMAL_PROTO_RTL := rtl/slice/eyd_proto_pkg.sv rtl/slice/eyd_proto_req.sv \
+                    rtl/slice/eyd_proto_cpl.sv rtl/slice/eyd_proto_mnt.sv \
+                    rtl/slice/eyd_proto.sv
+
+# proof name, then its sby file and task
+FORMAL_PROOFS := \
+  trk_order:eyd_trk_formal:order \
+  trk_name:eyd_trk_formal:name \
+  trk_bmc:eyd_trk_formal:bmc \
+  trk_cover:eyd_trk_formal:cover \
+  fifo_d2:eyd_fifo_formal:d2 \
+  fifo_d3:eyd_fifo_formal:d3 \
+  fifo_d4:eyd_fifo_formal:d4 \
+  proto_prove:eyd_proto_formal:prove \
+  proto_cover:eyd_proto_formal:cover
+
+FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
+formal_file   = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
+formal_task   = $(word 3,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
+
+TESTS += formal formal_sva
+
+.PHONY: formal run-formal run-formal_sva formal-lists $(addprefix formal-,$(FORMAL_NAMES))
+
+# ============================================================================
+# Proofs
+# ============================================================================
+
+# The tracker count is a package constant, so the tracker proofs read a copy
+# of the package with 8 trackers (4 for requests, 4 reserved). The copy must
+# differ from the package in exactly those two lines.
+FORMAL_PKG := $(FORMAL_BUILD)/pkg/eyd_pkg.sv
+
+$(FORMAL_PKG): rtl/pkg/eyd_pkg.sv mk/formal.mk
+	@mkdir -p $(dir $@)
+	@sed -E -e 's/^(  localparam int unsigned NumTrackers +=) 64;/\1 8;/' \
+	        -e 's/^(  localparam int unsigned NumReqTrk +=) 60;/\1 4;/' $< > $@.tmp
+	@test "$$(diff $< $@.tmp | grep -c '^>')" = 2 \
+	  || { echo "formal: the tracker counts of rtl/pkg/eyd_pkg.sv were not found"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+formal-lists: $(FORMAL_PKG)
+	@printf '%s\n' $(abspath $(FORMAL_PKG) $(FORMAL_TRK_RTL) dv/formal/eyd_trk_formal.sv) \
+	  > $(FORMAL_BUILD)/trk_files.f
+	@printf '%s\n' $(abspath rtl/common/eyd_fifo.sv dv/formal/eyd_fifo_formal.sv) \
+	  > $(FORMAL_BUILD)/fifo_files.f
+	@printf '%s\n' $(abspath rtl/pkg/eyd_pkg.sv $(FORMAL_PROTO_RTL) dv/formal/eyd_proto_formal.sv) \
+	  > $(FORMAL_BUILD)/proto_files.f
+
+# An undecided or timed-out proof is a failure, never a pass. Each proof
+# leaves one line in its result file: PASS or FAIL, seconds, reason.
+$(addprefix formal-,$(FORMAL_NAMES)): formal-%: formal-lists
+	@for tool in $(SBY) yosys yosys-abc yices-smt2; do \
+	  command -v $$tool > /dev/null \
+	    || { echo "FAIL 0 missing tool $$tool" > $(FORMAL_BUILD)/$*.result; exit 1; }; \
+	done
+	@start=$$(date +%s); \
+	  ( cd dv/formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(CURDIR)/$(FORMAL_BUILD)/$* \
+	    $(call formal_file,$*).sby $(call formal_task,$*) ) > $(FORMAL_BUILD)/$*.txt 2>&1; \
+	  status=$$?; secs=$$(( $$(date +%s) - start )); \
+	  if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*.txt; then \
+	    echo "PASS $$secs" > $(FORMAL_BUILD)/$*.result; \
+	  elif [ $$status -eq 124 ]; then \
+	    echo "FAIL $$secs no result within $(FORMAL_LIMIT) s" > $(FORMAL_BUILD)/$*.result; exit 1; \
+	  else \
+	    echo "FAIL $$secs $$(grep -m 1 -oE 'DONE \([A-Z]+' $(FORMAL_BUILD)/$*.txt || echo 'sby exit') $$status" \
+	      > $(FORMAL_BUILD)/$*.result; exit 1; \
+	  fi
+
+# every proof runs, even after a failure, and the test passes only if all pass
+formal run-formal:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/*.result
+	+@$(MAKE) $(SUB_JOBS) -k --no-print-directory $(addprefix formal-,$(FORMAL_NAMES)) || true
+	@bad=0; \
+	  for p in $(FORMAL_NAMES); do \
+	    if [ -f $(FORMAL_BUILD)/$$p.result ]; then read -r verdict secs reason < $(FORMAL_BUILD)/$$p.result; \
+	    else verdict=FAIL; secs=0; reason="no result"; fi; \
+	    printf '%-12s %-4s %4s s %s\n' $$p $$verdict $$secs "$$reason"; \
+	    [ "$$verdict" = PASS ] || bad=1; \
+	  done; \
+	  if [ $$bad -eq 0 ]; then echo "TEST PASSED formal"; \
+	  else echo "TEST FAILED formal: see $(FORMAL_BUILD)/<proof>.txt"; exit 1; fi
+
+# ============================================================================
+# Concurrent assertions in Verilator
+# ============================================================================
+
+FORMAL_SVA_TOPS := tb_eyd_trk_formal tb_eyd_formal_units
+
+$(FORMAL_BUILD)/sva/Vtb_eyd_trk_formal: rtl/pkg/eyd_pkg.sv $(FORMAL_TRK_RTL) \
+    dv/formal/eyd_trk_formal.sv dv/formal/tb_eyd_trk_formal.sv mk/formal.mk
+	@mkdir -p $(FORMAL_BUILD)/sva
+	@{ $(VERILATE) --main --exe --timing --assert $(VL_UNROLL) \
+	     --x-initial unique --x-assign unique \
+	     --top-module tb_eyd_trk_formal -Mdir $(FORMAL_BUILD)/sva/trk -o ../Vtb_eyd_trk_formal \
+	     $(filter %.sv,$^) \
+	   && $(call VL_MAKE,$(FORMAL_BUILD)/sva/trk,tb_eyd_trk_formal,); } \
+	  > $(FORMAL_BUILD)/sva/trk_build.log 2>&1 \
+	  || { tail -n 30 $(FORMAL_BUILD)/sva/trk_build.log; echo "TEST FAILED formal_sva: build error"; exit 1; }
+
+$(FORMAL_BUILD)/sva/Vtb_eyd_formal_units: rtl/pkg/eyd_pkg.sv rtl/common/eyd_fifo.sv \
+    $(FORMAL_PROTO_RTL) dv/formal/eyd_fifo_formal.sv dv/formal/eyd_proto_formal.sv \
+    dv/formal/tb_eyd_formal_units.sv mk/formal.mk
+	@mkdir -p $(FORMAL_BUILD)/sva
+	@{ $(VERILATE) --main --exe --timing --assert \
+	     --x-initial unique --x-assign unique \
+	     --top-module tb_eyd_formal_units -Mdir $(FORMAL_BUILD)/sva/units -o ../Vtb_eyd_formal_units \
+	     $(filter %.sv,$^) \
+	   && $(call VL_MAKE,$(FORMAL_BUILD)/sva/units,tb_eyd_formal_units,); } \
+	  > $(FORMAL_BUILD)/sva/units_build.log 2>&1 \
+	  || { tail -n 30 $(FORMAL_BUILD)/sva/units_build.log; echo "TEST FAILED formal_sva: build error"; exit 1; }
+
+TEST_BUILD_formal_sva := $(addprefix $(FORMAL_BUILD)/sva/V,$(FORMAL_SVA_TOPS))
+
+# Both benches must print their pass line, and no assertion may fire.
+run-formal_sva: $(TEST_BUILD_formal_sva)
+	@bad=0; \
+	  for top in $(FORMAL_SVA_TOPS); do \
+	    status=0; \
+	    $(FORMAL_BUILD)/sva/V$$top +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
+	      > $(FORMAL_BUILD)/sva/$$top.log 2>&1 || status=$$?; \
+	    grep -E '^(chain|longest|fifo|protocol)' $(FORMAL_BUILD)/sva/$$top.log; \
+	    if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(FORMAL_BUILD)/sva/$$top.log \
+	       || grep -q 'Assertion failed' $(FORMAL_BUILD)/sva/$$top.log; then \
+	      grep -m 5 -E '^TEST FAILED|%Error' $(FORMAL_BUILD)/sva/$$top.log; bad=1; \
+	    fi; \
+	  done; \
+	  if [ $$bad -eq 0 ]; then echo "TEST PASSED formal_sva"; \
+	  else echo "TEST FAILED formal_sva: see $(FORMAL_BUILD)/sva/*.log"; exit 1; fi
