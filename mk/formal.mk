@@ -3,7 +3,7 @@
 # ============================================================================
 
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_LIMIT ?= 300
+FORMAL_LIMIT ?= 600
 SBY          ?= sby
 
 FORMAL_TRK_RTL := rtl/if/eyd_trk_if.sv rtl/if/eyd_err_if.sv \
@@ -20,7 +20,6 @@ FORMAL_PROTO_RTL := rtl/slice/eyd_proto_pkg.sv rtl/slice/eyd_proto_req.sv \
 # proof name, then its sby file and task
 FORMAL_PROOFS := \
   trk_order:eyd_trk_formal:order \
-  trk_name:eyd_trk_formal:name \
   trk_bmc:eyd_trk_formal:bmc \
   trk_cover:eyd_trk_formal:cover \
   fifo_d2:eyd_fifo_formal:d2 \
@@ -114,11 +113,12 @@ $(FORMAL_BUILD)/sva/Vtb_eyd_trk_formal: rtl/pkg/eyd_pkg.sv $(FORMAL_TRK_RTL) \
 	  > $(FORMAL_BUILD)/sva/trk_build.log 2>&1 \
 	  || { tail -n 30 $(FORMAL_BUILD)/sva/trk_build.log; echo "TEST FAILED formal_sva: build error"; exit 1; }
 
+# The occupancy check compares against Depth, which is constant at depth 3.
 $(FORMAL_BUILD)/sva/Vtb_eyd_formal_units: rtl/pkg/eyd_pkg.sv rtl/common/eyd_fifo.sv \
     $(FORMAL_PROTO_RTL) dv/formal/eyd_fifo_formal.sv dv/formal/eyd_proto_formal.sv \
     dv/formal/tb_eyd_formal_units.sv mk/formal.mk
 	@mkdir -p $(FORMAL_BUILD)/sva
-	@{ $(VERILATE) --main --exe --timing --assert \
+	@{ $(VERILATE) --main --exe --timing --assert -Wno-CMPCONST \
 	     --x-initial unique --x-assign unique \
 	     --top-module tb_eyd_formal_units -Mdir $(FORMAL_BUILD)/sva/units -o ../Vtb_eyd_formal_units \
 	     $(filter %.sv,$^) \

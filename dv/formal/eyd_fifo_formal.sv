@@ -6,16 +6,16 @@
 // reordered word shows as a wrong number at the pop. The FIFO never looks
 // at its data, so numbered words stand for any data.
 module eyd_fifo_formal #(
-  parameter int unsigned Depth = 4
+    parameter int unsigned Depth = 4
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic in_valid,
-  input logic out_ready
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic out_ready
 );
 
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned SeqW   = $clog2(Depth) + 2;
+  localparam int unsigned SeqW = $clog2(Depth) + 2;
 
   logic              in_ready;
   logic              out_valid;
@@ -28,18 +28,18 @@ module eyd_fifo_formal #(
   logic              pop;
 
   eyd_fifo #(
-    .Width(SeqW),
-    .Depth(Depth)
+      .Width(SeqW),
+      .Depth(Depth)
   ) dut (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (push_seq_q),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  (push_seq_q),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data),
+      .count    (count)
   );
 
   assign push = in_valid && in_ready;
@@ -89,19 +89,22 @@ module eyd_fifo_formal #(
   // The same properties as concurrent assertions
   // ==========================================================================
 
-  fifo_order : assert property (@(posedge clk) disable iff (!rst_n)
-    pop |-> (out_data == pop_seq_q));
+  fifo_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> (out_data == pop_seq_q));
 
-  fifo_count : assert property (@(posedge clk) disable iff (!rst_n)
-    push && !pop |=> (count == $past(count) + 1'b1));
+  fifo_count :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |=> (count == $past(
+      count
+  ) + 1'b1));
 
-  fifo_room : assert property (@(posedge clk) disable iff (!rst_n)
-    (count < CountW'(Depth)) |-> in_ready);
+  fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (count < CountW'(Depth)) |-> in_ready);
 
-  fifo_offer : assert property (@(posedge clk) disable iff (!rst_n)
-    push |=> out_valid);
+  fifo_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) push |=> out_valid);
 
-  fifo_held : assert property (@(posedge clk) disable iff (!rst_n)
+  fifo_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (count == held_q) && (held_q <= CountW'(Depth)));
 
 `endif

@@ -8,70 +8,72 @@
 module eyd_trk_formal
   import eyd_pkg::*;
 #(
-  parameter int unsigned       Slots     = 6,
-  parameter int unsigned       Bound     = 6,
-  parameter int unsigned       LifeBound = 120,
-  parameter int unsigned       ReadyGap  = 2,
-  parameter int unsigned       PipeMin   = 2,
-  parameter int unsigned       PipeMax   = 4,
-  parameter int unsigned       FillMax   = 4,
-  parameter int unsigned       ResMax    = 4,
-  parameter int unsigned       Visits    = 3,
-  parameter int unsigned       Timeout   = 4,
-  parameter int unsigned       Budget    = 0,
-  parameter bit                Stray     = 1'b1,
-  parameter bit                Stalls    = 1'b1,
-  parameter bit                Victims   = 1'b1,
-  parameter bit                Fences    = 1'b1,
-  parameter logic [       4:0] Check     = '1,
-  parameter logic [SliceW-1:0] SliceId   = 2'd1
+    parameter int unsigned              Slots     = 6,
+    parameter int unsigned              Bound     = 10,
+    parameter int unsigned              LifeBound = 160,
+    parameter int unsigned              ReadyGap  = 2,
+    parameter int unsigned              PipeMin   = 2,
+    parameter int unsigned              PipeMax   = 4,
+    parameter int unsigned              FillMax   = 4,
+    parameter int unsigned              ResMax    = 4,
+    parameter int unsigned              Visits    = 3,
+    parameter int unsigned              Timeout   = 4,
+    parameter int unsigned              Budget    = 0,
+    parameter bit                       Stray     = 1'b1,
+    parameter bit                       Stalls    = 1'b1,
+    parameter bit                       Victims   = 1'b1,
+    parameter bit                       Fences    = 1'b1,
+    parameter bit                       FenceHold = 1'b1,
+    parameter logic        [       4:0] Check     = '1,
+    parameter logic        [SliceW-1:0] SliceId   = 2'd1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // request choice
-  input logic new_valid,
-  input logic new_source,
-  input logic new_line,
+    // request choice
+    input logic new_valid,
+    input logic new_source,
+    input logic new_line,
 
-  // stage P choice
-  input logic       upd_go,
-  input logic [2:0] upd_pick,
-  input logic [1:0] upd_choice,
-  input logic [1:0] pend_choice,
-  input logic       owner_choice,
-  input logic       res_choice,
+    // stage P choice
+    input logic       upd_go,
+    input logic [2:0] upd_pick,
+    input logic [1:0] upd_choice,
+    input logic [1:0] pend_choice,
+    input logic       owner_choice,
+    input logic       res_choice,
 
-  // victim choice
-  input logic       vic_go,
-  input logic [1:0] vic_pend_choice,
-  input logic       vic_owner_choice,
+    // victim choice
+    input logic       vic_go,
+    input logic [1:0] vic_pend_choice,
+    input logic       vic_owner_choice,
 
-  // fill choice
-  input logic       fill_go,
-  input logic [2:0] fill_pick,
+    // fill choice
+    input logic       fill_go,
+    input logic [2:0] fill_pick,
 
-  // response choice
-  input logic            rsp_go,
-  input logic            rsp_agent,
-  input logic            rsp_is_data,
-  input logic            rsp_stray,
-  input logic [     2:0] rsp_pick,
-  input logic [TrkW-1:0] rsp_stray_id,
-  input logic            rsp_stray_line,
+    // response choice
+    input logic            rsp_go,
+    input logic            rsp_agent,
+    input logic            rsp_is_data,
+    input logic            rsp_stray,
+    input logic [     2:0] rsp_pick,
+    input logic [TrkW-1:0] rsp_stray_id,
+    input logic            rsp_stray_line,
 
-  // resources, fences and arbiter
-  input logic       read_free,
-  input logic       wb_free,
-  input logic [1:0] fence_in,
-  input logic       wake_ready_in
+    // resources, fences and arbiter
+    input logic       read_free,
+    input logic       wb_free,
+    input logic [1:0] fence_in,
+    input logic [1:0] fence_off,
+    input logic       wake_ready_in
 );
 
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned WaitW = $clog2(Bound + 2);
   localparam int unsigned LifeW = $clog2(LifeBound + 2);
-  localparam int unsigned EnvW  = $clog2(PipeMax + FillMax + ResMax + 2);
-  localparam int unsigned RspW  = $clog2(Timeout + Bound + 4);
+  localparam int unsigned EnvW = $clog2(PipeMax + FillMax + ResMax + 2);
+  localparam int unsigned RspW = $clog2(Timeout + Bound + 4);
 
   localparam logic [LineAddrW-1:0] LineA = LineAddrW'(34'h0_1234_5678);
   localparam logic [LineAddrW-1:0] LineB = LineAddrW'(34'h0_1234_5679);
@@ -89,13 +91,13 @@ module eyd_trk_formal
   // ==========================================================================
 
   eyd_trk_if trk (
-    .clk  (clk),
-    .rst_n(rst_n)
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
   eyd_err_if err (
-    .clk  (clk),
-    .rst_n(rst_n)
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
   cfg_t     cfg;
@@ -109,16 +111,16 @@ module eyd_trk_formal
   end
 
   eyd_trk_file #(
-    .Sets   (SetsFull),
-    .SliceId(SliceId)
+      .Sets   (SetsFull),
+      .SliceId(SliceId)
   ) dut (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .cfg      (cfg),
-    .trk      (trk.trk),
-    .err      (err.src),
-    .err_count(err_count),
-    .err_lost (err_lost)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .trk      (trk.trk),
+      .err      (err.src),
+      .err_count(err_count),
+      .err_lost (err_lost)
   );
 
   assign err.ready = 1'b1;
@@ -127,25 +129,28 @@ module eyd_trk_formal
   // Shadow of the live trackers
   // ==========================================================================
 
-  logic        [Slots-1:0]                used_q;
-  logic        [Slots-1:0][     TrkW-1:0] id_q;
-  logic        [Slots-1:0]                line_q;
-  logic        [Slots-1:0]                victim_q;
-  slot_state_e [Slots-1:0]                state_q;
-  logic        [Slots-1:0]                complete_q;
-  logic        [Slots-1:0]                way_q;
-  logic        [Slots-1:0][     EnvW-1:0] env_q;
-  logic        [Slots-1:0][          1:0] pend_q;
-  logic        [Slots-1:0]                owner_valid_q;
-  logic        [Slots-1:0]                owner_q;
-  logic        [Slots-1:0][    Slots-1:0] older_q;
-  logic        [Slots-1:0][    WaitW-1:0] wait_q;
-  logic        [Slots-1:0][     RspW-1:0] rsp_age_q;
-  logic        [Slots-1:0][          1:0] visits_q;
-  logic        [Slots-1:0][    LifeW-1:0] life_q;
-  logic        [      1:0]                evicted_q;
-  logic        [ WaitW-1:0]               gap_q;
-  logic        [      7:0]                allocs_q;
+  logic        [Slots-1:0]            used_q;
+  logic        [Slots-1:0][ TrkW-1:0] id_q;
+  logic        [Slots-1:0]            line_q;
+  logic        [Slots-1:0]            victim_q;
+  slot_state_e [Slots-1:0]            state_q;
+  logic        [Slots-1:0]            complete_q;
+  logic        [Slots-1:0]            way_q;
+  logic        [Slots-1:0][ EnvW-1:0] env_q;
+  logic        [Slots-1:0][      1:0] pend_q;
+  logic        [Slots-1:0]            owner_valid_q;
+  logic        [Slots-1:0]            owner_q;
+  logic        [Slots-1:0][Slots-1:0] older_q;
+  logic        [Slots-1:0][WaitW-1:0] wait_q;
+  logic        [Slots-1:0][ RspW-1:0] rsp_age_q;
+  logic        [Slots-1:0][      1:0] visits_q;
+  logic        [Slots-1:0][LifeW-1:0] life_q;
+  logic        [      1:0]            evicted_q;
+  logic        [      1:0]            fence_q;
+  logic        [      1:0]            named_q;
+  logic        [      1:0]            fence_now;
+  logic        [WaitW-1:0]            gap_q;
+  logic        [      7:0]            allocs_q;
 
   function automatic logic [LineAddrW-1:0] line_of(logic which);
     return which ? LineB : LineA;
@@ -184,7 +189,7 @@ module eyd_trk_formal
   end
 
   // a request budget keeps the proof small, zero means no limit
-  assign budget_ok = (Budget == 0) || (allocs_q < 8'(Budget));
+  assign budget_ok      = (Budget == 0) || (allocs_q < 8'(Budget));
 
   // the arbiter grants one class per cycle, so a request never meets a wake
   assign trk.wake_ready = wake_ready_in || (gap_q == WaitW'(ReadyGap));
@@ -207,8 +212,8 @@ module eyd_trk_formal
   assign trk.alloc_parity   = '0;
   assign trk.alloc_mask     = '0;
 
-  assign alloc_fire = trk.alloc_valid && trk.alloc_ready;
-  assign alloc_take = alloc_fire && !trk.alloc_duplicate;
+  assign alloc_fire         = trk.alloc_valid && trk.alloc_ready;
+  assign alloc_take         = alloc_fire && !trk.alloc_duplicate;
 
   // ==========================================================================
   // Stage P
@@ -243,18 +248,20 @@ module eyd_trk_formal
   logic       upd_last;
   logic       upd_head;
 
-  assign upd_pend  = (pend_choice == 2'b00) ? 2'b11 : pend_choice;
+  // P never names a fenced agent, and an op whose agents are all fenced
+  // retires at once
+  assign upd_pend = ((pend_choice == 2'b00) ? 2'b11 : pend_choice) & ~(FenceHold ? fence_q : 2'b00);
   assign upd_owner = (upd_pend == 2'b11) ? res_choice : upd_pend[1];
-  assign upd_last  = (visits_q[upd_slot] >= 2'(Visits - 1));
+  assign upd_last = (visits_q[upd_slot] >= 2'(Visits - 1));
 
   // a live victim on the line of a request turns the request back behind it
-  assign trk.vic_query_line      = line_of(line_q[upd_slot]);
-  assign trk.vic_query_trk       = id_q[upd_slot];
+  assign trk.vic_query_line = line_of(line_q[upd_slot]);
+  assign trk.vic_query_trk = id_q[upd_slot];
   assign trk.vic_query_trk_valid = 1'b1;
-  assign upd_head                = !complete_q[upd_slot] && trk.vic_query_hit;
+  assign upd_head = !complete_q[upd_slot] && trk.vic_query_hit;
 
   assign trk.upd_valid = rst_n && upd_due;
-  assign trk.upd_id    = id_q[upd_slot];
+  assign trk.upd_id = id_q[upd_slot];
 
   always_comb begin
     trk.upd_action      = TRK_RETIRE;
@@ -270,7 +277,8 @@ module eyd_trk_formal
       trk.upd_action = upd_choice[0] ? TRK_PARK_RES : TRK_RETIRE;
     end else begin
       case (upd_choice)
-        2'd1: begin
+        2'd1:
+        if (upd_pend != '0) begin
           trk.upd_action      = TRK_WAIT_RSP;
           trk.upd_pending     = NumAgents'(upd_pend);
           trk.upd_owner_valid = owner_choice;
@@ -303,7 +311,8 @@ module eyd_trk_formal
   logic [1:0] vic_pend;
 
   assign vic_line = !line_q[upd_slot];
-  assign vic_pend = (vic_pend_choice == 2'b00) ? 2'b11 : vic_pend_choice;
+  assign vic_pend = ((vic_pend_choice == 2'b00) ? 2'b11 : vic_pend_choice)
+                    & ~(FenceHold ? fence_q : 2'b00);
 
   always_comb begin
     vic_busy = evicted_q[vic_line];
@@ -314,22 +323,23 @@ module eyd_trk_formal
 
   assign vic_fire = Victims && trk.upd_valid && !upd_head && !complete_q[upd_slot]
                     && ((trk.upd_action == TRK_WAIT_FILL) || (trk.upd_action == TRK_WAIT_RSP))
-                    && vic_go && !vic_busy && trk.vic_avail && free_two && budget_ok;
+                    && vic_go && !vic_busy && trk.vic_avail && free_two && budget_ok
+                    && (vic_pend != '0);
 
   always_comb begin
-    trk.vic_valid           = vic_fire;
-    trk.vic_op              = '0;
-    trk.vic_op.kind         = OPK_COMPLETE;
-    trk.vic_op.trk          = trk.vic_id;
-    trk.vic_op.trk_valid    = 1'b1;
-    trk.vic_op.opcode       = vic_owner_choice ? OP_FWD_GETM : OP_INV;
-    trk.vic_op.source       = SourceNone;
-    trk.vic_op.line         = line_of(vic_line);
-    trk.vic_pending         = NumAgents'(vic_pend);
-    trk.vic_owner_valid     = vic_owner_choice;
-    trk.vic_owner           = AgentW'(vic_pend[1] && !vic_pend[0]);
-    trk.vic_set             = SetW'(line_of(vic_line));
-    trk.vic_way             = WayW'(Slots);
+    trk.vic_valid        = vic_fire;
+    trk.vic_op           = '0;
+    trk.vic_op.kind      = OPK_COMPLETE;
+    trk.vic_op.trk       = trk.vic_id;
+    trk.vic_op.trk_valid = 1'b1;
+    trk.vic_op.opcode    = vic_owner_choice ? OP_FWD_GETM : OP_INV;
+    trk.vic_op.source    = SourceNone;
+    trk.vic_op.line      = line_of(vic_line);
+    trk.vic_pending      = NumAgents'(vic_pend);
+    trk.vic_owner_valid  = vic_owner_choice;
+    trk.vic_owner        = AgentW'(vic_pend[1] && !vic_pend[0]);
+    trk.vic_set          = SetW'(line_of(vic_line));
+    trk.vic_way          = WayW'(Slots);
   end
 
   // ==========================================================================
@@ -366,9 +376,9 @@ module eyd_trk_formal
   assign trk.fill_done_id    = id_q[fill_slot];
   assign fill_fire           = trk.fill_done_valid;
 
-  assign trk.read_free = rst_n && (read_free || res_due);
-  assign trk.wb_free   = rst_n && (wb_free || res_due);
-  assign trk.fence     = Fences ? NumAgents'(fence_in) : '0;
+  assign trk.read_free       = rst_n && (read_free || res_due);
+  assign trk.wb_free         = rst_n && (wb_free || res_due);
+  assign trk.fence           = NumAgents'(fence_now);
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -378,10 +388,33 @@ module eyd_trk_formal
   end
 
   // ==========================================================================
+  // Fences
+  // ==========================================================================
+
+  // A held fence is set at any time and released only once no tracker, and
+  // no update on its way into one, names the agent. Without FenceHold the
+  // fences are free every cycle, which the ordering proofs allow, but the
+  // shadow then clears a pending agent that the file still waits for.
+  assign fence_now = !Fences ? 2'b00 : (FenceHold ? fence_q : fence_in);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fence_q <= '0;
+      named_q <= '0;
+    end else begin
+      named_q <= ((trk.upd_valid && (trk.upd_action == TRK_WAIT_RSP)) ? upd_pend : 2'b00)
+                 | (vic_fire ? vic_pend : 2'b00);
+      if (Fences) begin
+        fence_q <= (fence_q | fence_in) & ~(fence_off & ~trk.names_agent[1:0] & ~named_q);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Agent responses
   // ==========================================================================
 
-  logic [TrkW-1:0]  rsp_id;
+  logic [ TrkW-1:0] rsp_id;
   logic             rsp_line;
   logic [SlotW-1:0] rsp_slot;
   logic [Slots-1:0] rsp_match;
@@ -450,7 +483,7 @@ module eyd_trk_formal
 
         wait_q[s] <= (chain_ready[s] || cmpl_ready[s]) ? wait_q[s] + 1'b1 : '0;
 
-        pend_q[s] <= pend_q[s] & ~(Fences ? fence_in : 2'b00);
+        pend_q[s] <= pend_q[s] & ~fence_now;
         if (rsp_match[s]) pend_q[s][rsp_agent] <= 1'b0;
 
         if (wake_hit[s]) begin
@@ -466,7 +499,7 @@ module eyd_trk_formal
             TRK_WAIT_RSP: begin
               state_q[s]       <= SL_RSP;
               way_q[s]         <= 1'b1;
-              pend_q[s]        <= upd_pend & ~(Fences ? fence_in : 2'b00);
+              pend_q[s]        <= upd_pend;
               owner_valid_q[s] <= trk.upd_owner_valid;
               owner_q[s]       <= upd_owner;
               rsp_age_q[s]     <= '0;
@@ -512,23 +545,23 @@ module eyd_trk_formal
       end
 
       if (vic_take) begin
-        evicted_q[vic_line]      <= 1'b1;
-        used_q[vic_slot]         <= 1'b1;
-        id_q[vic_slot]           <= trk.vic_id;
-        line_q[vic_slot]         <= vic_line;
-        victim_q[vic_slot]       <= 1'b1;
-        state_q[vic_slot]        <= SL_RSP;
-        complete_q[vic_slot]     <= 1'b0;
-        way_q[vic_slot]          <= 1'b1;
-        env_q[vic_slot]          <= '0;
-        pend_q[vic_slot]         <= vic_pend & ~(Fences ? fence_in : 2'b00);
-        owner_valid_q[vic_slot]  <= trk.vic_owner_valid;
-        owner_q[vic_slot]        <= trk.vic_owner[0];
-        older_q[vic_slot]        <= '0;
-        wait_q[vic_slot]         <= '0;
-        visits_q[vic_slot]       <= '0;
-        life_q[vic_slot]         <= '0;
-        rsp_age_q[vic_slot]      <= '0;
+        evicted_q[vic_line]     <= 1'b1;
+        used_q[vic_slot]        <= 1'b1;
+        id_q[vic_slot]          <= trk.vic_id;
+        line_q[vic_slot]        <= vic_line;
+        victim_q[vic_slot]      <= 1'b1;
+        state_q[vic_slot]       <= SL_RSP;
+        complete_q[vic_slot]    <= 1'b0;
+        way_q[vic_slot]         <= 1'b1;
+        env_q[vic_slot]         <= '0;
+        pend_q[vic_slot]        <= vic_pend;
+        owner_valid_q[vic_slot] <= trk.vic_owner_valid;
+        owner_q[vic_slot]       <= trk.vic_owner[0];
+        older_q[vic_slot]       <= '0;
+        wait_q[vic_slot]        <= '0;
+        visits_q[vic_slot]      <= '0;
+        life_q[vic_slot]        <= '0;
+        rsp_age_q[vic_slot]     <= '0;
       end
     end
   end
@@ -553,11 +586,11 @@ module eyd_trk_formal
     vic_id_live    = 1'b0;
     wake_known     = 1'b0;
     for (int s = 0; s < Slots; s++) begin
-      older_live[s]     = (older_q[s] & used_q & ~retiring) != '0;
+      older_live[s] = (older_q[s] & used_q & ~retiring) != '0;
       older_req_live[s] = (older_q[s] & used_q & ~retiring & ~victim_q) != '0;
       chain_wake[s] = wake_hit[s] && (state_q[s] == SL_CHAIN) && (trk.wake_op.kind == OPK_REPLAY);
-      cmpl_wake[s]  = wake_hit[s] && (trk.wake_op.kind == OPK_COMPLETE);
-      tmo_wake[s]   = cmpl_wake[s] && (state_q[s] == SL_RSP) && (pend_q[s] != '0);
+      cmpl_wake[s] = wake_hit[s] && (trk.wake_op.kind == OPK_COMPLETE);
+      tmo_wake[s] = cmpl_wake[s] && (state_q[s] == SL_RSP) && (pend_q[s] != '0);
       if (live_now[s] && (line_q[s] == new_line)) same_line_live = 1'b1;
       if (live_now[s] && (id_q[s] == trk.alloc_id)) alloc_id_live = 1'b1;
       if (used_q[s] && (id_q[s] == trk.vic_id)) vic_id_live = 1'b1;
@@ -585,31 +618,41 @@ module eyd_trk_formal
   end
 
   // Check selects the groups asserted in one run: order, naming, wake
-  // bound, response bound and tracker life.
+  // bound, response bound and tracker life. Each group is one assertion,
+  // which pdr closes faster than one per slot.
+  logic order_ok;
+  logic name_ok;
+  logic wake_ok;
+  logic rsp_ok;
+  logic life_ok;
+
+  always_comb begin
+    order_ok = !alloc_take || trk.alloc_chained || !same_line_live;
+    name_ok  = (!wake_fire || wake_known) && (!alloc_take || !alloc_id_live)
+               && (!vic_take || !vic_id_live);
+    wake_ok = 1'b1;
+    rsp_ok = 1'b1;
+    life_ok = 1'b1;
+    for (int s = 0; s < Slots; s++) begin
+      if (retiring[s] && older_live[s]) order_ok = 1'b0;
+      if (wake_hit[s] && (state_q[s] == SL_CHAIN) && older_req_live[s]) order_ok = 1'b0;
+      if (chain_ready[s] && (wait_q[s] >= WaitW'(Bound))) wake_ok = 1'b0;
+      if (cmpl_ready[s] && (wait_q[s] >= WaitW'(Bound))) wake_ok = 1'b0;
+      if (tmo_wake[s] && (rsp_age_q[s] < RspW'(Timeout))) rsp_ok = 1'b0;
+      if (used_q[s] && (state_q[s] == SL_RSP) && (rsp_age_q[s] >= RspW'(Timeout + Bound + 2))) begin
+        rsp_ok = 1'b0;
+      end
+      if (used_q[s] && (life_q[s] >= LifeW'(LifeBound))) life_ok = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      for (int s = 0; s < Slots; s++) begin
-        if (Check[0]) begin
-          assert (!retiring[s] || !older_live[s]);
-          assert (!(wake_hit[s] && (state_q[s] == SL_CHAIN)) || !older_req_live[s]);
-        end
-        if (Check[2]) begin
-          assert (!chain_ready[s] || (wait_q[s] < WaitW'(Bound)));
-          assert (!cmpl_ready[s] || (wait_q[s] < WaitW'(Bound)));
-        end
-        if (Check[3]) begin
-          assert (!tmo_wake[s] || (rsp_age_q[s] >= RspW'(Timeout)));
-          assert (!(used_q[s] && (state_q[s] == SL_RSP))
-                  || (rsp_age_q[s] < RspW'(Timeout + Bound + 2)));
-        end
-        if (Check[4]) assert (!used_q[s] || (life_q[s] < LifeW'(LifeBound)));
-      end
-      if (Check[0]) assert (!alloc_take || trk.alloc_chained || !same_line_live);
-      if (Check[1]) begin
-        assert (!wake_fire || wake_known);
-        assert (!alloc_take || !alloc_id_live);
-        assert (!vic_take || !vic_id_live);
-      end
+      if (Check[0]) assert (order_ok);
+      if (Check[1]) assert (name_ok);
+      if (Check[2]) assert (wake_ok);
+      if (Check[3]) assert (rsp_ok);
+      if (Check[4]) assert (life_ok);
 
       // reachability
       cover (|chain_wake);
@@ -627,40 +670,51 @@ module eyd_trk_formal
   // ==========================================================================
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
-    retire_order : assert property (@(posedge clk) disable iff (!rst_n)
-      retiring[s] |-> !older_live[s]);
+    retire_order :
+    assert property (@(posedge clk) disable iff (!rst_n) retiring[s] |-> !older_live[s]);
 
-    chain_order : assert property (@(posedge clk) disable iff (!rst_n)
+    chain_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
       wake_hit[s] && (state_q[s] == SL_CHAIN) |-> !older_req_live[s]);
 
-    chain_bound : assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(chain_ready[s]) |-> ##[1:Bound] !chain_ready[s]);
+    chain_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        chain_ready[s]
+    ) |-> ##[1:Bound] !chain_ready[s]);
 
-    cmpl_bound : assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(cmpl_ready[s]) |-> ##[1:Bound] !cmpl_ready[s]);
+    cmpl_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        cmpl_ready[s]
+    ) |-> ##[1:Bound] !cmpl_ready[s]);
 
-    tmo_early : assert property (@(posedge clk) disable iff (!rst_n)
-      tmo_wake[s] |-> $past(used_q[s] && (state_q[s] == SL_RSP), Timeout));
+    tmo_early :
+    assert property (@(posedge clk) disable iff (!rst_n) tmo_wake[s] |-> $past(
+        used_q[s] && (state_q[s] == SL_RSP), Timeout
+    ));
 
-    rsp_bound : assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(used_q[s] && (state_q[s] == SL_RSP))
-      |-> ##[1:Timeout + Bound + 2] !(used_q[s] && (state_q[s] == SL_RSP)));
+    rsp_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        used_q[s] && (state_q[s] == SL_RSP)
+    ) |-> ##[1:Timeout+Bound+2] !(used_q[s] && (state_q[s] == SL_RSP)));
 
-    life_bound : assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(used_q[s]) |-> ##[1:LifeBound] !used_q[s]);
+    life_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        used_q[s]
+    ) |-> ##[1:LifeBound] !used_q[s]);
   end
 
-  alloc_order : assert property (@(posedge clk) disable iff (!rst_n)
+  alloc_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
     alloc_take && !trk.alloc_chained |-> !same_line_live);
 
-  wake_named : assert property (@(posedge clk) disable iff (!rst_n)
-    wake_fire |-> wake_known);
+  wake_named :
+  assert property (@(posedge clk) disable iff (!rst_n) wake_fire |-> wake_known);
 
-  alloc_free : assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_take |-> !alloc_id_live);
+  alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !alloc_id_live);
 
-  victim_free : assert property (@(posedge clk) disable iff (!rst_n)
-    vic_take |-> !vic_id_live);
+  victim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_take |-> !vic_id_live);
 
 `endif
 

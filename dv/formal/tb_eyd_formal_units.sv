@@ -7,13 +7,13 @@ module tb_eyd_formal_units;
   import eyd_proto_pkg::*;
 
   localparam int unsigned Cycles = 40000;
-  localparam int unsigned Fifos  = 3;
+  localparam int unsigned Fifos = 3;
 
-  logic             clk;
-  logic             rst_n;
-  logic [Fifos-1:0] in_valid;
-  logic [Fifos-1:0] out_ready;
-  proto_in_t        pin;
+  logic                  clk;
+  logic                  rst_n;
+  logic      [Fifos-1:0] in_valid;
+  logic      [Fifos-1:0] out_ready;
+  proto_in_t             pin;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -24,19 +24,19 @@ module tb_eyd_formal_units;
 
   for (genvar f = 0; f < Fifos; f++) begin : g_fifo
     eyd_fifo_formal #(
-      .Depth(f + 2)
+        .Depth(f + 2)
     ) u_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid[f]),
-      .out_ready(out_ready[f])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (in_valid[f]),
+        .out_ready(out_ready[f])
     );
   end
 
   eyd_proto_formal u_proto (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .in_i (pin)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in_i (pin)
   );
 
   // ==========================================================================
@@ -63,7 +63,7 @@ module tb_eyd_formal_units;
     entry.state = state;
     entry.owner = AgentW'($urandom_range(NumAgents - 1));
     if (state inside {DIR_S, DIR_SMA, DIR_SIA}) begin
-      if (entry.sharers == '0) entry.sharers[$urandom_range(NumAgents - 1)] = 1'b1;
+      if (entry.sharers == '0) entry.sharers[$urandom_range(NumAgents-1)] = 1'b1;
     end else begin
       entry.sharers = entry.sharers & fence;
     end
@@ -71,30 +71,38 @@ module tb_eyd_formal_units;
   endfunction
 
   function automatic proto_in_t make_input();
-    logic      [$bits(proto_in_t)-1:0] bits;
-    proto_in_t                         in;
-    op_kind_e                          kinds    [7] = '{OPK_REQ, OPK_DMA, OPK_REPLAY, OPK_COMPLETE,
-                                                        OPK_FILL_ERR, OPK_FILL_MRG, OPK_REQ};
-    opcode_e                           agent_ops[4] = '{OP_GETS, OP_GETM, OP_PUTS, OP_PUTM};
-    logic                              dma;
+    logic [$bits(proto_in_t)-1:0] bits;
+    proto_in_t in;
+    op_kind_e kinds[7] = '{
+        OPK_REQ,
+        OPK_DMA,
+        OPK_REPLAY,
+        OPK_COMPLETE,
+        OPK_FILL_ERR,
+        OPK_FILL_MRG,
+        OPK_REQ
+    };
+    opcode_e agent_ops[4] = '{OP_GETS, OP_GETM, OP_PUTS, OP_PUTM};
+    logic dma;
 
     for (int i = 0; i < $bits(bits); i++) bits[i] = 1'($urandom);
-    in         = bits;
-    in.fence   = chance(80) ? '0 : NumAgents'(1) << $urandom_range(NumAgents - 1);
+    in = bits;
+    in.fence = chance(80) ? '0 : NumAgents'(1) << $urandom_range(NumAgents - 1);
     in.op.kind = kinds[$urandom_range(6)];
-    dma        = (in.op.kind == OPK_DMA) || chance(15);
-    in.op.source = dma ? SourceW'($urandom_range(NumSources - 2, NumAgents))
-                       : SourceW'($urandom_range(NumAgents - 1));
+    dma = (in.op.kind == OPK_DMA) || chance(15);
+    in.op.source = dma ? SourceW'($urandom_range(NumSources - 2, NumAgents)) :
+        SourceW'($urandom_range(NumAgents - 1));
     in.op.rsp.requester_fenced = chance(5);
     if (dma) in.op.opcode = chance(50) ? OP_DMA_READ : OP_DMA_WRITE;
-    else if (in.op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG}) in.op.opcode = chance(50) ? OP_GETS : OP_GETM;
+    else if (in.op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG})
+      in.op.opcode = chance(50) ? OP_GETS : OP_GETM;
     else in.op.opcode = agent_ops[$urandom_range(3)];
     if ((in.op.kind == OPK_COMPLETE) && chance(20)) begin
       in.op.opcode = chance(50) ? OP_INV : OP_FWD_GETM;
       in.op.source = SourceNone;
     end
-    in.op.rsp.missing = chance(80) ? '0 : in.op.rsp.missing;
-    in.op.rsp.timeout = (in.op.rsp.missing != '0);
+    in.op.rsp.missing   = chance(80) ? '0 : in.op.rsp.missing;
+    in.op.rsp.timeout   = (in.op.rsp.missing != '0);
     in.head_lost        = chance(5);
     in.set_double_error = chance(5);
     in.hit              = chance(75);
@@ -113,8 +121,8 @@ module tb_eyd_formal_units;
   endfunction
 
   int unsigned seed;
-  int unsigned pops       [Fifos];
-  int unsigned full_pops  [Fifos];
+  int unsigned pops         [Fifos];
+  int unsigned full_pops    [Fifos];
   int unsigned proto_steps;
   int unsigned own_grants;
   int unsigned owned_writes;

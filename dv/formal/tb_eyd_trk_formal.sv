@@ -5,8 +5,8 @@
 module tb_eyd_trk_formal
   import eyd_pkg::*;
 #(
-  parameter int unsigned Bound     = 16,
-  parameter int unsigned LifeBound = 160
+    parameter int unsigned Bound     = 10,
+    parameter int unsigned LifeBound = 160
 );
 
   localparam int unsigned Cycles = 40000;
@@ -37,13 +37,14 @@ module tb_eyd_trk_formal
   logic            read_free;
   logic            wb_free;
   logic [     1:0] fence_in;
+  logic [     1:0] fence_off;
   logic            wake_ready_in;
 
   eyd_trk_formal #(
-    .Bound    (Bound),
-    .LifeBound(LifeBound)
+      .Bound    (Bound),
+      .LifeBound(LifeBound)
   ) harness (
-    .*
+      .*
   );
 
   initial clk = 1'b0;
@@ -90,7 +91,8 @@ module tb_eyd_trk_formal
     rsp_stray_line   <= chance(50);
     read_free        <= chance(15);
     wb_free          <= chance(15);
-    fence_in         <= {chance(2), chance(2)};
+    fence_in         <= {chance(1), chance(1)};
+    fence_off        <= {chance(10), chance(10)};
     wake_ready_in    <= chance(60);
   end
 
@@ -104,12 +106,14 @@ module tb_eyd_trk_formal
       longest_wait <= 0;
       longest_life <= 0;
     end else begin
-      if (harness.trk.upd_valid && (harness.trk.upd_action == TRK_PARK_HEAD)) head_parks <= head_parks + 1;
+      if (harness.trk.upd_valid && (harness.trk.upd_action == TRK_PARK_HEAD))
+        head_parks <= head_parks + 1;
       for (int s = 0; s < harness.Slots; s++) begin
         if ((harness.chain_ready[s] || harness.cmpl_ready[s]) && (32'(harness.wait_q[s]) > longest_wait)) begin
           longest_wait <= 32'(harness.wait_q[s]);
         end
-        if (harness.used_q[s] && (32'(harness.life_q[s]) > longest_life)) longest_life <= 32'(harness.life_q[s]);
+        if (harness.used_q[s] && (32'(harness.life_q[s]) > longest_life))
+          longest_life <= 32'(harness.life_q[s]);
         if (harness.chain_wake[s]) replays <= replays + 1;
         if (harness.cmpl_wake[s]) completions <= completions + 1;
         if (harness.tmo_wake[s]) timeouts <= timeouts + 1;
@@ -129,7 +133,7 @@ module tb_eyd_trk_formal
       $dumpvars;
     end
     void'($urandom(seed));
-    rst_n       = 1'b0;
+    rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (Cycles) @(posedge clk);
@@ -138,7 +142,8 @@ module tb_eyd_trk_formal
     $display("longest wake wait %0d cycles, longest tracker life %0d cycles", longest_wait,
              longest_life);
     if (replays == 0 || completions == 0 || timeouts == 0 || head_parks == 0 || victims == 0) begin
-      $display("TEST FAILED trk_formal_sva: a chain replay, completion, timeout, head park or victim was never reached");
+      $display(
+          "TEST FAILED trk_formal_sva: a chain replay, completion, timeout, head park or victim was never reached");
       $finish;
     end
     $display("TEST PASSED trk_formal_sva");

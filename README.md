@@ -65,7 +65,7 @@ and `doc/protocol_model.rst` the protocol and pipeline model checks.
 | `dv/tb`, `dv/top`, `dv/tests` | top-level testbench and tests |
 | `dv/unit` | unit testbenches |
 | `dv/murphi` | rumur models |
-| `dv/formal` | SymbiYosys proof of the tracker file |
+| `dv/formal` | SymbiYosys proofs of the tracker file, FIFO and protocol table, with their Verilator benches |
 | `dv/mutants` | mutant draw, table of deliberate test bugs and run script |
 | `syn` | elaboration checks and synthesis setup |
 
@@ -99,7 +99,7 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make elab` | Yosys elaboration check |
 | `make test TEST=mesi_random SEED=7` | one test with one seed |
 | `make model` | rumur protocol and pipeline models (outside CI) |
-| `make formal` | SymbiYosys tracker proof (outside CI) |
+| `make formal` | SymbiYosys proofs, the same as the test `formal` |
 | `make run-mutants` | the mutants of the enabled units and the fix removals |
 | `make test-plan` | every test with the build it needs |
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
@@ -194,9 +194,9 @@ model.
 | Unit | State | Shown by |
 | --- | --- | --- |
 | Shared package, interfaces, register header | complete | `regs_header` |
-| Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner` |
+| Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner`, `formal`, `formal_sva` |
 | Maintenance sequencer, release sweep and patrol scrub | built | `proto_maint`, `slice_maint_flush` |
-| Tracker file, line buffer RAM, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `make formal` |
+| Tracker file, line buffer RAM, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `formal`, `formal_sva` |
 | Data array, writeback buffer, lost-line table, AXI master, fill path | built | `mem_*` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
@@ -230,6 +230,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
+| Formal proofs and their Verilator runs, 2 job slots, load average about 25 | none stated | 316 s wall, 275 CPU-seconds, every proof passes | `dv/run_tests -j 2 formal formal_sva` |
 | `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 498 s (8.3 minutes) wall, 3,428 CPU-seconds | `bash .ci/run` |
 
 ## Known issues
@@ -267,8 +268,8 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   buffering (-5,219.9 ps in `make synth-2048` of commit 195b9a7). The line
   buffer, the tracker payload and the AXI read line addresses sit in macros;
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
-  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`,
-  coverage and formal in CI are not built.
+  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`
+  and coverage in CI are not built.
 - A 2-core run of `make test` was not measured. At 3,428 CPU-seconds
   (`bash .ci/run` on 8 cores, 498 s wall) it is expected near 30 minutes,
   inside the 120-minute limit. A mutant that runs into its 1,500 s
@@ -298,8 +299,14 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
-- `make formal` is a bounded check of depth 15 in a restricted environment
-  (no stalls, victims, fences or timeouts driven). It is not in CI.
+- The tracker proofs of `make formal` read a copy of the package with 8
+  trackers, because the tracker count is a package constant. Same-line order
+  is proved unbounded only for two requests without victims. With victims and
+  unlimited requests, order, naming and the wake bound are a bounded check of
+  10 cycles, and the completion bounds (`life_bound`, `rsp_bound`) are checked
+  only by the Verilator run `formal_sva`, because they cannot fail within 10
+  cycles (`dv/formal/README.rst`). The FIFO is proved at depths 2 to 4 only,
+  and the protocol table under the pipeline assumptions listed there.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
 - `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
