@@ -100,6 +100,7 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make test TEST=mesi_random SEED=7` | one test with one seed |
 | `make model` | rumur protocol and pipeline models (outside CI) |
 | `make formal` | SymbiYosys proofs, the same as the test `formal` |
+| `make formal-unbounded` | unbounded tracker order proof (outside CI) |
 | `make run-mutants` | the mutants of the enabled units and the fix removals |
 | `make test-plan` | every test with the build it needs |
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
@@ -231,7 +232,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
-| Formal proofs and their Verilator runs, 2 job slots, load average about 25 | none stated | 316 s wall, 275 CPU-seconds, every proof passes | `dv/run_tests -j 2 formal formal_sva` |
+| Tests `formal` and `formal_sva` from an empty `build/formal`, 2 job slots, load average about 20 | none stated | 175 s wall, 170 CPU-seconds, every proof passes | `dv/run_tests -j 2 formal formal_sva` |
 | `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 498 s (8.3 minutes) wall, 3,428 CPU-seconds | `bash .ci/run` |
 
 ## Known issues
@@ -297,7 +298,9 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   set) even while the log has room.
 - The tracker proofs of `make formal` read a copy of the package with 8
   trackers, because the tracker count is a package constant. Same-line order
-  is proved unbounded only for two requests without victims. With victims and
+  is proved unbounded only for two requests without victims, and that proof
+  (`make formal-unbounded`) is outside CI, because its run time ranged from
+  30 s to over 600 s (no result) between runs and netlists. With victims and
   unlimited requests, order, naming and the wake bound are a bounded check of
   10 cycles, and the completion bounds (`life_bound`, `rsp_bound`) are checked
   only by the Verilator run `formal_sva`, because they cannot fail within 10
