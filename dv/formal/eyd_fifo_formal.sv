@@ -92,20 +92,15 @@ module eyd_fifo_formal #(
   fifo_order :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> (out_data == pop_seq_q));
 
-  fifo_count :
-  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |=> (count == $past(
-      count
-  ) + 1'b1));
-
-  fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (count < CountW'(Depth)) |-> in_ready);
-
-  fifo_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) push |=> out_valid);
-
   fifo_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     (count == held_q) && (held_q <= CountW'(Depth)));
+
+  fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (held_q != CountW'(Depth)));
+
+  fifo_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (held_q != '0));
 
 `endif
 
