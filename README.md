@@ -300,15 +300,17 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
 - The tracker proofs of `make formal` read a copy of the package with 8
-  trackers, because the tracker count is a package constant. Same-line order
-  is proved unbounded only for two requests without victims, and that proof
-  (`make formal-unbounded`) is outside CI, because its run time ranged from
-  30 s to over 600 s (no result) between runs and netlists. With victims and
-  unlimited requests, order, naming and the wake bound are a bounded check of
-  10 cycles, and the completion bounds (`life_bound`, `rsp_bound`) are checked
-  only by the Verilator run `formal_sva`, because they cannot fail within 10
-  cycles (`dv/formal/README.rst`). The FIFO is proved at depths 2 to 4 only,
-  and the protocol table under the pipeline assumptions listed there.
+  trackers, because the tracker count is a package constant. In CI the
+  tracker file's same-line order and naming are a bounded check of 10 steps
+  (with victims and unlimited requests), and its wake and completion bounds
+  (`chain_bound`, `cmpl_bound`, `rsp_bound`, `life_bound`) are checked only
+  by the Verilator run `formal_sva`, because they cannot fail within 10
+  steps. The unbounded
+  order proof (`make formal-unbounded`, two requests without victims) is
+  outside CI: its run time ranged from 30 s to over 600 s between netlists,
+  and on the final tree it gave no result within 600 s. The FIFO is proved
+  at depths 2 to 4 only, and the protocol table under the pipeline
+  assumptions listed in `dv/formal/README.rst`.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
 - `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
