@@ -31,7 +31,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL --top eyd_trk_formal -G Bound=6 -G LifeBound=120 -G Visits=2 -G PipeMax=3 -G FenceHold=0 -G Budget=2 -G Victims=0 -G Check=1 -F trk_files.f
+order: read_slang -D FORMAL --top eyd_trk_formal -G Bound=6 -G LifeBound=120 -G Timeout=2 -G Visits=2 -G PipeMax=3 -G FenceHold=0 -G Budget=2 -G Victims=0 -G Check=1 -F trk_files.f
 order_vic: read_slang -D FORMAL --top eyd_trk_formal -G FenceHold=0 -G Budget=2 -G Victims=1 -G Check=1 -F trk_files.f
 name: read_slang -D FORMAL --top eyd_trk_formal -G FenceHold=0 -G Budget=2 -G Victims=0 -G Check=2 -F trk_files.f
 wake: read_slang -D FORMAL --top eyd_trk_formal -G Budget=2 -G Victims=0 -G Check=4 -F trk_files.f

@@ -306,9 +306,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   (`chain_bound`, `cmpl_bound`, `rsp_bound`, `life_bound`) are checked only
   by the Verilator run `formal_sva`, because they cannot fail within 10
   steps. The unbounded
-  order proof (`make formal-unbounded`, two requests without victims) is
-  outside CI: its run time ranged from 30 s to over 600 s between netlists,
-  and on the final tree it gave no result within 600 s. The FIFO is proved
+  order proof (`make formal-unbounded`, two requests without victims,
+  79 s on the final tree) is outside CI, because its run time ranged from
+  30 s to over 600 s (no result) between netlists that differ only in logic
+  it does not use. The FIFO is proved
   at depths 2 to 4 only, and the protocol table under the pipeline
   assumptions listed in `dv/formal/README.rst`.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
