@@ -65,7 +65,7 @@ and `doc/protocol_model.rst` the protocol and pipeline model checks.
 | `dv/tb`, `dv/top`, `dv/tests` | top-level testbench and tests |
 | `dv/unit` | unit testbenches |
 | `dv/murphi` | rumur models |
-| `dv/formal` | SymbiYosys proof of the tracker file |
+| `dv/formal` | SymbiYosys proofs of the tracker file, FIFO and protocol table, with their Verilator benches |
 | `dv/mutants` | mutant draw, table of deliberate test bugs and run script |
 | `syn` | elaboration checks and synthesis setup |
 
@@ -99,7 +99,8 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make elab` | Yosys elaboration check |
 | `make test TEST=mesi_random SEED=7` | one test with one seed |
 | `make model` | rumur protocol and pipeline models (outside CI) |
-| `make formal` | SymbiYosys tracker proof (outside CI) |
+| `make formal` | SymbiYosys proofs, the same as the test `formal` |
+| `make formal-unbounded` | unbounded tracker order proof (outside CI) |
 | `make run-mutants` | the mutants of the enabled units and the fix removals |
 | `make test-plan` | every test with the build it needs |
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
@@ -195,9 +196,9 @@ model.
 | Unit | State | Shown by |
 | --- | --- | --- |
 | Shared package, interfaces, register header | complete | `regs_header` |
-| Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner` |
+| Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner`, `formal`, `formal_sva` |
 | Maintenance sequencer, release sweep and patrol scrub | built | `proto_maint`, `slice_maint_flush` |
-| Tracker file, line buffer RAM, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `make formal` |
+| Tracker file, line buffer RAM, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `formal`, `formal_sva` |
 | Data array, writeback buffer, lost-line table, AXI master, fill path | built | `mem_*` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
@@ -234,6 +235,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
+| Tests `formal` and `formal_sva` from an empty `build/formal`, 2 job slots, load average about 20 | none stated | 175 s wall, 170 CPU-seconds, every proof passes | `dv/run_tests -j 2 formal formal_sva` |
 | `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 498 s (8.3 minutes) wall, 3,428 CPU-seconds | `bash .ci/run` |
 
 ## Known issues
@@ -270,7 +272,7 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   buffer, the tracker payload and the AXI read line addresses sit in macros;
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`).
-  Coverage and formal in CI are not built.
+  Coverage in CI is not built.
 - `make pnr` does not pass. It lays out the Sets=256 slice unit by unit
   (`syn/README.rst` section 8), and both units run so far stop in the
   flow's cts step, so neither was routed. The port budgets take the clock
@@ -320,8 +322,19 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
-- `make formal` is a bounded check of depth 15 in a restricted environment
-  (no stalls, victims, fences or timeouts driven). It is not in CI.
+- The tracker proofs of `make formal` read a copy of the package with 8
+  trackers, because the tracker count is a package constant. In CI the
+  tracker file's same-line order and naming are a bounded check of 10 steps
+  (with victims and unlimited requests), and its wake and completion bounds
+  (`chain_bound`, `cmpl_bound`, `rsp_bound`, `life_bound`) are checked only
+  by the Verilator run `formal_sva`, because they cannot fail within 10
+  steps. The unbounded
+  order proof (`make formal-unbounded`, two requests without victims,
+  79 s on the final tree) is outside CI, because its run time ranged from
+  30 s to over 600 s (no result) between netlists that differ only in logic
+  it does not use. The FIFO is proved
+  at depths 2 to 4 only, and the protocol table under the pipeline
+  assumptions listed in `dv/formal/README.rst`.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
 - `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
