@@ -996,6 +996,9 @@ class eyd_tb_tests;
   task model_fence_when_silent(int agent_id);
     logic [31:0] value;
     while (!env.agent[agent_id].silent) @(negedge env.clk_vif.clk);
+    // The agent may still start one request at the falling edge at which it
+    // fell silent, so its queues are checked from the next edge on.
+    @(negedge env.clk_vif.clk);
     while (env.rsp_tx[agent_id].pending != 0 || env.req_tx[agent_id].pending != 0)
       @(negedge env.clk_vif.clk);
     wait_cycles(2);

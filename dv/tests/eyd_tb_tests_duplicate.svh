@@ -10,8 +10,9 @@
       "duplicate_gets_data_in_egress":     duplicate_gets_data_in_egress();
       "duplicate_putm_put_ack_held":       duplicate_put_ack_held(OP_PUTM);
       "duplicate_gets_put_ack_held":       duplicate_put_ack_held(OP_GETS);
-      "duplicate_gets_same_cycle_as_data": gets_beside_last_data_beat(0);
-      "gets_one_cycle_after_data":         gets_beside_last_data_beat(1);
+      "duplicate_gets_same_cycle_as_data": beside_last_data_beat(OP_GETS, 0);
+      "gets_one_cycle_after_data":         beside_last_data_beat(OP_GETS, 1);
+      "duplicate_putm_same_cycle_as_data": beside_last_data_beat(OP_PUTM, 0);
       "getm_one_cycle_after_put_ack":      getm_one_cycle_after_put_ack();
       default:                             found = 0;
     endcase
@@ -345,10 +346,11 @@
 
   // The first GetS hits a shared line. Agent 9 takes the first two beats of
   // its Data(S) and holds the last, then takes it in the cycle in which the
-  // header of a second GetS is taken (offset 0) or one cycle before it
-  // (offset 1). One cycle later the first request has ended, so the second
-  // GetS is answered with Data(S).
-  task gets_beside_last_data_beat(int offset);
+  // header of a second request is taken (offset 0) or one cycle before it
+  // (offset 1). One cycle later the first request has ended, so a second
+  // GetS is answered with Data(S). A PutM as the second request has its data
+  // beats taken after the last Data beat, and its header cycle decides.
+  task beside_last_data_beat(int second_op, int offset);
     longint unsigned l[$];
     int              none[$];
     bit              duplicate;
@@ -367,13 +369,20 @@
     if (!vif_rsp_out[9].valid || !vif_rsp_out[9].last)
       tb_error("the last beat of the first Data is not waiting at the port");
 
-    phase = $sformatf("second GetS, header %0d cycles after the last Data beat", offset);
-    dup_release_and_send(env.rsp_rx[9], OP_GETS, 'h32, l[0], offset);
+    phase = $sformatf("%s, header %0d cycles after the last Data beat", op_name(second_op), offset);
+    dup_release_and_send(env.rsp_rx[9], second_op, 'h32, l[0], offset);
     dup_wait_header('h32, 50);
     wait_cycles(4);
     env.rsp_rx[9].hold = 0;
-    dup_expect('{OP_DATA_RSP, duplicate ? int'(OP_ERR_RSP) : int'(OP_DATA_RSP)}, '{'h31, 'h32},
-               2000);
+    if (second_op == OP_PUTM && !duplicate) begin
+      dup_wait_put_ack('h32, 500);
+      dup_expect('{OP_DATA_RSP}, '{'h31}, 2000);
+    end else begin
+      dup_expect('{OP_DATA_RSP, duplicate ? int'(OP_ERR_RSP) : int'(OP_DATA_RSP)}, '{'h31, 'h32},
+                 2000);
+    end
+    if (dup_put_ack.exists('h32) && duplicate)
+      tb_error($sformatf("%s: the duplicate PutM got a Put-Ack", phase));
     if (dup_got.exists('h31) && dup_sent.exists('h32) &&
         dup_got['h31].last_stamp + longint'(offset) != dup_sent['h32].stamp)
       tb_error($sformatf("stimulus missed its cycle: last Data beat at %0d, second header at %0d",
