@@ -32,6 +32,11 @@ module eyd_fwd_fanout_chk
   assert property (@(posedge clk) disable iff (!rst_n) (out_valid & taken_q) == '0);
   a_only_dest :
   assert property (@(posedge clk) disable iff (!rst_n) (out_valid & ~fwd_msg.dest) == '0);
+  // a Put-Ack has one destination, so its copy and its release are one
+  // handshake, which the duplicate marks of the crossbar rely on
+  a_put_ack_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fwd_valid && (fwd_msg.opcode == OP_PUT_ACK) |-> $onehot(fwd_msg.dest));
   a_idle_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !fwd_valid |-> taken_q == '0);
 
