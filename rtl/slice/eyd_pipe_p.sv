@@ -571,6 +571,7 @@ module eyd_pipe_p
     proto_err_ev.slice        = SliceId;
     proto_err_ev.slice_valid  = 1'b1;
     proto_err_ev.addr         = {p_op.line, LineOffW'(0)};
+    if (pout.err_class == ERR_DUPLICATE) proto_err_ev.syndrome = 16'(p_op.tid);
   end
 
   always_ff @(posedge clk) begin
