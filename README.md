@@ -202,7 +202,7 @@ model.
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
-| Duplicate requests, decided by the header cycle against the last beat of the live request's final message (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, `duplicate_gets_*`, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52; 67, 69 and 72 run by hand) |
+| Duplicate requests, decided by the header cycle against the last beat of the live request's final message (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
@@ -238,13 +238,6 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- No top-level test yet places the edges of the duplicate window on
-  purpose: a header taken in the same cycle as the last beat of the live
-  request's final message, a final message held in the egress queue by
-  agent backpressure on either plane, or a second PutM while its Put-Ack
-  waits. The crossbar bench (`top_xbar`) checks the marks against its own
-  model, and the bound checkers check that a mark is kept and that a marked
-  request allocates nothing.
 - Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
   The fault of DR-25 cannot be reached at the slice ports, where a stale
   park costs one replay and loses nothing, so its fix is shown only in
