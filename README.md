@@ -238,6 +238,9 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
+- A full-mask coherent DMA write miss whose discarded memory read is
+  answered with SLVERR leaves zeros in the line instead of the DMA bytes,
+  though unpoisoned (`dma_full_write_dirty_victim`).
 - Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
   The fault of DR-25 costs one replay and loses nothing at the slice ports.
   `slice_victim_stale_park` replays an op right behind the completion of
