@@ -1311,6 +1311,9 @@ class eyd_tb_tests;
     read_reg(REG_ERR_FIRST_INFO, value);
     if (!value[31] || value[4:0] != ERR_UNEXPECTED || !value[12] || value[11:8] != 9)
       tb_error($sformatf("ERR_FIRST_INFO 0x%08h, expected ERR_UNEXPECTED from source 9", value));
+    read_reg(REG_ERR_FIRST_SYND, value);
+    if (value[7:0] != OP_DATA)
+      tb_error($sformatf("ERR_FIRST_SYND 0x%08h, expected the Data opcode in bits 7:0", value));
     read_reg(REG_FENCE, value);
     if (value[11:0] != 0) tb_error($sformatf("FENCE.FENCED 0x%03h, expected 0", value[11:0]));
     finish(5000);

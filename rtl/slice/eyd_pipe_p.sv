@@ -572,7 +572,12 @@ module eyd_pipe_p
     proto_err_ev.slice        = SliceId;
     proto_err_ev.slice_valid  = 1'b1;
     proto_err_ev.addr         = {p_op.line, LineOffW'(0)};
-    if (pout.err_class == ERR_DUPLICATE) proto_err_ev.syndrome = 16'(p_op.tid);
+    case (pout.err_class)
+      ERR_DUPLICATE:  proto_err_ev.syndrome = 16'(p_op.tid);
+      ERR_FENCED:     proto_err_ev.syndrome = 16'(p_op.opcode);
+      ERR_UNEXPECTED: proto_err_ev.syndrome = {p_op.tid, p_op.opcode};
+      default:        proto_err_ev.syndrome = '0;
+    endcase
   end
 
   always_ff @(posedge clk) begin

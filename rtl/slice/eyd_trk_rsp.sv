@@ -126,7 +126,7 @@ module eyd_trk_rsp
     unexpected_ev.slice        = SliceId;
     unexpected_ev.slice_valid  = 1'b1;
     unexpected_ev.addr         = held.addr;
-    unexpected_ev.syndrome     = {held.opcode, held.tid};
+    unexpected_ev.syndrome     = {held.tid, held.opcode};
   end
 
 endmodule

@@ -488,7 +488,7 @@ module eyd_trk_tb;
     e.slice        = SliceId;
     e.slice_valid  = 1'b1;
     e.addr         = m.addr;
-    e.syndrome     = {m.opcode, m.tid};
+    e.syndrome     = {m.tid, m.opcode};
     return e;
   endfunction
 
