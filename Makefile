@@ -30,6 +30,15 @@ export VERILATOR
 # testbench (221 MB against 61 MB for top_llc).
 VL_UNROLL  := --unroll-count 16
 
+# Every simulation build counts line and branch coverage of the RTL and the
+# cover points of the bound cover modules, and each run writes its own data
+# file, named after the test and seed in $(1).
+COV_DIR    := $(BUILD)/cov
+COV_DATA   := $(abspath $(COV_DIR))/data
+COV_VLT    := dv/cov/coverage.vlt
+COV_VFLAGS := --coverage-line --coverage-user $(COV_VLT)
+COV_RUN     = +verilator+coverage+file+$(COV_DATA)/$(1).dat
+
 # lint and elaboration run as tests too, so one command checks everything
 TESTS := lint_verilator lint_slang elab_yosys
 -include mk/*.mk

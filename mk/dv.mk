@@ -20,7 +20,7 @@ DV_SOURCES := $(shell find rtl dv/ref dv/tb dv/top dv/tests -type f \
 
 # class code of the testbench is not held to the RTL lint rules
 DV_VFLAGS := --main --exe --timing --assert -Wno-fatal --timescale 1ns/1ps --output-split-cfuncs 500 \
-             $(VL_UNROLL) \
+             $(VL_UNROLL) $(COV_VFLAGS) \
              --x-initial unique --x-assign unique \
              -Wno-WIDTHTRUNC -Wno-WIDTHEXPAND -Wno-UNOPTFLAT -Wno-CASEINCOMPLETE \
              +incdir+dv/tb +incdir+dv/tests \
@@ -65,7 +65,7 @@ run-ref_model_selftest:
 # Testbench build, one binary for every test
 # ============================================================================
 
-$(DV_BIN): $(DV_SOURCES) $(wildcard $(filter-out -f,$(DV_RTL)))
+$(DV_BIN): $(DV_SOURCES) $(COV_VLT) $(wildcard $(filter-out -f,$(DV_RTL)))
 	@mkdir -p $(DV_BUILD)
 	@{ $(VERILATE) $(DV_VFLAGS) --Mdir $(DV_OBJ) -o Vtb_eyd_llc \
 	     $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
@@ -85,9 +85,10 @@ dv-build:
 $(addprefix run-,$(DV_TESTS)): run-%:
 	@$(MAKE) --no-print-directory dv-build \
 	  || { echo "TEST FAILED $*: testbench build error"; exit 1; }
+	@mkdir -p $(COV_DATA)
 	@log=$(DV_OBJ)-$*-$(SEED).txt; \
 	  $(DV_BIN) +TEST=$* +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    > $$log 2>&1; \
+	    $(call COV_RUN,$*-$(SEED)) > $$log 2>&1; \
 	  status=$$?; \
 	  grep -E '^RESULT ' $$log; \
 	  result=$$(grep -E '^TEST (PASSED|FAILED) ' $$log | tail -n 1); \

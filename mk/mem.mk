@@ -5,7 +5,7 @@
 MEM_BUILD   := $(BUILD)/mem
 MEM_SEED    ?= $(if $(SEED),$(SEED),1)
 MEM_VFLAGS  := --main --exe --timing --assert --x-initial unique --x-assign unique \
-               -Wno-fatal -Wno-lint -Wno-style
+               -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS)
 MEM_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 MEM_RUNARGS := +verilator+rand+reset+2 +verilator+seed+$(MEM_SEED)
 
@@ -47,7 +47,7 @@ MEM_AXI_TB  := dv/unit/mem/eyd_mem_dut.sv \
 # Builds
 # ----------------------------------------------------------------------------
 
-$(MEM_BUILD)/data_array/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/unit/mem/tb_mem_data_array.sv
+$(MEM_BUILD)/data_array/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/unit/mem/tb_mem_data_array.sv $(COV_VLT)
 	@mkdir -p $(@D)
 	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv \
 	  rtl/check/eyd_data_array_chk.sv dv/unit/mem/tb_mem_data_array.sv \
@@ -55,7 +55,7 @@ $(MEM_BUILD)/data_array/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/u
 	  && $(call VL_MAKE,$(@D),tb_mem_data_array,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
-$(MEM_BUILD)/data_array_full/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/unit/mem/tb_mem_data_array.sv
+$(MEM_BUILD)/data_array_full/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/unit/mem/tb_mem_data_array.sv $(COV_VLT)
 	@mkdir -p $(@D)
 	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv \
 	  rtl/check/eyd_data_array_chk.sv dv/unit/mem/tb_mem_data_array.sv \
@@ -64,7 +64,7 @@ $(MEM_BUILD)/data_array_full/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK)
 	  && $(call VL_MAKE,$(@D),tb_mem_data_array,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
-$(MEM_BUILD)/axi/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB)
+$(MEM_BUILD)/axi/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) $(COV_VLT)
 	@mkdir -p $(@D)
 	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) \
 	  --top-module tb_mem_axi -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
@@ -72,7 +72,7 @@ $(MEM_BUILD)/axi/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_T
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
 # the same testbench with the RAM wrappers tiled from ASAP7 macro models
-$(MEM_BUILD)/axi_macro/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) $(MEM_MACROS)
+$(MEM_BUILD)/axi_macro/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) $(MEM_MACROS) $(COV_VLT)
 	@mkdir -p $(@D)
 	$(VERILATE) $(MEM_VFLAGS) +define+EYD_ASAP7_MACROS $(MEM_MACROS) $(MEM_COMMON) $(MEM_IFS) \
 	  $(MEM_RTL) $(MEM_CHK) $(MEM_AXI_TB) \
@@ -87,8 +87,8 @@ $(MEM_BUILD)/axi_macro/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) $(MEM
 # The verdict is the test's own TEST line, and a simulator stop without one
 # (an assertion, the watchdog, a crash) is a failure.
 define mem_run
-	@mkdir -p $(MEM_BUILD)
-	@$(2) $(MEM_RUNARGS) $(3) > $(MEM_BUILD)/$(1).log 2>&1; rc=$$?; \
+	@mkdir -p $(MEM_BUILD) $(COV_DATA)
+	@$(2) $(MEM_RUNARGS) $(3) $(call COV_RUN,$(1)-$(MEM_SEED)) > $(MEM_BUILD)/$(1).log 2>&1; rc=$$?; \
 	grep -v '^TEST ' $(MEM_BUILD)/$(1).log | grep -v '^- ' | tail -n 20; \
 	line=$$(grep -E '^TEST (PASSED|FAILED) $(1)' $(MEM_BUILD)/$(1).log | tail -n 1); \
 	if [ $$rc -eq 0 ] && [ "$$line" = "TEST PASSED $(1)" ]; then echo "$$line"; \

@@ -32,9 +32,10 @@ SLICE_TB_WAIVE := -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ
 # testbench functions are split over files that compile side by side.
 SLICE_TB_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
-$(SLICE_TB_BIN): $(SLICE_TB_SRC)
+$(SLICE_TB_BIN): $(SLICE_TB_SRC) $(COV_VLT)
 	@mkdir -p $(SLICE_TB_DIR)
 	@{ $(VERILATE) --main --exe --timing --timescale 1ns/1ps --assert -Wall $(SLICE_TB_WAIVE) \
+	     $(COV_VFLAGS) \
 	     --output-split-cfuncs 200 \
 	     --x-initial unique --x-assign unique \
 	     --Mdir $(SLICE_TB_DIR) -o Vslice_tb --top-module slice_tb $(SLICE_TB_SRC) \
@@ -46,8 +47,9 @@ $(SLICE_TB_BIN): $(SLICE_TB_SRC)
 define slice_tb_run
 run-$(1):
 	@$$(MAKE) -s --no-print-directory $(SLICE_TB_BIN) || { echo "TEST FAILED $(1): build error"; exit 1; }
+	@mkdir -p $(COV_DATA)
 	@$(SLICE_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$(SEED) +seed=$$(SEED) \
-	  +test=$(1) $(2) > $(SLICE_TB_DIR)/$(1).txt 2>&1; \
+	  +test=$(1) $(2) $$(call COV_RUN,$(1)-$$(SEED)) > $(SLICE_TB_DIR)/$(1).txt 2>&1; \
 	  status=$$$$?; \
 	  grep -v '^TEST ' $(SLICE_TB_DIR)/$(1).txt; \
 	  result=$$$$(grep '^TEST ' $(SLICE_TB_DIR)/$(1).txt | tail -n 1); \

@@ -23,18 +23,18 @@ MAINT_TB  := dv/unit/proto/maint_tb.sv
 # The testbenches read only part of the shared package.
 PROTO_VFLAGS := --main --exe --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
                 --x-initial unique --x-assign unique -Idv/unit/proto \
-                --output-split-cfuncs 200
+                --output-split-cfuncs 200 $(COV_VFLAGS)
 PROTO_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0
 
 # one binary serves the table and corner tests
-$(PROTO_DIR)/tb/Vproto_tb: $(PROTO_RTL) $(PROTO_TB)
+$(PROTO_DIR)/tb/Vproto_tb: $(PROTO_RTL) $(PROTO_TB) $(COV_VLT)
 	@mkdir -p $(PROTO_DIR)/tb
 	@{ $(VERILATE) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/tb -o Vproto_tb --top-module proto_tb \
 	     $(PROTO_RTL) dv/unit/proto/proto_tb.sv \
 	   && $(call VL_MAKE,$(PROTO_DIR)/tb,proto_tb,$(PROTO_OPT)); } > $(PROTO_DIR)/tb/build.txt 2>&1 \
 	  || { cat $(PROTO_DIR)/tb/build.txt; rm -f $@; exit 1; }
 
-$(PROTO_DIR)/maint/Vmaint_tb: $(MAINT_RTL) $(MAINT_TB)
+$(PROTO_DIR)/maint/Vmaint_tb: $(MAINT_RTL) $(MAINT_TB) $(COV_VLT)
 	@mkdir -p $(PROTO_DIR)/maint
 	@{ $(VERILATE) $(PROTO_VFLAGS) --Mdir $(PROTO_DIR)/maint -o Vmaint_tb --top-module maint_tb \
 	     $(MAINT_RTL) $(MAINT_TB) \
@@ -48,9 +48,9 @@ TEST_BUILD_proto_maint  := $(PROTO_DIR)/maint/Vmaint_tb
 # $(1) test, $(2) binary
 define proto_run
 	@$(MAKE) --no-print-directory $(2) || { echo "TEST FAILED $(1): build error"; exit 1; }
-	@mkdir -p $(PROTO_DIR)/$(1)
+	@mkdir -p $(PROTO_DIR)/$(1) $(COV_DATA)
 	@$(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +test=$(1) \
-	  > $(PROTO_DIR)/$(1)/run.txt 2>&1; \
+	  $(call COV_RUN,$(1)-$(SEED)) > $(PROTO_DIR)/$(1)/run.txt 2>&1; \
 	  status=$$?; \
 	  grep -v '^TEST ' $(PROTO_DIR)/$(1)/run.txt; \
 	  result=$$(grep '^TEST ' $(PROTO_DIR)/$(1)/run.txt); \

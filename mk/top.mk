@@ -23,14 +23,14 @@ TOP_SRC_regs    := rtl/top/eyd_err_agg.sv rtl/top/eyd_regs.sv \
 TOP_SRC_xbar    := rtl/top/eyd_xbar.sv rtl/check/eyd_xbar_chk.sv
 
 # testbenches assign their models blocking and leave some DUT outputs open
-TOP_WAIVE := -Wno-fatal -Wno-lint -Wno-style
+TOP_WAIVE := -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS)
 
 # short runs, so the C++ is built for compile time
 TOP_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # $(1): unit name; the test is top_$(1), its bench dv/unit/top/tb_top_$(1).sv
 define top_test
-$(TOP_DIR)/$(1)/sim: $(TOP_BASE) $(TOP_SRC_$(1)) dv/unit/top/tb_top_$(1).sv dv/unit/top/tb_common.svh
+$(TOP_DIR)/$(1)/sim: $(TOP_BASE) $(TOP_SRC_$(1)) dv/unit/top/tb_top_$(1).sv dv/unit/top/tb_common.svh $(COV_VLT)
 	@mkdir -p $(TOP_DIR)/$(1)
 	@{ $(VERILATE) --main --exe --timing --assert $(TOP_WAIVE) \
 	     --x-initial unique --x-assign unique -Idv/unit/top \
@@ -44,8 +44,9 @@ TEST_BUILD_top_$(1) := $(TOP_DIR)/$(1)/sim
 
 run-top_$(1):
 	@$$(MAKE) --no-print-directory $(TOP_DIR)/$(1)/sim || { echo "TEST FAILED top_$(1): build error"; exit 1; }
+	@mkdir -p $(COV_DATA)
 	@$(TOP_DIR)/$(1)/sim +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
-	  > $(TOP_DIR)/$(1)/run.txt 2>&1; \
+	  $$(call COV_RUN,top_$(1)-$$(SEED)) > $(TOP_DIR)/$(1)/run.txt 2>&1; \
 	  status=$$$$?; \
 	  grep -v '^TEST ' $(TOP_DIR)/$(1)/run.txt | grep -v '^- ' ; \
 	  result=$$$$(grep '^TEST ' $(TOP_DIR)/$(1)/run.txt | tail -n 1); \
@@ -69,7 +70,7 @@ TOP_LLC_SRC := $(shell sed -e 's|^-f ||' -e '/^\/\//d' rtl/eyd_slice.f 2>/dev/nu
   $(shell sed -e '/^-f /d' -e '/^\/\//d' rtl/eyd_llc.f 2>/dev/null) \
   $(wildcard rtl/check/*.sv) dv/unit/top/tb_top_llc.sv
 
-$(TOP_DIR)/llc/sim: $(TOP_LLC_SRC) dv/unit/top/tb_common.svh
+$(TOP_DIR)/llc/sim: $(TOP_LLC_SRC) dv/unit/top/tb_common.svh $(COV_VLT)
 	@mkdir -p $(TOP_DIR)/llc
 	@{ $(VERILATE) --main --exe --timing --assert $(TOP_WAIVE) $(VL_UNROLL) \
 	     --x-initial unique --x-assign unique -Idv/unit/top \
@@ -84,8 +85,9 @@ TEST_BUILD_top_llc_traffic := $(TOP_DIR)/llc/sim
 
 run-top_llc:
 	@$(MAKE) --no-print-directory $(TOP_DIR)/llc/sim || { echo "TEST FAILED top_llc: build error"; exit 1; }
+	@mkdir -p $(COV_DATA)
 	@$(TOP_DIR)/llc/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	  > $(TOP_DIR)/llc/run.txt 2>&1; \
+	  $(call COV_RUN,top_llc-$(SEED)) > $(TOP_DIR)/llc/run.txt 2>&1; \
 	  status=$$?; \
 	  grep -v '^TEST ' $(TOP_DIR)/llc/run.txt | grep -v '^- ' ; \
 	  result=$$(grep '^TEST ' $(TOP_DIR)/llc/run.txt | tail -n 1); \
@@ -101,8 +103,9 @@ run-top_llc:
 # same build, with every agent and DMA port running at once
 run-top_llc_traffic:
 	@$(MAKE) --no-print-directory $(TOP_DIR)/llc/sim || { echo "TEST FAILED top_llc_traffic: build error"; exit 1; }
+	@mkdir -p $(COV_DATA)
 	@$(TOP_DIR)/llc/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) +traffic \
-	  > $(TOP_DIR)/llc/traffic.txt 2>&1; \
+	  $(call COV_RUN,top_llc_traffic-$(SEED)) > $(TOP_DIR)/llc/traffic.txt 2>&1; \
 	  status=$$?; \
 	  grep -v '^TEST ' $(TOP_DIR)/llc/traffic.txt | grep -v '^- ' ; \
 	  result=$$(grep '^TEST ' $(TOP_DIR)/llc/traffic.txt | tail -n 1); \

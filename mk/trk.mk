@@ -31,9 +31,9 @@ TESTS += trk_unit trk_unit_macro trk_unit_shared
 
 .PHONY: run-trk_unit run-trk_unit_macro run-trk_unit_shared lint-trk
 
-$(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk
+$(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk $(COV_VLT)
 	@mkdir -p $(TRK_BUILD)
-	@{ $(VERILATE) --main --exe --timing --assert $(TRK_WAIVE) $(VL_UNROLL) \
+	@{ $(VERILATE) --main --exe --timing --assert $(TRK_WAIVE) $(VL_UNROLL) $(COV_VFLAGS) \
 	     --x-initial unique --x-assign unique \
 	     --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/obj -o ../Veyd_trk_tb \
 	     $(TRK_RTL) $(TRK_CHK) $(TRK_TB) \
@@ -43,9 +43,10 @@ $(TRK_BUILD)/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) mk/trk.mk
 # the same testbench with the line buffer in ASAP7 macro models
 TRK_MACROS := dv/unit/mem/fakeregfile_128x64.sv
 
-$(TRK_BUILD)/macro/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) $(TRK_MACROS) mk/trk.mk
+$(TRK_BUILD)/macro/Veyd_trk_tb: $(TRK_RTL) $(TRK_CHK) $(TRK_TB) $(TRK_MACROS) mk/trk.mk $(COV_VLT)
 	@mkdir -p $(TRK_BUILD)/macro
-	@{ $(VERILATE) --main --exe --timing --assert $(TRK_WAIVE) $(VL_UNROLL) +define+EYD_ASAP7_MACROS \
+	@{ $(VERILATE) --main --exe --timing --assert $(TRK_WAIVE) $(VL_UNROLL) $(COV_VFLAGS) \
+	     +define+EYD_ASAP7_MACROS \
 	     --x-initial unique --x-assign unique \
 	     --top-module eyd_trk_tb -Mdir $(TRK_BUILD)/macro/obj -o ../Veyd_trk_tb \
 	     $(TRK_MACROS) $(TRK_RTL) $(TRK_CHK) $(TRK_TB) \
@@ -59,9 +60,10 @@ TEST_BUILD_trk_unit_shared := $(TRK_BUILD)/Veyd_trk_tb
 # The simulator prints its own lines after $finish, so the verdict is taken
 # from the testbench line wherever it appears. $(1): test name, $(2): binary
 define trk_run
+	@mkdir -p $(COV_DATA)
 	@status=0; \
 	$(2) +verilator+rand+reset+2 +seed=$(TRK_SEED) +cycles=$(TRK_CYCLES) $(3) \
-	  > $(TRK_BUILD)/$(1).log 2>&1 || status=$$?; \
+	  $(call COV_RUN,$(1)-$(TRK_SEED)) > $(TRK_BUILD)/$(1).log 2>&1 || status=$$?; \
 	grep -E '^coverage:' $(TRK_BUILD)/$(1).log || true; \
 	if [ $$status -eq 0 ] && grep -q '^TEST PASSED trk_unit$$' $(TRK_BUILD)/$(1).log; then \
 	  echo "TEST PASSED $(1)"; \

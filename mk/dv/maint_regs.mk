@@ -18,7 +18,7 @@ DV_FULL_BIN := $(DV_FULL_OBJ)/Vtb_eyd_llc
 
 .PHONY: run-maint_all_cycles_full
 
-$(DV_FULL_BIN): $(DV_SOURCES)
+$(DV_FULL_BIN): $(DV_SOURCES) $(COV_VLT)
 	@mkdir -p $(DV_FULL_OBJ)
 	@{ $(VERILATOR) $(DV_VFLAGS) +define+EYD_TB_FULL_SIZE --Mdir $(DV_FULL_OBJ) -o Vtb_eyd_llc \
 	     $(DV_BASE) $(DV_RTL) $(DV_CHECKS) $(DV_PKG) $(DV_TOP) $(CURDIR)/$(DV_REF) \
@@ -30,9 +30,11 @@ run-maint_all_cycles_full:
 	@mkdir -p $(DV_FULL_OBJ)
 	@flock $(DV_FULL_OBJ)/.lock $(MAKE) --no-print-directory $(DV_FULL_BIN) \
 	  || { echo "TEST FAILED maint_all_cycles_full: testbench build error"; exit 1; }
+	@mkdir -p $(COV_DATA)
 	@log=$(DV_FULL_OBJ)-maint_all_cycles-$(SEED).txt; \
 	  $(DV_FULL_BIN) +TEST=maint_all_cycles +SEED=$(SEED) +TIMEOUT=4000000 \
-	    +verilator+rand+reset+2 +verilator+seed+$(SEED) > $$log 2>&1; \
+	    +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    $(call COV_RUN,maint_all_cycles_full-$(SEED)) > $$log 2>&1; \
 	  status=$$?; \
 	  grep -E '^RESULT ' $$log | sed 's/^RESULT maint_all_cycles:/RESULT maint_all_cycles_full:/'; \
 	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED maint_all_cycles$$' $$log; then \
