@@ -49,7 +49,7 @@ TESTS := lint_verilator lint_slang elab_yosys
 all: lint test elab
 
 help:
-	@echo "make lint | make test [TEST=name SEED=n] | make elab | make model"
+	@echo "make lint | make test [TEST=name SEED=n] | make elab | make coverage | make model"
 	@echo "tests: $(sort $(TESTS))"
 
 # ============================================================================
