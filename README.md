@@ -98,6 +98,7 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make lint` | Verilator and slang lint of the shipped builds |
 | `make elab` | Yosys elaboration check |
 | `make test TEST=mesi_random SEED=7` | one test with one seed |
+| `make coverage` | every simulation test, then the coverage check |
 | `make model` | rumur protocol and pipeline models (outside CI) |
 | `make formal` | SymbiYosys tracker proof (outside CI) |
 | `make run-mutants` | the mutants of the enabled units and the fix removals |
@@ -179,6 +180,106 @@ failed, and the three listed known failures). Its longest steps were
 wall, 407 s CPU) with its tests behind it, and `mutants` (231 s wall, 874 s
 CPU). The last whole runs before the changes took 985 s wall (`bash .ci/run`
 on 8 cores) and, earlier, 19.7 minutes wall and 137 CPU-minutes.
+
+### Coverage
+
+Every simulation build is verilated with `--coverage-line --coverage-user`
+and `dv/cov/coverage.vlt`, which switches the points off in the testbenches,
+their models and the bound checkers. Only the RTL under `rtl/`, outside
+`rtl/check`, is counted. Verilator places a line point on each statement
+block (a process, a case item, an `if` arm) and a branch point on each arm
+of an `if` and a `?:`. Each test run writes `build/cov/data/TEST-SEED.dat`,
+and `dv/run_tests` clears that folder at the start of a run. The test
+`coverage` starts after every other test of the run. It drops the instance
+path from each point, so that a source line counts once over all instances,
+parameter sets and testbenches, removes the excluded lines and merges the
+runs with `verilator_coverage`. It passes with 90% or more of the line points
+and of the branch points and with every `cover property` of `rtl/check` hit.
+
+```
+make coverage
+```
+
+runs every test that simulates RTL and then `coverage`. The report in
+`build/cov/report` holds the figures per RTL file (`files.txt`), the merged
+data and the sources annotated by `verilator_coverage` (`annotate/`, with
+unhit lines marked `%000000`).
+
+The following table gives the result of `make coverage JOBS=2` on this
+tree, 117 runs. The line and branch figures without the exclusions are
+95.9% (675/704) and 97.4% (1,140/1,170).
+
+| Measure | Goal | Covered |
+| --- | ---: | ---: |
+| Line points | 90% | 99.4% (675/679) |
+| Branch points | 90% | 98.5% (1,137/1,154) |
+| Cover points | all | 27 of 31 |
+| Lowest file, `eyd_proto_mnt.sv` | none | line 90.9%, branch 88.6% |
+
+`dv/cov/exclusions.tsv` lists every excluded range with its reason. A row
+finds its range by the text of its first line, and the test fails when
+that text is not found exactly once. The rows cover three constant
+functions that only elaboration calls (`secded_check_w`, `make_masks`,
+`make_positions`), the case arms of three functions that end in `return`,
+which Verilator 5.052 never counts (a small function driven through every
+arm shows 0 on each), the default arms of three state registers that are
+only written with named states, and the row select of a RAM tiled from more
+than one row of macros, which no simulation build contains. Code in a
+generate branch that no build elaborates has no points and is not counted.
+A run stopped by an assertion or `$fatal` writes no data.
+
+The cover points are the requirements' corner cases and the cells of the
+transient-state table, in `rtl/check/eyd_pipe_p_cov.sv` (stage P) and
+`rtl/check/eyd_pipe_wd_cov.sv` (stage D2), and five points of the arbiter,
+slice and tag pipeline checkers. The following table lists them with their
+hits in that run.
+
+| Cover point | Case | Hits |
+| --- | --- | ---: |
+| `c_putm_crossed_fwd_getm` | PutM that waited behind a Fwd-GetM finds a new owner | 52 |
+| `c_evict_m_recall` | inclusive eviction of an M line recalls it | 1,364 |
+| `c_putm_after_eviction` | PutM that waited behind its line's recall misses | 8 |
+| `c_miss_set_all_transient` | miss to a set whose 16 ways are busy or transient | 7 |
+| `c_masked_dma_write_to_m` | byte-masked coherent DMA write to an M line | 27 |
+| `c_masked_dma_write_owner_data` | owner data merged under the DMA mask | 27 |
+| `c_dirty_victim_double_error` | double-bit error on a dirty victim | 1 |
+| `c_read_hit_double_error` | double-bit error on a read hit | 2 |
+| `c_set_double_error` | request to a set with a double-bit tag error | 2 |
+| `c_sd_owner_data`, `c_sd_timeout` | SD: owner Data, timeout | 10,220, 12 |
+| `c_sd_owner_ack` | SD: owner Inv-Ack | 0 |
+| `c_md_owner_data`, `c_md_owner_ack`, `c_md_timeout` | MD: each answer | 6,978, 275, 9 |
+| `c_sma_acks`, `c_sma_timeout` | SMA: all acks, timeout | 7,399, 16 |
+| `c_sia_acks` | SIA: all acks | 408 |
+| `c_sia_timeout` | SIA: timeout | 0 |
+| `c_eid_mid_owner_data` | EID or MID: owner Data | 482 |
+| `c_eid_mid_owner_ack`, `c_eid_mid_timeout` | EID or MID: owner Inv-Ack, timeout | 0, 0 |
+| `c_victim_recall_owner_data`, `c_victim_recall_silent_owner` | victim recall answered with dirty Data, or not at all | 1,359, 2 |
+| `c_put_stale` | Put from a sender that no longer owns the line | 211 |
+| `c_request_fenced_owner` | request to a line whose owner is fenced | 2 |
+| `c_merge`, `c_err_lost`, `c_out_stall`, `c_bypass_w`, `c_stalled_p` | points of the arbiter, slice and tag pipeline checkers | 586, 96, 738, 8,991, 77 |
+
+The uncovered RTL that matters most is in `eyd_proto_mnt.sv`: a
+maintenance step that finds its line transient, the retry of a step without
+a tracker, and a set recall of a set that holds no copies. The other gaps
+are a programmed forward timeout of 0 (`eyd_trk_file.sv`), the merge gap
+of the arbiter's anti-starvation counter (`eyd_arb.sv`), the fill
+starvation limit of the data array, the poison patches of a way whose
+merge read or line buffer check found poison after its set left stage P
+(`eyd_pipe_p.sv`) and a coherent DMA read whose recalled owner sent clean
+poisoned Data (`eyd_proto_cpl.sv`).
+
+Instrumenting costs little in build time and some in run time. The
+whole-block testbench build took 574 CPU-seconds without coverage and 588
+with it (`make dv-build JOBS=2`, one after the other, load average about
+20). Six back-to-back pairs of top-level runs (`part_way_masks`,
+`model_bypass_stall` and `mesi_random`, seeds 1, 1 and 3) took 4% to 52%
+more CPU with coverage, 25% on average, on the same loaded machine. The
+whole `make coverage JOBS=2` took 2,985 s wall and 2,494 CPU-seconds with
+the whole-block testbench already built, and the merge and check 11
+CPU-seconds. `make test` with coverage was not run. From the figures above
+it is expected near 3,700 CPU-seconds on an idle machine (3,428 before,
+with a quarter more for every simulation run and the mutants' runs), about
+31 minutes on 2 cores kept busy and inside the 120-minute limit.
 
 The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
 0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
@@ -267,8 +368,12 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   buffering (-5,219.9 ps in `make synth-2048` of commit 195b9a7). The line
   buffer, the tracker payload and the AXI read line addresses sit in macros;
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
-  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`,
-  coverage and formal in CI are not built.
+  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`
+  and formal in CI are not built.
+- The test `coverage` fails and is a listed known failure: 4 of its 31
+  cover points are not hit by any test (`c_sd_owner_ack`, `c_sia_timeout`,
+  `c_eid_mid_owner_ack`, `c_eid_mid_timeout`), while lines and branches
+  meet the 90% goal.
 - A 2-core run of `make test` was not measured. At 3,428 CPU-seconds
   (`bash .ci/run` on 8 cores, 498 s wall) it is expected near 30 minutes,
   inside the 120-minute limit. A mutant that runs into its 1,500 s
