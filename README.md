@@ -67,6 +67,7 @@ and `doc/protocol_model.rst` the protocol and pipeline model checks.
 | `dv/murphi` | rumur models |
 | `dv/formal` | SymbiYosys proof of the tracker file |
 | `dv/mutants` | mutant draw, table of deliberate test bugs and run script |
+| `dv/cov` | coverage configuration and the table of exclusions |
 | `syn` | elaboration checks and synthesis setup |
 
 ## Use
@@ -117,7 +118,8 @@ model, for example by rebuilding the replay with another `MAX_HYP`.
 Every testbench binary is built once per run, and its tests start when it is
 ready. The Verilator runtime objects (`verilated.o` with its DPI, thread and
 timing parts) are compiled once into `build/vlrt` by `mk/vl_make` and copied
-into each model folder, where every build used to compile them again.
+into each model folder, where every build used to compile them again. Models
+built with coverage take them from `build/vlrt-cov`, compiled with coverage.
 `mk/verilate` runs Verilator into a sibling folder and keeps each output whose
 text did not change, so a rebuild after a source edit compiles only the C++
 files that the edit touched. A mutant copy starts from the tree's own build
@@ -331,6 +333,9 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
+| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.4% | `make coverage` |
+| RTL branch points, with the exclusions | 90% | 98.5% | `make coverage` |
+| Cover points of `rtl/check` hit | all 31 | 27 | `make coverage` |
 | `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 498 s (8.3 minutes) wall, 3,428 CPU-seconds | `bash .ci/run` |
 
 ## Known issues
