@@ -6,15 +6,15 @@ module eyd_pipe_p_cov
   import eyd_pkg::*;
   import eyd_proto_pkg::*;
 (
-  input logic                           clk,
-  input logic                           rst_n,
-  input logic                           valid,
-  /* verilator lint_off UNUSEDSIGNAL */  // cover points read only the fields they name
-  input proto_in_t                      in_i,
-  input proto_out_t                     out_o,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input dir_entry_t [NumWays-1:0]       entries,
-  input logic       [NumWays-1:0]       busy
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // cover points read only the fields they name
+    input proto_in_t                in_i,
+    input proto_out_t               out_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input dir_entry_t [NumWays-1:0] entries,
+    input logic       [NumWays-1:0] busy
 );
 
   function automatic logic is_transient(dir_state_e state);
@@ -43,18 +43,18 @@ module eyd_pipe_p_cov
   logic               set_all_transient;
   logic [NumWays-1:0] way_stuck;
 
-  assign agent            = !is_dma_source(in_i.op.source);
-  assign starts           = in_i.op.kind inside {OPK_REQ, OPK_DMA, OPK_REPLAY};
-  assign replay           = in_i.op.kind == OPK_REPLAY;
+  assign agent = !is_dma_source(in_i.op.source);
+  assign starts = in_i.op.kind inside {OPK_REQ, OPK_DMA, OPK_REPLAY};
+  assign replay = in_i.op.kind == OPK_REPLAY;
   assign complete         = (in_i.op.kind == OPK_COMPLETE)
                             && !(in_i.op.opcode inside {OP_INV, OP_FWD_GETM});
-  assign put_m            = agent && (in_i.op.opcode == OP_PUTM);
+  assign put_m = agent && (in_i.op.opcode == OP_PUTM);
   assign dma_write_masked = !agent && in_i.op.dma_write && in_i.op.dma_coherent
                             && !in_i.op.dma_full_mask;
-  assign owner_missing    = (in_i.op.rsp.missing & agent_bit(in_i.entry.owner)) != '0;
-  assign answered_data    = in_i.op.rsp.data_valid;
-  assign answered_ack     = !in_i.op.rsp.data_valid && (in_i.op.rsp.missing == '0);
-  assign timed_out        = !in_i.op.rsp.data_valid && (in_i.op.rsp.missing != '0);
+  assign owner_missing = (in_i.op.rsp.missing & agent_bit(in_i.entry.owner)) != '0;
+  assign answered_data = in_i.op.rsp.data_valid;
+  assign answered_ack = !in_i.op.rsp.data_valid && (in_i.op.rsp.missing == '0);
+  assign timed_out = !in_i.op.rsp.data_valid && (in_i.op.rsp.missing != '0);
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
@@ -150,13 +150,17 @@ module eyd_pipe_p_cov
   // a stale Put from a sender that is no longer owner or sharer
   c_put_stale :
   cover property (valid && starts && agent && (in_i.op.opcode inside {OP_PUTS, OP_PUTM})
-                  && in_i.hit && is_owned(in_i.entry.state)
-                  && (in_i.entry.owner != in_i.op.source[AgentW-1:0]));
+                  && in_i.hit && is_owned(
+      in_i.entry.state
+  ) && (in_i.entry.owner != in_i.op.source[AgentW-1:0]));
 
   // a request to a line whose owner is fenced runs as on V, poisoned
   c_request_fenced_owner :
-  cover property (valid && starts && agent && in_i.hit && is_owned(in_i.entry.state)
-                  && ((agent_bit(in_i.entry.owner) & in_i.fence) != '0));
+  cover property (valid && starts && agent && in_i.hit && is_owned(
+      in_i.entry.state
+  ) && ((agent_bit(
+      in_i.entry.owner
+  ) & in_i.fence) != '0));
 
   c_set_double_error :
   cover property (valid && starts && in_i.set_double_error);
@@ -164,11 +168,11 @@ module eyd_pipe_p_cov
 endmodule
 
 bind eyd_pipe_p eyd_pipe_p_cov u_pipe_p_cov (
-  .clk    (clk),
-  .rst_n  (rst_n),
-  .valid  (fire),
-  .in_i   (pin),
-  .out_o  (pout),
-  .entries(p_entries),
-  .busy   (p_busy)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (fire),
+    .in_i   (pin),
+    .out_o  (pout),
+    .entries(p_entries),
+    .busy   (p_busy)
 );

@@ -6,13 +6,13 @@ module eyd_pipe_wd_cov
   import eyd_pkg::*;
   import eyd_pipe_pkg::*;
 (
-  input logic      clk,
-  input logic      rst_n,
-  input logic      valid,
-  /* verilator lint_off UNUSEDSIGNAL */  // cover points read only the fields they name
-  input pipe_ctl_t ctl,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic      array_double
+    input logic      clk,
+    input logic      rst_n,
+    input logic      valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // cover points read only the fields they name
+    input pipe_ctl_t ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      array_double
 );
 
   default clocking cb @(posedge clk);
@@ -31,9 +31,9 @@ module eyd_pipe_wd_cov
 endmodule
 
 bind eyd_pipe_wd eyd_pipe_wd_cov u_pipe_wd_cov (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .valid       (fire),
-  .ctl         (d2_ctl),
-  .array_double(array_double)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid       (fire),
+    .ctl         (d2_ctl),
+    .array_double(array_double)
 );

@@ -207,14 +207,18 @@ runs every test that simulates RTL and then `coverage`. The report in
 data and the sources annotated by `verilator_coverage` (`annotate/`, with
 unhit lines marked `%000000`).
 
-The following table gives the result of `make coverage JOBS=2` on this
-tree, 117 runs. The line and branch figures without the exclusions are
-95.9% (675/704) and 97.4% (1,140/1,170).
+The following table gives the result on this tree (commit 1b40099), 120
+runs. `make coverage JOBS=2` ran the unit tests, but its whole-block
+testbench build failed on a stale precompiled header (since fixed in
+`mk/verilate`). That build was redone, its 79 tests run with
+`dv/run_tests -j 2`, the unit data added back and the check run with
+`make test TEST=coverage`. The line and branch figures without the
+exclusions are 96.0% (703/732) and 97.5% (1,162/1,192).
 
 | Measure | Goal | Covered |
 | --- | ---: | ---: |
-| Line points | 90% | 99.4% (675/679) |
-| Branch points | 90% | 98.5% (1,137/1,154) |
+| Line points | 90% | 99.4% (703/707) |
+| Branch points | 90% | 98.6% (1,159/1,176) |
 | Cover points | all | 27 of 31 |
 | Lowest file, `eyd_proto_mnt.sv` | none | line 90.9%, branch 88.6% |
 
@@ -238,8 +242,8 @@ hits in that run.
 
 | Cover point | Case | Hits |
 | --- | --- | ---: |
-| `c_putm_crossed_fwd_getm` | PutM that waited behind a Fwd-GetM finds a new owner | 52 |
-| `c_evict_m_recall` | inclusive eviction of an M line recalls it | 1,364 |
+| `c_putm_crossed_fwd_getm` | PutM that waited behind a Fwd-GetM finds a new owner | 55 |
+| `c_evict_m_recall` | inclusive eviction of an M line recalls it | 1,417 |
 | `c_putm_after_eviction` | PutM that waited behind its line's recall misses | 8 |
 | `c_miss_set_all_transient` | miss to a set whose 16 ways are busy or transient | 7 |
 | `c_masked_dma_write_to_m` | byte-masked coherent DMA write to an M line | 27 |
@@ -247,18 +251,18 @@ hits in that run.
 | `c_dirty_victim_double_error` | double-bit error on a dirty victim | 1 |
 | `c_read_hit_double_error` | double-bit error on a read hit | 2 |
 | `c_set_double_error` | request to a set with a double-bit tag error | 2 |
-| `c_sd_owner_data`, `c_sd_timeout` | SD: owner Data, timeout | 10,220, 12 |
+| `c_sd_owner_data`, `c_sd_timeout` | SD: owner Data, timeout | 10,761, 15 |
 | `c_sd_owner_ack` | SD: owner Inv-Ack | 0 |
-| `c_md_owner_data`, `c_md_owner_ack`, `c_md_timeout` | MD: each answer | 6,978, 275, 9 |
-| `c_sma_acks`, `c_sma_timeout` | SMA: all acks, timeout | 7,399, 16 |
+| `c_md_owner_data`, `c_md_owner_ack`, `c_md_timeout` | MD: each answer | 7,433, 284, 9 |
+| `c_sma_acks`, `c_sma_timeout` | SMA: all acks, timeout | 7,862, 23 |
 | `c_sia_acks` | SIA: all acks | 408 |
 | `c_sia_timeout` | SIA: timeout | 0 |
 | `c_eid_mid_owner_data` | EID or MID: owner Data | 482 |
 | `c_eid_mid_owner_ack`, `c_eid_mid_timeout` | EID or MID: owner Inv-Ack, timeout | 0, 0 |
-| `c_victim_recall_owner_data`, `c_victim_recall_silent_owner` | victim recall answered with dirty Data, or not at all | 1,359, 2 |
-| `c_put_stale` | Put from a sender that no longer owns the line | 211 |
+| `c_victim_recall_owner_data`, `c_victim_recall_silent_owner` | victim recall answered with dirty Data, or not at all | 1,414, 2 |
+| `c_put_stale` | Put from a sender that no longer owns the line | 224 |
 | `c_request_fenced_owner` | request to a line whose owner is fenced | 2 |
-| `c_merge`, `c_err_lost`, `c_out_stall`, `c_bypass_w`, `c_stalled_p` | points of the arbiter, slice and tag pipeline checkers | 586, 96, 738, 8,991, 77 |
+| `c_merge`, `c_err_lost`, `c_out_stall`, `c_bypass_w`, `c_stalled_p` | points of the arbiter, slice and tag pipeline checkers | 586, 96, 758, 9,540, 81 |
 
 The uncovered RTL that matters most is in `eyd_proto_mnt.sv`: a
 maintenance step that finds its line transient, the retry of a step without
@@ -276,9 +280,10 @@ with it (`make dv-build JOBS=2`, one after the other, load average about
 20). Six back-to-back pairs of top-level runs (`part_way_masks`,
 `model_bypass_stall` and `mesi_random`, seeds 1, 1 and 3) took 4% to 52%
 more CPU with coverage, 25% on average, on the same loaded machine. The
-whole `make coverage JOBS=2` took 2,985 s wall and 2,494 CPU-seconds with
-the whole-block testbench already built, and the merge and check 11
-CPU-seconds. `make test` with coverage was not run. From the figures above
+first `make coverage JOBS=2` (tree of commit b837cfd) took 2,985 s wall and
+2,494 CPU-seconds with the whole-block testbench already built, and the
+merge and check 11 CPU-seconds. On this tree the 79 whole-block tests took
+281 s wall and 445 CPU-seconds with 2 job slots. `make test` with coverage was not run. From the figures above
 it is expected near 3,700 CPU-seconds on an idle machine (3,428 before,
 with a quarter more for every simulation run and the mutants' runs), about
 31 minutes on 2 cores kept busy and inside the 120-minute limit.
@@ -335,7 +340,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
 | RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.4% | `make coverage` |
-| RTL branch points, with the exclusions | 90% | 98.5% | `make coverage` |
+| RTL branch points, with the exclusions | 90% | 98.6% | `make coverage` |
 | Cover points of `rtl/check` hit | all 31 | 27 | `make coverage` |
 | `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 498 s (8.3 minutes) wall, 3,428 CPU-seconds | `bash .ci/run` |
 
