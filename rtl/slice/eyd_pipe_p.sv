@@ -363,6 +363,7 @@ module eyd_pipe_p
   assign mem.rd_way      = line_way;
   assign mem.rd_to_dma   = is_dma;
   assign mem.rd_needs_op = pout.fill_merge;
+  assign mem.rd_dma_full = p_op.dma_write && p_op.dma_full_mask;
 
   always_comb begin
     mem.rd_rsp            = '0;
@@ -571,6 +572,7 @@ module eyd_pipe_p
     proto_err_ev.slice        = SliceId;
     proto_err_ev.slice_valid  = 1'b1;
     proto_err_ev.addr         = {p_op.line, LineOffW'(0)};
+    if (pout.err_class == ERR_DUPLICATE) proto_err_ev.syndrome = 16'(p_op.tid);
   end
 
   always_ff @(posedge clk) begin

@@ -65,7 +65,7 @@ and `doc/protocol_model.rst` the protocol and pipeline model checks.
 | `dv/tb`, `dv/top`, `dv/tests` | top-level testbench and tests |
 | `dv/unit` | unit testbenches |
 | `dv/murphi` | rumur models |
-| `dv/formal` | SymbiYosys proof of the tracker file |
+| `dv/formal` | SymbiYosys proofs of the tracker file, FIFO and protocol table, with their Verilator benches |
 | `dv/mutants` | mutant draw, table of deliberate test bugs and run script |
 | `dv/cov` | coverage configuration and the table of exclusions |
 | `syn` | elaboration checks and synthesis setup |
@@ -101,11 +101,13 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make test TEST=mesi_random SEED=7` | one test with one seed |
 | `make coverage` | every simulation test, then the coverage check |
 | `make model` | rumur protocol and pipeline models (outside CI) |
-| `make formal` | SymbiYosys tracker proof (outside CI) |
+| `make formal` | SymbiYosys proofs, the same as the test `formal` |
+| `make formal-unbounded` | unbounded tracker order proof (outside CI) |
 | `make run-mutants` | the mutants of the enabled units and the fix removals |
 | `make test-plan` | every test with the build it needs |
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
+| `make pnr` | layout of one slice unit by unit on ASAP7 (outside CI) |
 
 A top-level test run with `EYD_REF_TRACE=file` in its environment writes
 every call into the reference model to that file. `dv/ref/eyd_ref_replay.c`,
@@ -302,15 +304,15 @@ model.
 | Unit | State | Shown by |
 | --- | --- | --- |
 | Shared package, interfaces, register header | complete | `regs_header` |
-| Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner` |
+| Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner`, `formal`, `formal_sva` |
 | Maintenance sequencer, release sweep and patrol scrub | built | `proto_maint`, `slice_maint_flush` |
-| Tracker file, line buffer RAM, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `make formal` |
+| Tracker file, line buffer RAM, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `formal`, `formal_sva` |
 | Data array, writeback buffer, lost-line table, AXI master, fill path | built | `mem_*` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
-| Duplicate requests, decided by the header cycle against the last beat of the live request's final message (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, `duplicate_gets_*`, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52; 67, 69 and 72 run by hand) |
+| Duplicate requests, decided by the header cycle against the last beat of the live request's final message (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
@@ -333,6 +335,8 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,047 cycles | `make test TEST=rogue_agents SEED=3` |
 | Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 195b9a7) | no negative slack | WNS -67.4 ps, 64 failing ends, 359,826 std cells, 44,993.5 um2, 89 macros | `make synth-256` |
 | Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit 195b9a7) | no negative slack | WNS -5,219.9 ps, 5,375 failing ends, 406,263 std cells, 49,126.9 um2, 509 macros | `make synth-2048` |
+| Layout of the data array at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: setup WNS -796.9 ps, hold WNS -855.1 ps, not routed | `make pnr-data_array` |
+| Layout of the AXI master with fill output at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: no setup violation, hold WNS -132.1 ps after repair, not routed | `make pnr-axi_master` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
 | Whole-cache flush of an idle block, four slices at once, command write to DONE | none stated | 5,712 cycles | `make test TEST=maint_all_cycles` |
@@ -342,6 +346,7 @@ Each figure below names the make target that measured it, with SEED=1 and
 | RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.4% | `make coverage` |
 | RTL branch points, with the exclusions | 90% | 98.6% | `make coverage` |
 | Cover points of `rtl/check` hit | all 31 | 27 | `make coverage` |
+| Tests `formal` and `formal_sva` from an empty `build/formal`, 2 job slots, load average about 20 | none stated | 175 s wall, 170 CPU-seconds, every proof passes | `dv/run_tests -j 2 formal formal_sva` |
 | `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 498 s (8.3 minutes) wall, 3,428 CPU-seconds | `bash .ci/run` |
 
 ## Known issues
@@ -349,21 +354,20 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- No top-level test yet places the edges of the duplicate window on
-  purpose: a header taken in the same cycle as the last beat of the live
-  request's final message, a final message held in the egress queue by
-  agent backpressure on either plane, or a second PutM while its Put-Ack
-  waits. The crossbar bench (`top_xbar`) checks the marks against its own
-  model, and the bound checkers check that a mark is kept and that a marked
-  request allocates nothing.
+- A full-mask coherent DMA write miss whose discarded memory read is
+  answered with SLVERR leaves zeros in the line instead of the DMA bytes,
+  though unpoisoned (`dma_full_write_dirty_victim`).
 - Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
-  The fault of DR-25 cannot be reached at the slice ports, where a stale
-  park costs one replay and loses nothing, so its fix is shown only in
-  `trk_unit`. The fault of DR-24 leaves the data at the ports right and is
-  caught only by the slice bench's check at stage P. m16 is waived as
-  equivalent with a formal proof. m18 is waived as equivalent by reading the
-  code, because its formal check (`dv/mutants/eqy/run m18`) gave no result
-  within 3,000 seconds.
+  The fault of DR-25 costs one replay and loses nothing at the slice ports.
+  `slice_victim_stale_park` replays an op right behind the completion of
+  the victim of its line, and with the fix removed the slice checker's
+  assertion `a_park_head_linked` fails on it (row r03), as does the victim
+  lookup check of `trk_unit` (row r02). The fault of DR-24 leaves the data
+  at the ports right and is caught only by the slice bench's check at stage
+  P. m16 and m18 are waived as equivalent, each with a formal proof
+  (`dv/mutants/eqy/run ID`, Yosys equivalence passes). The proof of m18
+  replaces the RAM wrappers of the AXI master with shells whose read data
+  both builds share.
   `eyd_xbar.sv` is not an enabled unit, because its test needs a top-level
   build in each copy. m13 was run by hand and is killed by `mesi_random`.
 - The slice misses 333 MHz at the slow corner (`syn/README.rst` section
@@ -374,12 +378,31 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   buffering (-5,219.9 ps in `make synth-2048` of commit 195b9a7). The line
   buffer, the tracker payload and the AXI read line addresses sit in macros;
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
-  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`). `make pnr`
-  and formal in CI are not built.
+  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`).
 - The test `coverage` fails and is a listed known failure: 4 of its 31
   cover points are not hit by any test (`c_sd_owner_ack`, `c_sia_timeout`,
   `c_eid_mid_owner_ack`, `c_eid_mid_timeout`), while lines and branches
   meet the 90% goal.
+- `make pnr` does not pass. It lays out the Sets=256 slice unit by unit
+  (`syn/README.rst` section 8), and both units run so far stop in the
+  flow's cts step, so neither was routed. The port budgets take the clock
+  at the `clk` port with no latency, so an input path with little logic
+  to a register (50 ps minimum delay) misses hold by about the block's
+  clock insertion delay, and hold repair reaches its maximum buffer count.
+  The data array (`make pnr-data_array`, commit 66abd87, clock at the RAM
+  macros about 936 ps after the port) also misses setup at its outputs:
+  WNS -796.9 ps at 467 ends, hold WNS -855.1 ps after 6,013 hold buffers.
+  The AXI master with fill output (`make pnr-axi_master`, commit 66abd87)
+  has no setup violation and a hold WNS of -132.1 ps after 6,940 hold
+  buffers (1,850 ends, -282.7 ps before repair). Continued once by hand
+  past cts without hold repair (a one-off run, not the make target), it
+  routes globally without overflow, meets setup at WC with 995.7 ps to
+  spare and misses hold by 228.6 ps at WC and 165.1 ps at BC (1,307 ends).
+  Its detailed routing was stopped during pin access, because it could
+  not finish in the time left. The tracker
+  file (84,730 cells of its own) and the writeback buffer (41,405) are
+  over the 40,000 cells of one layout and need reduced sizes, which are
+  not built. The other units were not laid out.
 - A 2-core run of `make test` was not measured. At 3,428 CPU-seconds
   (`bash .ci/run` on 8 cores, 498 s wall) it is expected near 30 minutes,
   inside the 120-minute limit. A mutant that runs into its 1,500 s
@@ -409,8 +432,19 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
-- `make formal` is a bounded check of depth 15 in a restricted environment
-  (no stalls, victims, fences or timeouts driven). It is not in CI.
+- The tracker proofs of `make formal` read a copy of the package with 8
+  trackers, because the tracker count is a package constant. In CI the
+  tracker file's same-line order and naming are a bounded check of 10 steps
+  (with victims and unlimited requests), and its wake and completion bounds
+  (`chain_bound`, `cmpl_bound`, `rsp_bound`, `life_bound`) are checked only
+  by the Verilator run `formal_sva`, because they cannot fail within 10
+  steps. The unbounded
+  order proof (`make formal-unbounded`, two requests without victims,
+  79 s on the final tree) is outside CI, because its run time ranged from
+  30 s to over 600 s (no result) between netlists that differ only in logic
+  it does not use. The FIFO is proved
+  at depths 2 to 4 only, and the protocol table under the pipeline
+  assumptions listed in `dv/formal/README.rst`.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
 - `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
