@@ -6,7 +6,8 @@ COV_GOAL       := 90
 COV_EXCLUSIONS := dv/cov/exclusions.tsv
 
 # checks that run no instrumented simulation
-COV_NONE  := lint_verilator lint_slang elab_yosys mutants ref_model_selftest regs_header coverage
+COV_NONE  := lint_verilator lint_slang elab_yosys mutants formal formal_sva ref_model_selftest \
+             regs_header coverage
 COV_TESTS  = $(filter-out $(COV_NONE),$(sort $(TESTS)))
 
 # dv/run_tests starts the coverage test after every other test of its run
