@@ -136,8 +136,14 @@ module eyd_axi_master
   assign mem.rd_avail = running && (inflight < (TrkW + 1)'(NumReads));
   assign reads_live   = inflight;
 
+  // These flags steer the fill of a tracker at F0 through a select by
+  // done_head, so they are reset to keep the entries of unused trackers known.
   always_ff @(posedge clk) begin
-    if (rd_take) begin
+    if (!rst_n) begin
+      needs_op  <= '0;
+      trk_dest  <= '0;
+      trk_agent <= '0;
+    end else if (rd_take) begin
       needs_op[mem.rd_trk]  <= mem.rd_needs_op;
       trk_dest[mem.rd_trk]  <= mem.rd_rsp.dest;
       trk_agent[mem.rd_trk] <= !mem.rd_to_dma;
