@@ -201,15 +201,17 @@ module gls_tb;
   // ==========================================================================
 
   // partition 1 owns way 0 alone, so its second line evicts the first
-  always_comb begin
-    cfg                = '0;
-    cfg.way_mask       = {NumPartitions{16'hffff}};
-    cfg.way_mask[1]    = 16'h0001;
-    cfg.allowed_parts  = {NumSources{8'hff}};
-    cfg.quota          = {NumSources{7'(QuotaReset)}};
-    cfg.fwd_timeout    = 16'(FwdTimeoutReset);
-    cfg.egress_timeout = 16'(EgressTimeoutReset);
-  end
+  function automatic cfg_t config_value();
+    cfg_t value;
+    value                = '0;
+    value.way_mask       = {NumPartitions{16'hffff}};
+    value.way_mask[1]    = 16'h0001;
+    value.allowed_parts  = {NumSources{8'hff}};
+    value.quota          = {NumSources{7'(QuotaReset)}};
+    value.fwd_timeout    = 16'(FwdTimeoutReset);
+    value.egress_timeout = 16'(EgressTimeoutReset);
+    return value;
+  endfunction
 
   // ==========================================================================
   // Failure bookkeeping
@@ -515,6 +517,18 @@ module gls_tb;
   // Expected messages
   // ==========================================================================
 
+  // line data compared one port beat at a time
+  function automatic void check_beats(string what, logic [LineW-1:0] seen, logic [LineW-1:0] line);
+    for (int b = 0; b < BeatsPerLine; b++) begin
+      if (seen[BeatW*b+:BeatW] !== line[BeatW*b+:BeatW]) begin
+        fail(
+            $sformatf(
+            "%s: data beat %0d %h, expected %h", what, b, seen[BeatW*b+:BeatW], line[BeatW*b+:BeatW]
+            ));
+      end
+    end
+  endfunction
+
   task automatic get_s(input string what, input int unsigned agent, input logic [TagIdW-1:0] tid,
                        input logic [PartW-1:0] part, input logic [AddrW-1:0] addr,
                        input logic [LineW-1:0] line);
@@ -534,16 +548,7 @@ module gls_tb;
     if (rsp.grant !== GRANT_E) fail($sformatf("%s: grant %0d", what, rsp.grant));
     if (rsp.poison !== 1'b0) fail($sformatf("%s: poison %b", what, rsp.poison));
     if (rsp.has_data !== 1'b1) fail($sformatf("%s: has_data %b", what, rsp.has_data));
-    for (int b = 0; b < BeatsPerLine; b++) begin
-      if (rsp.data[BeatW*b+:BeatW] !== line[BeatW*b+:BeatW])
-        fail($sformatf(
-             "%s: data beat %0d %h, expected %h",
-             what,
-             b,
-             rsp.data[BeatW*b+:BeatW],
-             line[BeatW*b+:BeatW]
-             ));
-    end
+    check_beats(what, rsp.data, line);
     if (rsp.parity !== line_parity(line)) fail($sformatf("%s: parity %h", what, rsp.parity));
     $display("[%0d] %s: agent %0d GetS %h, Data(E) %s", cycle, what, agent, addr,
              (errors == errors_before) ? "as expected" : "wrong");
@@ -593,16 +598,7 @@ module gls_tb;
       fail($sformatf("%s: write %b port %0d slot %0d", what, rsp.write, rsp.port, rsp.slot));
     if (rsp.poison !== 1'b0 || rsp.error !== 1'b0)
       fail($sformatf("%s: poison %b error %b", what, rsp.poison, rsp.error));
-    for (int b = 0; b < BeatsPerLine; b++) begin
-      if (rsp.data[BeatW*b+:BeatW] !== line[BeatW*b+:BeatW])
-        fail($sformatf(
-             "%s: data beat %0d %h, expected %h",
-             what,
-             b,
-             rsp.data[BeatW*b+:BeatW],
-             line[BeatW*b+:BeatW]
-             ));
-    end
+    check_beats(what, rsp.data, line);
     if (rsp.parity !== line_parity(line)) fail($sformatf("%s: parity %h", what, rsp.parity));
     $display("[%0d] %s: coherent DMA read %h %s", cycle, what, addr,
              (errors == errors_before) ? "as expected" : "wrong");
@@ -639,6 +635,7 @@ module gls_tb;
     logic [LineW-1:0] line_b;
 
     // every input known from time zero
+    cfg           = config_value();
     cycle         = 0;
     reset_edges   = 0;
     errors        = 0;
@@ -732,15 +729,7 @@ module gls_tb;
       errors_before = errors;
       if (wr_addr[0] !== LineB) fail($sformatf("eviction: AW address %h", wr_addr[0]));
       if (wr_poison[0] !== 1'b0) fail("eviction: wuser set");
-      for (int b = 0; b < BeatsPerLine; b++) begin
-        if (wr_data[0][BeatW*b+:BeatW] !== line_b[BeatW*b+:BeatW])
-          fail($sformatf(
-               "eviction: W beat %0d %h, expected %h",
-               b,
-               wr_data[0][BeatW*b+:BeatW],
-               line_b[BeatW*b+:BeatW]
-               ));
-      end
+      check_beats("eviction", wr_data[0], line_b);
       $display("[%0d] eviction of %h: AXI write %s", cycle, LineB,
                (errors == errors_before) ? "as expected" : "wrong");
     end
