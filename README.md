@@ -104,6 +104,7 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make test-plan` | every test with the build it needs |
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
+| `make gls` | the netlist of `make synth-256` in Icarus from an unknown start, with one slice test (outside CI) |
 
 A top-level test run with `EYD_REF_TRACE=file` in its environment writes
 every call into the reference model to that file. `dv/ref/eyd_ref_replay.c`,
