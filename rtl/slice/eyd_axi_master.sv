@@ -83,6 +83,7 @@ module eyd_axi_master
     logic [DmaSlotW-1:0]  dma_slot;
     logic                 dma_poison;
     logic                 dma_error;
+    logic                 dma_full;
     logic [LineAddrW-1:0] line;
   } meta_t;
 
@@ -162,11 +163,13 @@ module eyd_axi_master
 
   assign trk.read_free = credit_back;
 
-  // the templates' data fields are filled here, from the fill buffer
+  // the templates' data fields are filled here, from the fill buffer, and a
+  // fill never answers a duplicate
   logic unused_template;
 
-  assign unused_template = ^{mem.rd_rsp.data, mem.rd_rsp.parity, mem.rd_dma_rsp.data,
-                             mem.rd_dma_rsp.parity, mem.op_done_valid, mem.op_done_trk};
+  assign unused_template = ^{mem.rd_rsp.data, mem.rd_rsp.parity, mem.rd_rsp.dup_err,
+                             mem.rd_dma_rsp.data, mem.rd_dma_rsp.parity, mem.op_done_valid,
+                             mem.op_done_trk};
 
   meta_t meta_in;
   meta_t meta_out;
@@ -191,6 +194,7 @@ module eyd_axi_master
     meta_in.dma_slot   = mem.rd_dma_rsp.slot;
     meta_in.dma_poison = mem.rd_dma_rsp.poison;
     meta_in.dma_error  = mem.rd_dma_rsp.error;
+    meta_in.dma_full   = mem.rd_dma_full;
     meta_in.line       = mem.rd_line;
   end
 
@@ -627,6 +631,7 @@ module eyd_axi_master
     op_in.line = meta_out.line;
     op_in.has_data = 1'b1;
     op_in.dma_write = meta_out.to_dma && meta_out.dma_write;
+    op_in.dma_full_mask = meta_out.to_dma && meta_out.dma_full;
     op_in.dma_port = meta_out.dma_port;
     op_in.dma_slot = meta_out.dma_slot;
     op_in.way = meta_out.way;
