@@ -123,6 +123,7 @@ module gls_tb;
       .req_valid    (req_valid),
       .req_ready    (req_ready),
       .req_msg      (req_msg),
+      .req_dup      (1'b0),
       .src_full     (src_full),
       .rsp_in_valid (rsp_in_valid),
       .rsp_in_msg   (rsp_in_msg),
