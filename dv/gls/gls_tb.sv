@@ -393,7 +393,7 @@ module gls_tb;
       rlast  = r_second;
     end
     bvalid = rst_n && b_due != 0 && b_due <= cycle;
-    bid    = (b_count < MaxLog) ? wr_id[b_count] : '0;
+    bid    = (b_count < aw_count && b_count < MaxLog) ? wr_id[b_count] : '0;
     bresp  = 2'b00;
   end
 
