@@ -39,8 +39,9 @@ gls:
 
 # Flat, mapped to Yosys internal gates, and the macros left as instances.
 # make gls GLS_NETLIST=build/gls/eyd_slice_generic.v simulates it. Every
-# gate is written as an instance, because Icarus takes hours to compile a
-# flat module with one always block per flip-flop.
+# gate is written as an instance of the Yosys models, because Icarus had
+# not compiled the flat module with one always block per flip-flop after
+# 25 CPU minutes.
 GLS_GENERIC  := $(GLS_BUILD)/eyd_slice_generic.v
 GLS_RTL      := $(shell grep -v '^//' rtl/eyd_slice.f)
 GLS_LIBS     := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeregfile_128x64.lib)

@@ -295,6 +295,12 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
+- `make gls` fails on the ASAP7 netlist of `make synth-256` (commit
+  66abd87). The netlist leaves reset with every control output known, but
+  in the eviction step x from the unreset per-tracker flags of the AXI
+  master's fill dispatch reaches `rsp_valid` and `dma_rsp_valid`
+  (`syn/README.rst` section 9.1). The generic netlist of `make gls-netlist`
+  passes.
 - `make formal` is a bounded check of depth 15 in a restricted environment
   (no stalls, victims, fences or timeouts driven). It is not in CI.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
