@@ -108,6 +108,7 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
 | `make pnr` | layout of one slice unit by unit on ASAP7 (outside CI) |
+| `make gls` | the netlist of `make synth-256` in Icarus from an unknown start, with one slice test (outside CI) |
 
 A top-level test run with `EYD_REF_TRACE=file` in its environment writes
 every call into the reference model to that file. `dv/ref/eyd_ref_replay.c`,
@@ -432,6 +433,12 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
+- `make gls` fails on the ASAP7 netlist of `make synth-256` (commit
+  66abd87). The netlist leaves reset with every control output known, but
+  in the eviction step x from the unreset per-tracker flags of the AXI
+  master's fill dispatch reaches `rsp_valid` and `dma_rsp_valid`
+  (`syn/README.rst` section 9.1). The generic netlist of `make gls-netlist`
+  passes.
 - The tracker proofs of `make formal` read a copy of the package with 8
   trackers, because the tracker count is a package constant. In CI the
   tracker file's same-line order and naming are a bounded check of 10 steps
