@@ -65,8 +65,9 @@ and `doc/protocol_model.rst` the protocol and pipeline model checks.
 | `dv/tb`, `dv/top`, `dv/tests` | top-level testbench and tests |
 | `dv/unit` | unit testbenches |
 | `dv/murphi` | rumur models |
-| `dv/formal` | SymbiYosys proof of the tracker file |
+| `dv/formal` | SymbiYosys proofs of the tracker file, FIFO and protocol table, with their Verilator benches |
 | `dv/mutants` | mutant draw, table of deliberate test bugs and run script |
+| `dv/cov` | coverage configuration and the table of exclusions |
 | `syn` | elaboration checks and synthesis setup |
 
 ## Use
@@ -98,13 +99,16 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make lint` | Verilator and slang lint of the shipped builds |
 | `make elab` | Yosys elaboration check |
 | `make test TEST=mesi_random SEED=7` | one test with one seed |
+| `make coverage` | every simulation test, then the coverage check |
 | `make model` | rumur protocol and pipeline models (outside CI) |
-| `make formal` | SymbiYosys tracker proof (outside CI) |
+| `make formal` | SymbiYosys proofs, the same as the test `formal` |
+| `make formal-unbounded` | unbounded tracker order proof (outside CI) |
 | `make run-mutants` | the mutants of the enabled units and the fix removals |
 | `make test-plan` | every test with the build it needs |
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
 | `make pnr` | layout of one slice unit by unit on ASAP7 (outside CI) |
+| `make gls` | the netlist of `make synth-256` in Icarus from an unknown start, with one slice test (outside CI) |
 
 A top-level test run with `EYD_REF_TRACE=file` in its environment writes
 every call into the reference model to that file. `dv/ref/eyd_ref_replay.c`,
@@ -117,7 +121,8 @@ model, for example by rebuilding the replay with another `MAX_HYP`.
 Every testbench binary is built once per run, and its tests start when it is
 ready. The Verilator runtime objects (`verilated.o` with its DPI, thread and
 timing parts) are compiled once into `build/vlrt` by `mk/vl_make` and copied
-into each model folder, where every build used to compile them again.
+into each model folder, where every build used to compile them again. Models
+built with coverage take them from `build/vlrt-cov`, compiled with coverage.
 `mk/verilate` runs Verilator into a sibling folder and keeps each output whose
 text did not change, so a rebuild after a source edit compiles only the C++
 files that the edit touched. A mutant copy starts from the tree's own build
@@ -181,6 +186,111 @@ wall, 407 s CPU) with its tests behind it, and `mutants` (231 s wall, 874 s
 CPU). The last whole runs before the changes took 985 s wall (`bash .ci/run`
 on 8 cores) and, earlier, 19.7 minutes wall and 137 CPU-minutes.
 
+### Coverage
+
+Every simulation build is verilated with `--coverage-line --coverage-user`
+and `dv/cov/coverage.vlt`, which switches the points off in the testbenches,
+their models and the bound checkers. Only the RTL under `rtl/`, outside
+`rtl/check`, is counted. Verilator places a line point on each statement
+block (a process, a case item, an `if` arm) and a branch point on each arm
+of an `if` and a `?:`. Each test run writes `build/cov/data/TEST-SEED.dat`,
+and `dv/run_tests` clears that folder at the start of a run. The test
+`coverage` starts after every other test of the run. It drops the instance
+path from each point, so that a source line counts once over all instances,
+parameter sets and testbenches, removes the excluded lines and merges the
+runs with `verilator_coverage`. It passes with 90% or more of the line points
+and of the branch points and with every `cover property` of `rtl/check` hit.
+
+```
+make coverage
+```
+
+runs every test that simulates RTL and then `coverage`. The report in
+`build/cov/report` holds the figures per RTL file (`files.txt`), the merged
+data and the sources annotated by `verilator_coverage` (`annotate/`, with
+unhit lines marked `%000000`).
+
+The following table gives the result on this tree (commit 1b40099), 120
+runs. `make coverage JOBS=2` ran the unit tests, but its whole-block
+testbench build failed on a stale precompiled header (since fixed in
+`mk/verilate`). That build was redone, its 79 tests run with
+`dv/run_tests -j 2`, the unit data added back and the check run with
+`make test TEST=coverage`. The line and branch figures without the
+exclusions are 96.0% (703/732) and 97.5% (1,162/1,192).
+
+| Measure | Goal | Covered |
+| --- | ---: | ---: |
+| Line points | 90% | 99.4% (703/707) |
+| Branch points | 90% | 98.6% (1,159/1,176) |
+| Cover points | all | 27 of 31 |
+| Lowest file, `eyd_proto_mnt.sv` | none | line 90.9%, branch 88.6% |
+
+`dv/cov/exclusions.tsv` lists every excluded range with its reason. A row
+finds its range by the text of its first line, and the test fails when
+that text is not found exactly once. The rows cover three constant
+functions that only elaboration calls (`secded_check_w`, `make_masks`,
+`make_positions`), the case arms of three functions that end in `return`,
+which Verilator 5.052 never counts (a small function driven through every
+arm shows 0 on each), the default arms of three state registers that are
+only written with named states, and the row select of a RAM tiled from more
+than one row of macros, which no simulation build contains. Code in a
+generate branch that no build elaborates has no points and is not counted.
+A run stopped by an assertion or `$fatal` writes no data.
+
+The cover points are the requirements' corner cases and the cells of the
+transient-state table, in `rtl/check/eyd_pipe_p_cov.sv` (stage P) and
+`rtl/check/eyd_pipe_wd_cov.sv` (stage D2), and five points of the arbiter,
+slice and tag pipeline checkers. The following table lists them with their
+hits in that run.
+
+| Cover point | Case | Hits |
+| --- | --- | ---: |
+| `c_putm_crossed_fwd_getm` | PutM that waited behind a Fwd-GetM finds a new owner | 55 |
+| `c_evict_m_recall` | inclusive eviction of an M line recalls it | 1,417 |
+| `c_putm_after_eviction` | PutM that waited behind its line's recall misses | 8 |
+| `c_miss_set_all_transient` | miss to a set whose 16 ways are busy or transient | 7 |
+| `c_masked_dma_write_to_m` | byte-masked coherent DMA write to an M line | 27 |
+| `c_masked_dma_write_owner_data` | owner data merged under the DMA mask | 27 |
+| `c_dirty_victim_double_error` | double-bit error on a dirty victim | 1 |
+| `c_read_hit_double_error` | double-bit error on a read hit | 2 |
+| `c_set_double_error` | request to a set with a double-bit tag error | 2 |
+| `c_sd_owner_data`, `c_sd_timeout` | SD: owner Data, timeout | 10,761, 15 |
+| `c_sd_owner_ack` | SD: owner Inv-Ack | 0 |
+| `c_md_owner_data`, `c_md_owner_ack`, `c_md_timeout` | MD: each answer | 7,433, 284, 9 |
+| `c_sma_acks`, `c_sma_timeout` | SMA: all acks, timeout | 7,862, 23 |
+| `c_sia_acks` | SIA: all acks | 408 |
+| `c_sia_timeout` | SIA: timeout | 0 |
+| `c_eid_mid_owner_data` | EID or MID: owner Data | 482 |
+| `c_eid_mid_owner_ack`, `c_eid_mid_timeout` | EID or MID: owner Inv-Ack, timeout | 0, 0 |
+| `c_victim_recall_owner_data`, `c_victim_recall_silent_owner` | victim recall answered with dirty Data, or not at all | 1,414, 2 |
+| `c_put_stale` | Put from a sender that no longer owns the line | 224 |
+| `c_request_fenced_owner` | request to a line whose owner is fenced | 2 |
+| `c_merge`, `c_err_lost`, `c_out_stall`, `c_bypass_w`, `c_stalled_p` | points of the arbiter, slice and tag pipeline checkers | 586, 96, 758, 9,540, 81 |
+
+The uncovered RTL that matters most is in `eyd_proto_mnt.sv`: a
+maintenance step that finds its line transient, the retry of a step without
+a tracker, and a set recall of a set that holds no copies. The other gaps
+are a programmed forward timeout of 0 (`eyd_trk_file.sv`), the merge gap
+of the arbiter's anti-starvation counter (`eyd_arb.sv`), the fill
+starvation limit of the data array, the poison patches of a way whose
+merge read or line buffer check found poison after its set left stage P
+(`eyd_pipe_p.sv`) and a coherent DMA read whose recalled owner sent clean
+poisoned Data (`eyd_proto_cpl.sv`).
+
+Instrumenting costs little in build time and some in run time. The
+whole-block testbench build took 574 CPU-seconds without coverage and 588
+with it (`make dv-build JOBS=2`, one after the other, load average about
+20). Six back-to-back pairs of top-level runs (`part_way_masks`,
+`model_bypass_stall` and `mesi_random`, seeds 1, 1 and 3) took 4% to 52%
+more CPU with coverage, 25% on average, on the same loaded machine. The
+first `make coverage JOBS=2` (tree of commit b837cfd) took 2,985 s wall and
+2,494 CPU-seconds with the whole-block testbench already built, and the
+merge and check 11 CPU-seconds. On this tree the 79 whole-block tests took
+281 s wall and 445 CPU-seconds with 2 job slots. `make test` with coverage was not run. From the figures above
+it is expected near 3,700 CPU-seconds on an idle machine (3,428 before,
+with a quarter more for every simulation run and the mutants' runs), about
+31 minutes on 2 cores kept busy and inside the 120-minute limit.
+
 The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
 0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
 OpenROAD-flow-scripts with the ASAP7 platform.
@@ -195,15 +305,15 @@ model.
 | Unit | State | Shown by |
 | --- | --- | --- |
 | Shared package, interfaces, register header | complete | `regs_header` |
-| Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner` |
+| Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner`, `formal`, `formal_sva` |
 | Maintenance sequencer, release sweep and patrol scrub | built | `proto_maint`, `slice_maint_flush` |
-| Tracker file, line buffer RAM, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `make formal` |
+| Tracker file, line buffer RAM, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `formal`, `formal_sva` |
 | Data array, writeback buffer, lost-line table, AXI master, fill path | built | `mem_*` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
-| Duplicate requests, decided by the header cycle against the last beat of the live request's final message (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, `duplicate_gets_*`, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52; 67, 69 and 72 run by hand) |
+| Duplicate requests, decided by the header cycle against the last beat of the live request's final message (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
@@ -234,6 +344,10 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
+| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.4% | `make coverage` |
+| RTL branch points, with the exclusions | 90% | 98.6% | `make coverage` |
+| Cover points of `rtl/check` hit | all 31 | 27 | `make coverage` |
+| Tests `formal` and `formal_sva` from an empty `build/formal`, 2 job slots, load average about 20 | none stated | 175 s wall, 170 CPU-seconds, every proof passes | `dv/run_tests -j 2 formal formal_sva` |
 | `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 498 s (8.3 minutes) wall, 3,428 CPU-seconds | `bash .ci/run` |
 
 ## Known issues
@@ -241,13 +355,9 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- No top-level test yet places the edges of the duplicate window on
-  purpose: a header taken in the same cycle as the last beat of the live
-  request's final message, a final message held in the egress queue by
-  agent backpressure on either plane, or a second PutM while its Put-Ack
-  waits. The crossbar bench (`top_xbar`) checks the marks against its own
-  model, and the bound checkers check that a mark is kept and that a marked
-  request allocates nothing.
+- A full-mask coherent DMA write miss whose discarded memory read is
+  answered with SLVERR leaves zeros in the line instead of the DMA bytes,
+  though unpoisoned (`dma_full_write_dirty_victim`).
 - Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
   The fault of DR-25 costs one replay and loses nothing at the slice ports.
   `slice_victim_stale_park` replays an op right behind the completion of
@@ -274,7 +384,10 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   buffer, the tracker payload and the AXI read line addresses sit in macros;
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`).
-  Coverage and formal in CI are not built.
+- The test `coverage` fails and is a listed known failure: 4 of its 31
+  cover points are not hit by any test (`c_sd_owner_ack`, `c_sia_timeout`,
+  `c_eid_mid_owner_ack`, `c_eid_mid_timeout`), while lines and branches
+  meet the 90% goal.
 - `make pnr` does not pass. It lays out the Sets=256 slice unit by unit
   (`syn/README.rst` section 8), and both units run so far stop in the
   flow's cts step, so neither was routed. The port budgets take the clock
@@ -324,8 +437,25 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
-- `make formal` is a bounded check of depth 15 in a restricted environment
-  (no stalls, victims, fences or timeouts driven). It is not in CI.
+- `make gls` fails on the ASAP7 netlist of `make synth-256` (commit
+  66abd87). The netlist leaves reset with every control output known, but
+  in the eviction step x from the unreset per-tracker flags of the AXI
+  master's fill dispatch reaches `rsp_valid` and `dma_rsp_valid`
+  (`syn/README.rst` section 9.1). The generic netlist of `make gls-netlist`
+  passes.
+- The tracker proofs of `make formal` read a copy of the package with 8
+  trackers, because the tracker count is a package constant. In CI the
+  tracker file's same-line order and naming are a bounded check of 10 steps
+  (with victims and unlimited requests), and its wake and completion bounds
+  (`chain_bound`, `cmpl_bound`, `rsp_bound`, `life_bound`) are checked only
+  by the Verilator run `formal_sva`, because they cannot fail within 10
+  steps. The unbounded
+  order proof (`make formal-unbounded`, two requests without victims,
+  79 s on the final tree) is outside CI, because its run time ranged from
+  30 s to over 600 s (no result) between netlists that differ only in logic
+  it does not use. The FIFO is proved
+  at depths 2 to 4 only, and the protocol table under the pipeline
+  assumptions listed in `dv/formal/README.rst`.
 - The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
   and release are not modelled (see `doc/protocol_model.rst`).
 - `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
