@@ -355,9 +355,6 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- A full-mask coherent DMA write miss whose discarded memory read is
-  answered with SLVERR leaves zeros in the line instead of the DMA bytes,
-  though unpoisoned (`dma_full_write_dirty_victim`).
 - Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
   The fault of DR-25 costs one replay and loses nothing at the slice ports.
   `slice_victim_stale_park` replays an op right behind the completion of
@@ -442,7 +439,9 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   in the eviction step x from the unreset per-tracker flags of the AXI
   master's fill dispatch reaches `rsp_valid` and `dma_rsp_valid`
   (`syn/README.rst` section 9.1). The generic netlist of `make gls-netlist`
-  passes.
+  passes. Commit 395f643 resets those flags, but no netlist of it or of a
+  later commit has been synthesized and simulated, so `make gls` has not
+  been run on the current RTL.
 - The tracker proofs of `make formal` read a copy of the package with 8
   trackers, because the tracker count is a package constant. In CI the
   tracker file's same-line order and naming are a bounded check of 10 steps
