@@ -996,6 +996,9 @@ class eyd_tb_tests;
   task model_fence_when_silent(int agent_id);
     logic [31:0] value;
     while (!env.agent[agent_id].silent) @(negedge env.clk_vif.clk);
+    // The agent may still start one request at the falling edge at which it
+    // fell silent, so its queues are checked from the next edge on.
+    @(negedge env.clk_vif.clk);
     while (env.rsp_tx[agent_id].pending != 0 || env.req_tx[agent_id].pending != 0)
       @(negedge env.clk_vif.clk);
     wait_cycles(2);
@@ -1308,6 +1311,9 @@ class eyd_tb_tests;
     read_reg(REG_ERR_FIRST_INFO, value);
     if (!value[31] || value[4:0] != ERR_UNEXPECTED || !value[12] || value[11:8] != 9)
       tb_error($sformatf("ERR_FIRST_INFO 0x%08h, expected ERR_UNEXPECTED from source 9", value));
+    read_reg(REG_ERR_FIRST_SYND, value);
+    if (value[7:0] != OP_DATA)
+      tb_error($sformatf("ERR_FIRST_SYND 0x%08h, expected the Data opcode in bits 7:0", value));
     read_reg(REG_FENCE, value);
     if (value[11:0] != 0) tb_error($sformatf("FENCE.FENCED 0x%03h, expected 0", value[11:0]));
     finish(5000);

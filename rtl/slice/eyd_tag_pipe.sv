@@ -63,14 +63,25 @@ module eyd_tag_pipe
   // ==========================================================================
 
   logic [SetIdxW-1:0] sweep_set;
+  logic               sweep_busy_next;
+  logic [SetIdxW-1:0] sweep_set_next;
+
+  always_comb begin
+    sweep_busy_next = sweep_busy;
+    sweep_set_next  = sweep_set;
+    if (sweep_busy) begin
+      sweep_set_next = sweep_set + 1'b1;
+      if (sweep_set == SetIdxW'(Sets - 1)) sweep_busy_next = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sweep_busy <= 1'b1;
       sweep_set  <= '0;
-    end else if (sweep_busy) begin
-      sweep_set <= sweep_set + 1'b1;
-      if (sweep_set == SetIdxW'(Sets - 1)) sweep_busy <= 1'b0;
+    end else begin
+      sweep_busy <= sweep_busy_next;
+      sweep_set  <= sweep_set_next;
     end
   end
 
@@ -91,7 +102,8 @@ module eyd_tag_pipe
   logic       [ NumWays-1:0][DirCheckW-1:0] enc_check;
   logic                                     tag_we;
   logic                                     rrip_we;
-  logic       [ SetIdxW-1:0]                wr_addr;
+  logic       [ SetIdxW-1:0]                rd_addr_next;
+  logic       [ SetIdxW-1:0]                wr_addr_next;
 
   // the sweep writes invalid ways with their own check bits
   assign enc_entries = sweep_busy ? '0 : w_entries;
@@ -110,31 +122,45 @@ module eyd_tag_pipe
   assign rrip_wdata = sweep_busy ? {1'b0, {NumWays{RripW'(RripMax)}}} : {w_loss, w_rrip};
   assign tag_we     = sweep_busy || w_tag_we;
   assign rrip_we    = sweep_busy || w_rrip_we;
-  assign wr_addr    = sweep_busy ? sweep_set : w_set[SetIdxW-1:0];
+
+  // The RAMs register their addresses per macro row, so both are given one
+  // cycle ahead. The read address is the next t1_set, and the write address
+  // the next of the sweep set or w_set, which stage W loads from p_set on
+  // every advance.
+  assign rd_addr_next = pipe_adv ? a_set[SetIdxW-1:0] : t1_set[SetIdxW-1:0];
+
+  always_comb begin
+    if (!rst_n) wr_addr_next = '0;
+    else if (sweep_busy_next) wr_addr_next = sweep_set_next;
+    else if (pipe_adv) wr_addr_next = p_set[SetIdxW-1:0];
+    else wr_addr_next = w_set[SetIdxW-1:0];
+  end
 
   eyd_ram_1r1w #(
-    .Width(TagRowW),
-    .Depth(Sets)
+    .Width    (TagRowW),
+    .Depth    (Sets),
+    .AddrEarly(1'b1)
   ) u_tag_ram (
     .clk  (clk),
     .re   (pipe_adv),
-    .raddr(t1_set[SetIdxW-1:0]),
+    .raddr(rd_addr_next),
     .rdata(tag_rdata),
     .we   (tag_we),
-    .waddr(wr_addr),
+    .waddr(wr_addr_next),
     .wdata(tag_wdata)
   );
 
   eyd_ram_1r1w #(
-    .Width(RripRowW),
-    .Depth(Sets)
+    .Width    (RripRowW),
+    .Depth    (Sets),
+    .AddrEarly(1'b1)
   ) u_rrip_ram (
     .clk  (clk),
     .re   (pipe_adv),
-    .raddr(t1_set[SetIdxW-1:0]),
+    .raddr(rd_addr_next),
     .rdata(rrip_rdata),
     .we   (rrip_we),
-    .waddr(wr_addr),
+    .waddr(wr_addr_next),
     .wdata(rrip_wdata)
   );
 
@@ -222,6 +248,28 @@ module eyd_tag_pipe
     end
   end
 
+  // The macros keep read data for one cycle only, so a stalled T2 holds it.
+  logic                t2_fresh;
+  logic [ TagRowW-1:0] tag_hold;
+  logic [RripRowW-1:0] rrip_hold;
+  logic [ TagRowW-1:0] tag_row;
+  logic [RripRowW-1:0] rrip_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) t2_fresh <= 1'b0;
+    else t2_fresh <= pipe_adv;
+  end
+
+  always_ff @(posedge clk) begin
+    if (t2_fresh) begin
+      tag_hold  <= tag_rdata;
+      rrip_hold <= rrip_rdata;
+    end
+  end
+
+  assign tag_row  = t2_fresh ? tag_rdata : tag_hold;
+  assign rrip_row = t2_fresh ? rrip_rdata : rrip_hold;
+
   // SECDED of every way
   dir_entry_t [NumWays-1:0]                dec_entries;
   logic       [NumWays-1:0][DirCheckW-1:0] dec_syndrome;
@@ -233,8 +281,8 @@ module eyd_tag_pipe
       .DataW (DirEntryW),
       .CheckW(DirCheckW)
     ) u_dec (
-      .data_i    (tag_rdata[w*DirCodeW+:DirEntryW]),
-      .check_i   (tag_rdata[w*DirCodeW+DirEntryW+:DirCheckW]),
+      .data_i    (tag_row[w*DirCodeW+:DirEntryW]),
+      .check_i   (tag_row[w*DirCodeW+DirEntryW+:DirCheckW]),
       .data_o    (dec_entries[w]),
       .syndrome_o(dec_syndrome[w]),
       .single_o  (dec_single[w]),
@@ -250,8 +298,8 @@ module eyd_tag_pipe
   logic       [       15:0]            t2_syndrome;
 
   assign t2_entries = t2_tag_ovr ? t2_tag_row : dec_entries;
-  assign t2_rrip    = t2_rrip_ovr ? t2_rrip_row : rrip_rdata[NumWays*RripW-1:0];
-  assign t2_loss    = t2_rrip_ovr ? t2_loss_row : rrip_rdata[NumWays*RripW];
+  assign t2_rrip    = t2_rrip_ovr ? t2_rrip_row : rrip_row[NumWays*RripW-1:0];
+  assign t2_loss    = t2_rrip_ovr ? t2_loss_row : rrip_row[NumWays*RripW];
   assign t2_single  = !t2_tag_ovr && (dec_single != '0);
   assign t2_double  = !t2_tag_ovr && (dec_double != '0);
 
