@@ -337,7 +337,8 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 430b625) | no negative slack | WNS +71.2 ps, 0 failing ends, 363,750 std cells, 45,387.4 um2, 89 macros | `make synth-256` |
 | Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit a15d153) | no negative slack | WNS -1,600.2 ps, 2,880 failing ends, 411,808 std cells, 50,029.9 um2, 509 macros | `make synth-2048` |
 | Layout of the data array at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: setup WNS -796.9 ps, hold WNS -855.1 ps, not routed | `make pnr-data_array` |
-| Layout of the AXI master with fill output at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: no setup violation, hold WNS -132.1 ps after repair, not routed | `make pnr-axi_master` |
+| Layout of the AXI master with fill output at 333 MHz, ASAP7, Sets=256 (commit 66abd87), clock at the port | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: no setup violation, hold WNS -132.1 ps after repair, not routed | `make pnr-axi_master` |
+| Layout of the AXI master with fill output at 333 MHz, ASAP7, Sets=256 (commit 66abd87), port budgets from a flip-flop clock pin | every net routed, no DRC violation, no negative slack at WC and BC | not finished: passed cts (159 hold buffers) and global routing without overflow, setup WNS +1,037.0 ps and hold WNS +7.5 ps in the flow's global-route metrics, stopped in detailed routing; no routed-net, DRC or final WC/BC figures | `make pnr-axi_master` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
 | Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
 | Whole-cache flush of an idle block, four slices at once, command write to DONE | none stated | 5,712 cycles | `make test TEST=maint_all_cycles` |
@@ -386,22 +387,21 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   `c_eid_mid_owner_ack`, `c_eid_mid_timeout`), while lines and branches
   meet the 90% goal.
 - `make pnr` does not pass. It lays out the Sets=256 slice unit by unit
-  (`syn/README.rst` section 8), and both units run so far stop in the
-  flow's cts step, so neither was routed. The port budgets take the clock
-  at the `clk` port with no latency, so an input path with little logic
-  to a register (50 ps minimum delay) misses hold by about the block's
-  clock insertion delay, and hold repair reaches its maximum buffer count.
-  The data array (`make pnr-data_array`, commit 66abd87, clock at the RAM
-  macros about 936 ps after the port) also misses setup at its outputs:
-  WNS -796.9 ps at 467 ends, hold WNS -855.1 ps after 6,013 hold buffers.
-  The AXI master with fill output (`make pnr-axi_master`, commit 66abd87)
-  has no setup violation and a hold WNS of -132.1 ps after 6,940 hold
-  buffers (1,850 ends, -282.7 ps before repair). Continued once by hand
-  past cts without hold repair (a one-off run, not the make target), it
-  routes globally without overflow, meets setup at WC with 995.7 ps to
-  spare and misses hold by 228.6 ps at WC and 165.1 ps at BC (1,307 ends).
-  Its detailed routing was stopped during pin access, because it could
-  not finish in the time left. The tracker
+  (`syn/README.rst` section 8). The first runs took the clock at the `clk`
+  port with no latency, so an input path with little logic to a register
+  (50 ps minimum delay) missed hold by about the block's clock insertion
+  delay, hold repair reached its maximum buffer count and both units
+  stopped in the flow's cts step. The data array (`make pnr-data_array`,
+  commit 66abd87, clock at the RAM macros about 936 ps after the port)
+  also missed setup at its outputs (WNS -796.9 ps after repair) and was
+  not run again. The port budgets are now measured from the clock at a
+  flip-flop of the block, which follows the insertion delay at each
+  corner (section 8.2.1). With them the AXI master
+  (`make pnr-axi_master`, commit 66abd87) passes cts with 159 hold
+  buffers and global routing without overflow, and the flow's metrics
+  after global routing show no negative setup or hold slack, but its
+  detailed routing did not finish in the time, so there is no routed-net
+  count, DRC count or final slack and the target has not passed. The tracker
   file (84,730 cells of its own) and the writeback buffer (41,405) are
   over the 40,000 cells of one layout and need reduced sizes, which are
   not built. The other units were not laid out.
