@@ -23,6 +23,7 @@
       "duplicate_gets_behind_full_set":   duplicate_gets_behind_full_set();
       "duplicate_gets_at_quota":          duplicate_gets_at_quota();
       "duplicate_gets_crowded_slice":     duplicate_gets_crowded_slice();
+      "fwd_gets_owner_inv_ack":           fwd_gets_owner_inv_ack();
       default:                            found = 0;
     endcase
   endtask
@@ -260,6 +261,65 @@
     if (messages && logged_from(ERR_FENCED, 9) != 6)
       tb_error($sformatf("error log holds %0d ERR_FENCED records of agent 9, expected 6",
                          logged_from(ERR_FENCED, 9)));
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // Owner answers a Fwd-GetS with an Inv-Ack
+  // ==========================================================================
+
+  // Agent 8 holds the line clean in E and gives it up when the Fwd-GetS of
+  // agent 1 comes. The home answers from its own copy with Data(S) and
+  // records agent 1 alone as sharer, so a later GetM invalidates only agent 1.
+  task fwd_gets_owner_inv_ack();
+    longint unsigned             x      [$];
+    mailbox #(eyd_tb_msg)        tap;
+    eyd_tb_msg                   forward;
+    eyd_tb_msg                   ack;
+    bit                          found;
+    dir_entry_t                  entry;
+
+    slice_lines(3, 64'h2_c000, 1, x);
+    bring_up();
+
+    phase = "owner 8 in E";
+    env.agent[8].load(x[0]);
+    wait_state(8, x[0], L2_E, 2000);
+    dir_entry_of(x[0], found, entry);
+    if (!found || entry.state != DIR_E || entry.owner != 4'd8)
+      tb_error($sformatf("line 0x%010h reads %s owner %0d before the GetS", x[0] << 6,
+                         entry.state.name(), entry.owner));
+
+    phase = "Fwd-GetS answered with an Inv-Ack";
+    tap = new();
+    env.fwd_mon[8].out = tap;
+    env.agent[1].load(x[0]);
+    wait_message(tap, OP_FWD_GETS, 500, forward);
+    env.fwd_mon[8].out = env.agent[8].fwd_box;
+    if (forward != null) begin
+      env.agent[8].set(x[0], L2_I);
+      ack = make_msg(OP_INV_ACK, 8, int'(forward.hdr.tid), x[0] << 6);
+      env.rsp_tx[8].send(ack);
+    end
+    wait_idle(1, 2000);
+    if (env.agent[1].state(x[0]) != L2_S || env.agent[1].lines[x[0]].poison)
+      tb_error($sformatf("GetS ended in %s poison %0d, expected S with clean data",
+                         env.agent[1].state(x[0]).name(), env.agent[1].lines[x[0]].poison));
+    wait_cycles(20);
+    check_dir("after the Inv-Ack", x[0], DIR_S, 0, 12'h002, 0, 0);
+
+    // an Inv to agent 8 here fails in the model, which has it out of the sharers
+    phase = "GetM behind the Inv-Ack";
+    env.agent[2].store(x[0]);
+    wait_state(2, x[0], L2_M, 2000);
+    if (env.agent[1].state(x[0]) != L2_I)
+      tb_error($sformatf("agent 1 kept the line in %s after the GetM",
+                         env.agent[1].state(x[0]).name()));
+    wait_cycles(20);
+    check_dir("after the GetM", x[0], DIR_M, 2, 12'h000, 0, 0);
+
+    phase = "error counters";
+    check_no_errors("Fwd-GetS answered with an Inv-Ack");
     finish(5000);
   endtask
 

@@ -9,6 +9,9 @@
       "fence_release_keeps_other_fenced": fence_release_keeps_other_fenced();
       "fence_after_fill_left_buffer":     fence_after_fill_left_buffer();
       "dma_full_write_dirty_victim":      dma_full_write_dirty_victim();
+      "dma_inv_timeout_silent_sharer":    dma_inv_timeout_silent_sharer();
+      "dma_recall_owner_inv_ack":         dma_recall_owner_inv_ack();
+      "dma_recall_timeout_silent_owner":  dma_recall_timeout_silent_owner();
       default:                            found = 0;
     endcase
   endtask
@@ -49,6 +52,38 @@
       end
     end
   endtask
+
+  // DIR_READ of a line against the reference model and the expected entry
+  task check_dir(string what, longint unsigned line, dir_state_e state, int owner,
+                 bit [NumAgents-1:0] sharers, bit dirty, bit poison);
+    bit         found;
+    dir_entry_t entry;
+    dir_entry_of(line, found, entry);
+    if (eyd_ref_dir_check(line << 6, int'(found), int'(entry.state), int'(entry.owner),
+                          int'(entry.sharers), int'(entry.dirty), int'(entry.poison)) != 0)
+      tb_error($sformatf("%s: %s", what, eyd_ref_error()));
+    if (!found || entry.state != state || entry.sharers != sharers || entry.dirty != dirty ||
+        entry.poison != poison ||
+        ((state == DIR_E || state == DIR_M) && int'(entry.owner) != owner))
+      tb_error($sformatf(
+               "%s: line 0x%010h reads %s owner %0d sharers 0x%03h dirty %0d poison %0d, expected %s owner %0d sharers 0x%03h dirty %0d poison %0d",
+               what, line << 6, found ? entry.state.name() : "absent", entry.owner, entry.sharers,
+               entry.dirty, entry.poison, state.name(), owner, sharers, dirty, poison));
+  endtask
+
+  // one ERR_FWD_TIMEOUT record of the agent, naming the tracker of its forward
+  function void check_timeout_record(int agent_id, eyd_tb_msg forward);
+    if (logged_from(ERR_FWD_TIMEOUT, agent_id) != 1)
+      tb_error($sformatf("error log holds %0d ERR_FWD_TIMEOUT records of agent %0d, expected 1",
+                         logged_from(ERR_FWD_TIMEOUT, agent_id), agent_id));
+    if (forward == null) return;
+    foreach (log_records[i])
+      if (log_records[i][4:0] == ERR_FWD_TIMEOUT && int'(log_records[i][11:8]) == agent_id &&
+          log_records[i][23:16] != forward.hdr.tid)
+        tb_error($sformatf(
+                 "ERR_FWD_TIMEOUT of agent %0d names tracker 0x%02h, its forward had 0x%02h",
+                 agent_id, log_records[i][23:16], forward.hdr.tid));
+  endfunction
 
   task release_agents(bit [NumAgents-1:0] agents);
     logic [31:0] value;
@@ -313,5 +348,208 @@
     if (count != read_errors)
       tb_error($sformatf("ERR_COUNT[AXI_READ] reads %0d, %0d reads were answered with SLVERR", count,
                          read_errors));
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // dma_inv_timeout_silent_sharer
+  // ==========================================================================
+
+  // A coherent DMA read and a masked coherent DMA write each find their line
+  // in S with one sharer that never answers its Inv. The invalidation times
+  // out under a programmed FWD_TIMEOUT, the silent sharer is fenced, and the
+  // DMA line completes from the clean LLC copy.
+  task dma_inv_timeout_silent_sharer();
+    longint unsigned             x       [$];
+    mailbox #(eyd_tb_msg)        tap     [2];
+    eyd_tb_msg                   inv     [2];
+    int                          sharer  [2];
+    int                          other   [2];
+    int                          expected[NumErrClasses];
+    int                          timeout;
+    logic                 [31:0] value;
+
+    timeout = 400;
+    sharer  = '{9, 10};
+    other   = '{0, 1};
+    slice_lines(1, 64'h3_4000, 2, x);
+    bring_up();
+    write_reg(REG_FWD_TIMEOUT, 32'(timeout));
+    wait_cycles(8);
+
+    for (int k = 0; k < 2; k++) begin
+      phase = $sformatf("sharers %0d and %0d", other[k], sharer[k]);
+      env.agent[other[k]].load(x[k]);
+      wait_state(other[k], x[k], L2_E, 2000);
+      env.agent[sharer[k]].load(x[k]);
+      wait_state(sharer[k], x[k], L2_S, 2000);
+      wait_state(other[k], x[k], L2_S, 2000);
+
+      phase = $sformatf("coherent DMA %s, sharer %0d silent", k == 0 ? "read" : "masked write",
+                        sharer[k]);
+      tap[k] = new();
+      silence(sharer[k], tap[k]);
+      if (k == 0) env.dma[k].burst(0, 0, x[k] << 6, 64, 1);
+      else env.dma[k].burst(1, 0, (x[k] << 6) + 8, 24, 1);
+      wait_message(tap[k], OP_INV, 500, inv[k]);
+      set_model_fences(env.sb.fences | (16'(1) << sharer[k]));
+      env.dma[k].drain(timeout + 1000);
+      if (inv[k] != null) check_timeout_window(phase, inv[k].stamp, cycle, timeout);
+      if (env.agent[other[k]].state(x[k]) != L2_I)
+        tb_error($sformatf("%s: agent %0d kept the line in %s", phase, other[k],
+                           env.agent[other[k]].state(x[k]).name()));
+      if (env.dma[k].poisoned != 0)
+        tb_error($sformatf("%s: DMA port %0d got %0d poisoned responses", phase, k,
+                           env.dma[k].poisoned));
+      read_reg(REG_FENCE, value);
+      if (!value[sharer[k]]) tb_error($sformatf("%s: FENCE 0x%08h", phase, value));
+      wait_cycles(20);
+      check_dir(phase, x[k], DIR_V, 0, '0, k == 1, 0);
+    end
+
+    phase = "later readers";
+    env.dma[2].burst(0, 0, x[1] << 6, 64, 1);
+    env.dma[2].drain(2000);
+    env.agent[2].load(x[0]);
+    wait_state(2, x[0], L2_E, 2000);
+    if (env.dma[2].poisoned != 0 || env.agent[2].lines[x[0]].poison)
+      tb_error("a line read poisoned after its silent sharer timed out");
+
+    phase = "error log";
+    read_reg(REG_FENCE, value);
+    if (value[11:0] != 12'h600)
+      tb_error($sformatf("FENCE.FENCED 0x%03h, expected 0x600", value[11:0]));
+    foreach (expected[c]) expected[c] = 0;
+    expected[ERR_FWD_TIMEOUT] = 2;
+    check_counts("silent sharers", expected, 0);
+    read_error_log();
+    for (int k = 0; k < 2; k++) check_timeout_record(sharer[k], inv[k]);
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // dma_recall_owner_inv_ack
+  // ==========================================================================
+
+  // Agents 8 and 9 hold their lines clean in E and answer the Fwd-GetM of a
+  // coherent DMA read and of a masked coherent DMA write with an Inv-Ack.
+  // Each DMA line completes from the LLC copy and nothing is logged.
+  task dma_recall_owner_inv_ack();
+    longint unsigned x    [$];
+    int              owner[2];
+
+    owner = '{8, 9};
+    slice_lines(2, 64'h3_8000, 2, x);
+    bring_up();
+
+    for (int k = 0; k < 2; k++) begin
+      phase = $sformatf("owner %0d in E", owner[k]);
+      env.agent[owner[k]].load(x[k]);
+      wait_state(owner[k], x[k], L2_E, 2000);
+
+      phase = $sformatf("coherent DMA %s, owner %0d answers with an Inv-Ack",
+                        k == 0 ? "read" : "masked write", owner[k]);
+      env.agent[owner[k]].clean_ack = 1;
+      if (k == 0) env.dma[k].burst(0, 0, x[k] << 6, 64, 1);
+      else env.dma[k].burst(1, 0, (x[k] << 6) + 32, 8, 1);
+      env.dma[k].drain(2000);
+      env.agent[owner[k]].clean_ack = 0;
+      if (env.agent[owner[k]].state(x[k]) != L2_I)
+        tb_error($sformatf("%s: owner kept the line in %s", phase,
+                           env.agent[owner[k]].state(x[k]).name()));
+      if (env.dma[k].poisoned != 0)
+        tb_error($sformatf("%s: DMA port %0d got %0d poisoned responses", phase, k,
+                           env.dma[k].poisoned));
+      wait_cycles(20);
+      check_dir(phase, x[k], DIR_V, 0, '0, k == 1, 0);
+    end
+
+    phase = "later readers";
+    env.agent[2].load(x[1]);
+    wait_state(2, x[1], L2_E, 2000);
+    env.dma[2].burst(0, 0, x[0] << 6, 64, 1);
+    env.dma[2].drain(2000);
+    if (env.dma[2].poisoned != 0 || env.agent[2].lines[x[1]].poison)
+      tb_error("a line read poisoned after its owner answered with an Inv-Ack");
+    check_no_errors("DMA recalls answered with Inv-Acks");
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // dma_recall_timeout_silent_owner
+  // ==========================================================================
+
+  // Three lines are owned by agents that never answer the Fwd-GetM of a
+  // coherent DMA access: M under a read, E under a masked write and M under a
+  // full-mask write. Each owner is fenced at the programmed timeout and its
+  // copy counts as lost, so the line ends in V with d set, and poisoned
+  // except after the full-mask write, which replaces every byte.
+  task dma_recall_timeout_silent_owner();
+    longint unsigned             x       [$];
+    mailbox #(eyd_tb_msg)        tap     [3];
+    eyd_tb_msg                   forward [3];
+    int                          owner   [3];
+    bit                          poison  [3];
+    int                          expected[NumErrClasses];
+    int                          timeout;
+    logic                 [31:0] value;
+
+    timeout = 500;
+    owner   = '{8, 9, 10};
+    poison  = '{1, 1, 0};
+    slice_lines(3, 64'h3_c000, 3, x);
+    bring_up();
+    write_reg(REG_FWD_TIMEOUT, 32'(timeout));
+    wait_cycles(8);
+
+    for (int k = 0; k < 3; k++) begin
+      phase = $sformatf("owner %0d", owner[k]);
+      if (k == 1) begin
+        env.agent[owner[k]].load(x[k]);
+        wait_state(owner[k], x[k], L2_E, 2000);
+      end else begin
+        env.agent[owner[k]].store(x[k]);
+        wait_state(owner[k], x[k], L2_M, 2000);
+      end
+
+      phase = $sformatf("coherent DMA %s, owner %0d silent",
+                        k == 0 ? "read" : k == 1 ? "masked write" : "full-mask write", owner[k]);
+      tap[k] = new();
+      silence(owner[k], tap[k]);
+      case (k)
+        0:       env.dma[k].burst(0, 0, x[k] << 6, 64, 1);
+        1:       env.dma[k].burst(1, 0, (x[k] << 6) + 16, 8, 1);
+        default: env.dma[k].burst(1, 0, x[k] << 6, 64, 1);
+      endcase
+      wait_message(tap[k], OP_FWD_GETM, 500, forward[k]);
+      set_model_fences(env.sb.fences | (16'(1) << owner[k]));
+      env.dma[k].drain(timeout + 1000);
+      if (forward[k] != null) check_timeout_window(phase, forward[k].stamp, cycle, timeout);
+      if (k == 0 && env.dma[k].poisoned != 1)
+        tb_error($sformatf("%s: DMA read data of the lost copy not poisoned", phase));
+      read_reg(REG_FENCE, value);
+      if (!value[owner[k]]) tb_error($sformatf("%s: FENCE 0x%08h", phase, value));
+      wait_cycles(20);
+      check_dir(phase, x[k], DIR_V, 0, '0, 1, poison[k]);
+    end
+
+    phase = "later readers";
+    for (int k = 0; k < 3; k++) begin
+      env.agent[3].load(x[k]);
+      wait_state(3, x[k], L2_E, 2000);
+      if (env.agent[3].lines[x[k]].poison != poison[k])
+        tb_error($sformatf("line 0x%010h read with poison %0d, expected %0d", x[k] << 6,
+                           env.agent[3].lines[x[k]].poison, poison[k]));
+    end
+
+    phase = "error log";
+    read_reg(REG_FENCE, value);
+    if (value[11:0] != 12'h700)
+      tb_error($sformatf("FENCE.FENCED 0x%03h, expected 0x700", value[11:0]));
+    foreach (expected[c]) expected[c] = 0;
+    expected[ERR_FWD_TIMEOUT] = 3;
+    check_counts("silent owners", expected, 0);
+    read_error_log();
+    for (int k = 0; k < 3; k++) check_timeout_record(owner[k], forward[k]);
     finish(5000);
   endtask
