@@ -108,6 +108,7 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make synth` | synthesis of one slice on ASAP7 (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
 | `make pnr` | layout of one slice unit by unit on ASAP7 (outside CI) |
+| `make gls` | the netlist of `make synth-256` in Icarus from an unknown start, with one slice test (outside CI) |
 
 A top-level test run with `EYD_REF_TRACE=file` in its environment writes
 every call into the reference model to that file. `dv/ref/eyd_ref_replay.c`,
@@ -333,8 +334,8 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,047 cycles | `make test TEST=rogue_agents SEED=3` |
-| Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 195b9a7) | no negative slack | WNS -67.4 ps, 64 failing ends, 359,826 std cells, 44,993.5 um2, 89 macros | `make synth-256` |
-| Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit 195b9a7) | no negative slack | WNS -5,219.9 ps, 5,375 failing ends, 406,263 std cells, 49,126.9 um2, 509 macros | `make synth-2048` |
+| Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 430b625) | no negative slack | WNS +71.2 ps, 0 failing ends, 363,750 std cells, 45,387.4 um2, 89 macros | `make synth-256` |
+| Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit a15d153) | no negative slack | WNS -1,600.2 ps, 2,880 failing ends, 411,808 std cells, 50,029.9 um2, 509 macros | `make synth-2048` |
 | Layout of the data array at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: setup WNS -796.9 ps, hold WNS -855.1 ps, not routed | `make pnr-data_array` |
 | Layout of the AXI master with fill output at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: no setup violation, hold WNS -132.1 ps after repair, not routed | `make pnr-axi_master` |
 | Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
@@ -354,9 +355,6 @@ Each figure below names the make target that measured it, with SEED=1 and
 Every line is a test that fails, a target not yet met or a feature not yet
 built. Failing tests are also listed in `dv/known_failures.txt`.
 
-- A full-mask coherent DMA write miss whose discarded memory read is
-  answered with SLVERR leaves zeros in the line instead of the DMA bytes,
-  though unpoisoned (`dma_full_write_dirty_victim`).
 - Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
   The fault of DR-25 costs one replay and loses nothing at the slice ports.
   `slice_victim_stale_park` replays an op right behind the completion of
@@ -370,12 +368,16 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   both builds share.
   `eyd_xbar.sv` is not an enabled unit, because its test needs a top-level
   build in each copy. m13 was run by hand and is killed by `mesi_random`.
-- The slice misses 333 MHz at the slow corner (`syn/README.rst` section
-  7.2). At Sets=256 (`make synth-256`, commit 195b9a7) the worst path runs
-  from the op in stage P through the victim choice and the protocol
-  decision to the line buffer's read mask register (-67.4 ps, 64 failing
-  ends). At Sets=2048 the tag and RRIP macro addresses are driven without
-  buffering (-5,219.9 ps in `make synth-2048` of commit 195b9a7). The line
+- The slice misses 333 MHz at the slow corner at Sets=2048 (`make
+  synth-2048`, commit a15d153, WNS -1,600.2 ps, 2,880 failing ends). Every
+  failing end is in stage W, whose worst path ends at a data array macro's
+  write enable, because one bank enable, write enable and address drive
+  the 120 macros of a bank (`syn/README.rst`
+  section 7.2, group 6). The tag and RRIP address fanout of the earlier
+  run (-5,219.9 ps, commit 195b9a7) is fixed by per-row address registers,
+  and at Sets=256 `make synth-256` of commit 430b625 meets timing with
+  71.2 ps of slack. The read holds of the tag pipeline and data array
+  (commit a0fb7aa) were not synthesized at Sets=256. The line
   buffer, the tracker payload and the AXI read line addresses sit in macros;
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`).
@@ -432,6 +434,14 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   holds one record at a time, so a source with a second event before its
   first record has left loses the second record (with the log overflow bit
   set) even while the log has room.
+- `make gls` fails on the ASAP7 netlist of `make synth-256` (commit
+  66abd87). The netlist leaves reset with every control output known, but
+  in the eviction step x from the unreset per-tracker flags of the AXI
+  master's fill dispatch reaches `rsp_valid` and `dma_rsp_valid`
+  (`syn/README.rst` section 9.1). The generic netlist of `make gls-netlist`
+  passes. Commit 395f643 resets those flags, but no netlist of it or of a
+  later commit has been synthesized and simulated, so `make gls` has not
+  been run on the current RTL.
 - The tracker proofs of `make formal` read a copy of the package with 8
   trackers, because the tracker count is a package constant. In CI the
   tracker file's same-line order and naming are a bounded check of 10 steps
