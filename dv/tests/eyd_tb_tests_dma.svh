@@ -65,10 +65,13 @@
     if (!found || entry.state != state || entry.sharers != sharers || entry.dirty != dirty ||
         entry.poison != poison ||
         ((state == DIR_E || state == DIR_M) && int'(entry.owner) != owner))
-      tb_error($sformatf(
-               "%s: line 0x%010h reads %s owner %0d sharers 0x%03h dirty %0d poison %0d, expected %s owner %0d sharers 0x%03h dirty %0d poison %0d",
-               what, line << 6, found ? entry.state.name() : "absent", entry.owner, entry.sharers,
-               entry.dirty, entry.poison, state.name(), owner, sharers, dirty, poison));
+      tb_error({
+               $sformatf("%s: line 0x%010h reads %s owner %0d sharers 0x%03h dirty %0d poison %0d",
+                         what, line << 6, found ? entry.state.name() : "absent", entry.owner,
+                         entry.sharers, entry.dirty, entry.poison),
+               $sformatf(", expected %s owner %0d sharers 0x%03h dirty %0d poison %0d",
+                         state.name(), owner, sharers, dirty, poison)
+               });
   endtask
 
   // one ERR_FWD_TIMEOUT record of the agent, naming the tracker of its forward
