@@ -368,6 +368,7 @@
     eyd_tb_msg                   inv     [2];
     int                          sharer  [2];
     int                          other   [2];
+    string                       access  [2];
     int                          expected[NumErrClasses];
     int                          timeout;
     logic                 [31:0] value;
@@ -375,6 +376,7 @@
     timeout = 400;
     sharer  = '{9, 10};
     other   = '{0, 1};
+    access  = '{"read", "masked write"};
     slice_lines(1, 64'h3_4000, 2, x);
     bring_up();
     write_reg(REG_FWD_TIMEOUT, 32'(timeout));
@@ -388,8 +390,7 @@
       wait_state(sharer[k], x[k], L2_S, 2000);
       wait_state(other[k], x[k], L2_S, 2000);
 
-      phase = $sformatf("coherent DMA %s, sharer %0d silent", k == 0 ? "read" : "masked write",
-                        sharer[k]);
+      phase = $sformatf("coherent DMA %s, sharer %0d silent", access[k], sharer[k]);
       tap[k] = new();
       silence(sharer[k], tap[k]);
       if (k == 0) env.dma[k].burst(0, 0, x[k] << 6, 64, 1);
@@ -439,9 +440,11 @@
   // Each DMA line completes from the LLC copy and nothing is logged.
   task dma_recall_owner_inv_ack();
     longint unsigned x    [$];
-    int              owner[2];
+    int              owner [2];
+    string           access[2];
 
-    owner = '{8, 9};
+    owner  = '{8, 9};
+    access = '{"read", "masked write"};
     slice_lines(2, 64'h3_8000, 2, x);
     bring_up();
 
@@ -450,8 +453,7 @@
       env.agent[owner[k]].load(x[k]);
       wait_state(owner[k], x[k], L2_E, 2000);
 
-      phase = $sformatf("coherent DMA %s, owner %0d answers with an Inv-Ack",
-                        k == 0 ? "read" : "masked write", owner[k]);
+      phase = $sformatf("coherent DMA %s, owner %0d answers with an Inv-Ack", access[k], owner[k]);
       env.agent[owner[k]].clean_ack = 1;
       if (k == 0) env.dma[k].burst(0, 0, x[k] << 6, 64, 1);
       else env.dma[k].burst(1, 0, (x[k] << 6) + 32, 8, 1);
@@ -493,6 +495,7 @@
     eyd_tb_msg                   forward [3];
     int                          owner   [3];
     bit                          poison  [3];
+    string                       access  [3];
     int                          expected[NumErrClasses];
     int                          timeout;
     logic                 [31:0] value;
@@ -500,6 +503,7 @@
     timeout = 500;
     owner   = '{8, 9, 10};
     poison  = '{1, 1, 0};
+    access  = '{"read", "masked write", "full-mask write"};
     slice_lines(3, 64'h3_c000, 3, x);
     bring_up();
     write_reg(REG_FWD_TIMEOUT, 32'(timeout));
@@ -515,8 +519,7 @@
         wait_state(owner[k], x[k], L2_M, 2000);
       end
 
-      phase = $sformatf("coherent DMA %s, owner %0d silent",
-                        k == 0 ? "read" : k == 1 ? "masked write" : "full-mask write", owner[k]);
+      phase = $sformatf("coherent DMA %s, owner %0d silent", access[k], owner[k]);
       tap[k] = new();
       silence(owner[k], tap[k]);
       case (k)
