@@ -166,9 +166,12 @@ The following table lists the findings.
        behind them waits far beyond 4,000 cycles.
      - medium
      - One live request per source and line. A second gets an error response
-       and ERR_DUPLICATE.
+       and ERR_DUPLICATE. A request is live until the last beat of its final
+       message is taken, wherever the two requests wait.
      - ``proto_table`` (duplicate cells), ``dr15_duplicate_request``,
-       ``rogue_agents``
+       ``rogue_agents``, ``top_xbar`` (marks), the ``duplicate_*`` tests of
+       the duplicate group, ``duplicate_gets_crowded_slice``,
+       ``duplicate_gets_at_quota``
    * - DR-16
      - The partition ID is taken unchecked from the header, so a rogue agent
        can evict lines from any partition's ways.

@@ -405,9 +405,14 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   file (84,730 cells of its own) and the writeback buffer (41,405) are
   over the 40,000 cells of one layout and need reduced sizes, which are
   not built. The other units were not laid out.
-- A 2-core run of `make test` was not measured. At 3,428 CPU-seconds
-  (`bash .ci/run` on 8 cores, 498 s wall) it is expected near 30 minutes,
-  inside the 120-minute limit. A mutant that runs into its 1,500 s
+- `make test` on 2 cores is not measured on an idle machine. `bash .ci/run`
+  on a clean clone of 9babf62 (before coverage and formal joined CI), held
+  to 2 cores with `taskset` while other builds kept the 8-core machine at a
+  load average of 20 to 30, took 129 minutes wall and 4,493 CPU-seconds,
+  past the 120-minute limit. Those two cores were shared, so the figure is
+  an upper bound; from its CPU time a run on 2 idle cores would take about
+  40 minutes, and the coverage and formal tests added since then raise the
+  CPU time (see the measured results). A mutant that runs into its 1,500 s
   wall-clock limit (build and run) counts as not killed, so a heavily loaded
   machine can fail the `mutants` test on time alone, as rows m04, m05 and
   m11 did once before the mutant copies started from the tree's builds.
