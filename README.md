@@ -186,6 +186,14 @@ wall, 407 s CPU) with its tests behind it, and `mutants` (231 s wall, 874 s
 CPU). The last whole runs before the changes took 985 s wall (`bash .ci/run`
 on 8 cores) and, earlier, 19.7 minutes wall and 137 CPU-minutes.
 
+With the `coverage`, `formal` and `formal_sva` tests and the duplicate,
+DMA and containment tests added since, `bash .ci/run` on a clean clone of
+d57758e with an empty HOME took 755 s wall and 4,662 CPU-seconds for 143
+tests (143 passed, 0 failed, no known failures), on 8 cores that one layout
+run on 2 cores shared for its first nine minutes. Its longest steps were
+the whole-block testbench build (594 s wall, 615 s CPU), `elab_yosys` (364
+s wall, 633 s CPU) and `mutants` (257 s wall, 1,058 s CPU).
+
 ### Coverage
 
 Every simulation build is verilated with `--coverage-line --coverage-user`
@@ -210,19 +218,16 @@ runs every test that simulates RTL and then `coverage`. The report in
 data and the sources annotated by `verilator_coverage` (`annotate/`, with
 unhit lines marked `%000000`).
 
-The following table gives the result on this tree (commit 1b40099), 120
-runs. `make coverage JOBS=2` ran the unit tests, but its whole-block
-testbench build failed on a stale precompiled header (since fixed in
-`mk/verilate`). That build was redone, its 79 tests run with
-`dv/run_tests -j 2`, the unit data added back and the check run with
-`make test TEST=coverage`. The line and branch figures without the
-exclusions are 96.0% (703/732) and 97.5% (1,162/1,192).
+The following table gives the result of the `coverage` test in the last
+clean-clone run of `bash .ci/run` (commit d57758e, 134 runs). The line and
+branch figures without the exclusions were 96.0% (703/732) and 97.5%
+(1,162/1,192) in an earlier run of commit 1b40099 and were not taken again.
 
 | Measure | Goal | Covered |
 | --- | ---: | ---: |
-| Line points | 90% | 99.4% (703/707) |
-| Branch points | 90% | 98.6% (1,159/1,176) |
-| Cover points | all | 27 of 31 |
+| Line points | 90% | 99.3% (717/722) |
+| Branch points | 90% | 98.6% (1,177/1,194) |
+| Cover points | all | 31 of 31 |
 | Lowest file, `eyd_proto_mnt.sv` | none | line 90.9%, branch 88.6% |
 
 `dv/cov/exclusions.tsv` lists every excluded range with its reason. A row
@@ -246,7 +251,7 @@ hits in that run.
 | Cover point | Case | Hits |
 | --- | --- | ---: |
 | `c_putm_crossed_fwd_getm` | PutM that waited behind a Fwd-GetM finds a new owner | 55 |
-| `c_evict_m_recall` | inclusive eviction of an M line recalls it | 1,417 |
+| `c_evict_m_recall` | inclusive eviction of an M line recalls it | 1,427 |
 | `c_putm_after_eviction` | PutM that waited behind its line's recall misses | 8 |
 | `c_miss_set_all_transient` | miss to a set whose 16 ways are busy or transient | 7 |
 | `c_masked_dma_write_to_m` | byte-masked coherent DMA write to an M line | 27 |
@@ -254,18 +259,18 @@ hits in that run.
 | `c_dirty_victim_double_error` | double-bit error on a dirty victim | 1 |
 | `c_read_hit_double_error` | double-bit error on a read hit | 2 |
 | `c_set_double_error` | request to a set with a double-bit tag error | 2 |
-| `c_sd_owner_data`, `c_sd_timeout` | SD: owner Data, timeout | 10,761, 15 |
-| `c_sd_owner_ack` | SD: owner Inv-Ack | 0 |
-| `c_md_owner_data`, `c_md_owner_ack`, `c_md_timeout` | MD: each answer | 7,433, 284, 9 |
-| `c_sma_acks`, `c_sma_timeout` | SMA: all acks, timeout | 7,862, 23 |
+| `c_sd_owner_data`, `c_sd_timeout` | SD: owner Data, timeout | 10,927, 15 |
+| `c_sd_owner_ack` | SD: owner Inv-Ack | 1 |
+| `c_md_owner_data`, `c_md_owner_ack`, `c_md_timeout` | MD: each answer | 7,444, 284, 9 |
+| `c_sma_acks`, `c_sma_timeout` | SMA: all acks, timeout | 7,863, 23 |
 | `c_sia_acks` | SIA: all acks | 408 |
-| `c_sia_timeout` | SIA: timeout | 0 |
+| `c_sia_timeout` | SIA: timeout | 2 |
 | `c_eid_mid_owner_data` | EID or MID: owner Data | 482 |
-| `c_eid_mid_owner_ack`, `c_eid_mid_timeout` | EID or MID: owner Inv-Ack, timeout | 0, 0 |
+| `c_eid_mid_owner_ack`, `c_eid_mid_timeout` | EID or MID: owner Inv-Ack, timeout | 2, 3 |
 | `c_victim_recall_owner_data`, `c_victim_recall_silent_owner` | victim recall answered with dirty Data, or not at all | 1,414, 2 |
 | `c_put_stale` | Put from a sender that no longer owns the line | 224 |
 | `c_request_fenced_owner` | request to a line whose owner is fenced | 2 |
-| `c_merge`, `c_err_lost`, `c_out_stall`, `c_bypass_w`, `c_stalled_p` | points of the arbiter, slice and tag pipeline checkers | 586, 96, 758, 9,540, 81 |
+| `c_merge`, `c_err_lost`, `c_out_stall`, `c_bypass_w`, `c_stalled_p` | points of the arbiter, slice and tag pipeline checkers | 592, 96, 758, 9,570, 81 |
 
 The uncovered RTL that matters most is in `eyd_proto_mnt.sv`: a
 maintenance step that finds its line transient, the retry of a step without
@@ -345,11 +350,11 @@ Each figure below names the make target that measured it, with SEED=1 and
 | Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
 | Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
 | Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
-| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.4% | `make coverage` |
+| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.3% | `make coverage` |
 | RTL branch points, with the exclusions | 90% | 98.6% | `make coverage` |
-| Cover points of `rtl/check` hit | all 31 | 27 | `make coverage` |
+| Cover points of `rtl/check` hit | all 31 | 31 | `make coverage` |
 | Tests `formal` and `formal_sva` from an empty `build/formal`, 2 job slots, load average about 20 | none stated | 175 s wall, 170 CPU-seconds, every proof passes | `dv/run_tests -j 2 formal formal_sva` |
-| `make test` on 8 cores, clean clone, empty HOME | about 10 minutes | 498 s (8.3 minutes) wall, 3,428 CPU-seconds | `bash .ci/run` |
+| `make test` on 8 cores, clean clone, empty HOME, with coverage, formal and mutants (commit d57758e) | about 30 minutes | 755 s (12.6 minutes) wall, 4,662 CPU-seconds | `bash .ci/run` |
 
 ## Known issues
 
@@ -382,10 +387,6 @@ built. Failing tests are also listed in `dv/known_failures.txt`.
   buffer, the tracker payload and the AXI read line addresses sit in macros;
   `make area` counts 1,104,564 unoptimized generic gates and 38,725
   flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`).
-- The test `coverage` fails and is a listed known failure: 4 of its 31
-  cover points are not hit by any test (`c_sd_owner_ack`, `c_sia_timeout`,
-  `c_eid_mid_owner_ack`, `c_eid_mid_timeout`), while lines and branches
-  meet the 90% goal.
 - `make pnr` does not pass. It lays out the Sets=256 slice unit by unit
   (`syn/README.rst` section 8). The first runs took the clock at the `clk`
   port with no latency, so an input path with little logic to a register
