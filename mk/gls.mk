@@ -15,7 +15,8 @@ VVP          ?= vvp
 # instantiates are elaborated. Their specify blocks are left out, because
 # Icarus rejects the conditional edge paths of the flip-flops. The Yosys
 # gate models serve the generic netlist.
-GLS_SOURCES   = rtl/pkg/eyd_pkg.sv $(GLS_MACROS) dv/gls/gls_tb.sv $(GLS_NETLIST) \
+GLS_SOURCES   = rtl/pkg/eyd_pkg.sv dv/unit/slice/slice_tb_pkg.sv $(GLS_MACROS) dv/gls/gls_tb.sv \
+                $(GLS_NETLIST) \
                 $(addprefix -l ,$(GLS_CELLS) $(GLS_SIMCELLS))
 
 .PHONY: gls gls-netlist

@@ -7,6 +7,7 @@
 module gls_tb;
 
   import eyd_pkg::*;
+  import slice_tb_pkg::*;
 
   localparam int unsigned Watchdog = 5000;
   localparam int unsigned RspWait = 1500;
@@ -229,26 +230,6 @@ module gls_tb;
   endfunction
 
   // ==========================================================================
-  // Line contents
-  // ==========================================================================
-
-  function automatic logic [LineW-1:0] memory_line(logic [AddrW-1:0] addr);
-    logic [LineW-1:0] data;
-    for (int w = 0; w < LineW / 32; w++) begin
-      data[32*w+:32] = {addr[29:6], 8'(w)} ^ 32'h5a5a_0000;
-    end
-    return data;
-  endfunction
-
-  function automatic logic [LineW-1:0] agent_line(logic [AddrW-1:0] addr, int unsigned stamp);
-    logic [LineW-1:0] data;
-    for (int w = 0; w < LineW / 32; w++) begin
-      data[32*w+:32] = {8'(stamp), addr[21:6], 8'(w)} ^ 32'hc3c3_c3c3;
-    end
-    return data;
-  endfunction
-
-  // ==========================================================================
   // Known control outputs
   // ==========================================================================
 
@@ -386,7 +367,7 @@ module gls_tb;
     rlast  = 1'b0;
     ruser  = 1'b0;
     if (rst_n && rd_done < rd_count && rd_done < MaxLog && rd_due[rd_done] <= cycle) begin
-      line   = memory_line(rd_addr[rd_done]);
+      line   = init_line(rd_addr[rd_done][AddrW-1:LineOffW]);
       rvalid = 1'b1;
       rid    = rd_id[rd_done];
       rdata  = r_second ? line[LineW-1:AxiDataW] : line[AxiDataW-1:0];
@@ -430,23 +411,6 @@ module gls_tb;
   // ==========================================================================
   // Request tasks
   // ==========================================================================
-
-  function automatic msg_t make_msg(logic [OpcodeW-1:0] opcode, int unsigned agent,
-                                    logic [TagIdW-1:0] tid, logic [PartW-1:0] part,
-                                    logic [AddrW-1:0] addr, logic [LineW-1:0] data);
-    msg_t msg;
-    msg          = '0;
-    msg.opcode   = opcode;
-    msg.source   = SourceW'(agent);
-    msg.tid      = tid;
-    msg.part     = part;
-    msg.addr     = addr;
-    msg.has_data = (opcode == OP_PUTM);
-    msg.dirty    = (opcode == OP_PUTM);
-    msg.data     = (opcode == OP_PUTM) ? data : '0;
-    msg.parity   = (opcode == OP_PUTM) ? line_parity(data) : '0;
-    return msg;
-  endfunction
 
   task automatic send(input msg_t msg);
     int unsigned waited;
@@ -538,7 +502,7 @@ module gls_tb;
     int unsigned errors_before;
     errors_before = errors;
     index = rsp_count;
-    send(make_msg(OP_GETS, agent, tid, part, addr, '0));
+    send(make_msg(OP_GETS, agent, tid, part, addr, 1'b0, 1'b0, '0));
     wait_count(what, PLANE_RSP, index + 1);
     if (rsp_count <= index) return;
     rsp = rsp_log[index];
@@ -563,7 +527,7 @@ module gls_tb;
     int unsigned errors_before;
     errors_before = errors;
     index = fwd_count;
-    send(make_msg(opcode, agent, tid, part, addr, line));
+    send(make_msg(opcode, agent, tid, part, addr, opcode == OP_PUTM, opcode == OP_PUTM, line));
     wait_count(what, PLANE_FWD, index + 1);
     if (fwd_count <= index) return;
     fwd = fwd_log[index];
@@ -695,7 +659,7 @@ module gls_tb;
              reset_cycles, waited);
 
     // GetS miss read from memory, Data(E)
-    line_a = memory_line(LineA);
+    line_a = init_line(LineA[AddrW-1:LineOffW]);
     get_s("gets_miss", 0, 8'h21, 3'd0, LineA, line_a);
     check_read("gets_miss", 0, LineA);
 
@@ -705,16 +669,16 @@ module gls_tb;
     if (rd_count != 1) fail($sformatf("gets_hit: %0d AXI reads, expected 1", rd_count));
 
     // PutM of the E copy writes the LLC, seen by a coherent DMA read
-    line_a = agent_line(LineA, 1);
+    line_a = agent_line(LineA[AddrW-1:LineOffW], 1);
     put("putm", OP_PUTM, 1, 8'h32, 3'd0, LineA, line_a);
     dma_read("dma_read", LineA, line_a);
 
     // one-way partition: the dirty line B is evicted to memory by line C
-    line_b = agent_line(LineB, 2);
-    get_s("gets_b", 2, 8'h41, 3'd1, LineB, memory_line(LineB));
+    line_b = agent_line(LineB[AddrW-1:LineOffW], 2);
+    get_s("gets_b", 2, 8'h41, 3'd1, LineB, init_line(LineB[AddrW-1:LineOffW]));
     check_read("gets_b", 1, LineB);
     put("putm_b", OP_PUTM, 2, 8'h42, 3'd1, LineB, line_b);
-    get_s("gets_c_evicts_b", 3, 8'h51, 3'd1, LineC, memory_line(LineC));
+    get_s("gets_c_evicts_b", 3, 8'h51, 3'd1, LineC, init_line(LineC[AddrW-1:LineOffW]));
     check_read("gets_c_evicts_b", 2, LineC);
     waited = 0;
     while (b_count < 1 && waited < RspWait) begin
