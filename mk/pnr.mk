@@ -1,9 +1,8 @@
 # ============================================================================
-# pnr.mk : unit-by-unit layout of one Sets=256 slice on ASAP7
+# pnr.mk : block-by-block layout of one Sets=256 slice on ASAP7
 # ============================================================================
 
 PNR_BUILD   := $(BUILD)/pnr
-PNR_UNITS   ?= data_array axi_master
 PNR_CORES   ?= 2
 PNR_CARVED  ?= $(BUILD)/syn/sets256/eyd_slice_carved.v
 PNR_LIBS    := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeregfile_128x64.lib)
@@ -12,36 +11,95 @@ PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$(1) \
                PNR_UNIT=$(1) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr
+# ----------------------------------------------------------------------------
+# Blocks
+# ----------------------------------------------------------------------------
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# A block takes the carved instance u_<unit> of each unit listed, with its
+# carved children (u_<unit>_u_*). A unit written -<child> drops that child.
+PNR_BLOCKS  ?= tag_pipe pipe_p arb_maint pipe_wd out_err trk_file wb_buf axi_master data_array
+
+PNR_UNITS_tag_pipe    := tag_pipe
+PNR_UNITS_pipe_p      := pipe_p
+PNR_UNITS_arb_maint   := arb maint wb_buf_u_lost
+PNR_UNITS_pipe_wd     := pipe_wd
+PNR_UNITS_out_err     := out err
+PNR_UNITS_trk_file    := trk_file
+PNR_UNITS_wb_buf      := wb_buf -wb_buf_u_lost
+PNR_UNITS_axi_master  := axi_master
+PNR_UNITS_data_array  := data_array
+
+# blocks cut from the slice of reduced size
+PNR_SMALL_BLOCKS      := trk_file wb_buf
+
+.PHONY: pnr pnr-netlists
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+
+pnr-netlists: $(foreach block,$(PNR_BLOCKS),$(PNR_BUILD)/$(block)/eyd_pnr.v)
+
+# ----------------------------------------------------------------------------
+# Slice of reduced size
+# ----------------------------------------------------------------------------
+
+# The tracker file and the writeback buffer are over 40,000 cells at full
+# size. They are cut from a Sets=256 slice whose package has 16 trackers
+# (12 for requests, 4 reserved) and 24 writeback entries. The copy must
+# differ from the package in exactly those three lines.
+PNR_SMALL     := $(PNR_BUILD)/small
+PNR_SMALL_PKG := $(PNR_SMALL)/eyd_pkg.sv
+PNR_SMALL_RTL  = $(patsubst rtl/pkg/eyd_pkg.sv,$(PNR_SMALL_PKG),$(SYN_RTL))
+
+$(PNR_SMALL_PKG): rtl/pkg/eyd_pkg.sv mk/pnr.mk
+	@mkdir -p $(dir $@)
+	@sed -E -e 's/^(  localparam int unsigned NumTrackers +=) 64;/\1 16;/' \
+	        -e 's/^(  localparam int unsigned NumReqTrk +=) 60;/\1 12;/' \
+	        -e 's/^(  localparam int unsigned NumWbEntries +=) 48;/\1 24;/' $< > $@.tmp
+	@test "$$(diff $< $@.tmp | grep -c '^>')" = 3 \
+	  || { echo "pnr: the size constants of rtl/pkg/eyd_pkg.sv were not found"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+# The carving rule of syn.mk, run on the package copy in its own folder
+$(PNR_SMALL)/eyd_slice_carved.v: $(PNR_SMALL_PKG) $(SYN_RTL) syn/carve.py syn/carve_check.py
+	@$(MAKE) --no-print-directory SYN_BUILD=$(PNR_SMALL)/syn SYN_RTL="$(PNR_SMALL_RTL)" \
+	  $(PNR_SMALL)/syn/sets256/eyd_slice_carved.v
+	@cp $(PNR_SMALL)/syn/sets256/eyd_slice_carved.v $@
 
 # ----------------------------------------------------------------------------
 # Block netlist
 # ----------------------------------------------------------------------------
 
-# A block holds the carved instance u_<unit> and its carved children
-# (u_<unit>_u_*), moved into one module whose ports are the nets that cross
-# its edge in the slice. A port tied to a constant in the slice keeps the
-# constant inside the block.
-.PRECIOUS: $(PNR_BUILD)/%/eyd_pnr.v
+# Yosys submod moves the block's carved instances into one module whose
+# ports are the nets that cross its edge in the slice. A port tied to a
+# constant in the slice keeps the constant inside the block.
+pnr_carved = $(if $(filter $(1),$(PNR_SMALL_BLOCKS)),$(PNR_SMALL)/eyd_slice_carved.v,$(PNR_CARVED))
+pnr_units  = $(if $(PNR_UNITS_$(1)),$(PNR_UNITS_$(1)),$(1))
+pnr_select = $(foreach unit,$(filter-out -%,$(call pnr_units,$(1))),eyd_slice/c:u_$(unit) eyd_slice/c:u_$(unit)_u_*) %% \
+             $(foreach child,$(patsubst -%,%,$(filter -%,$(call pnr_units,$(1)))),eyd_slice/c:u_$(child) %d)
+pnr_assert = $(foreach unit,$(patsubst -%,%,$(call pnr_units,$(1))),select -assert-min 1 eyd_slice/c:u_$(unit);)
 
-$(PNR_BUILD)/%/eyd_pnr.v: $(PNR_CARVED) syn/pnr/block_ports.py
-	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(PNR_BUILD)/$*
-	@rm -f $@
-	@cd $(PNR_BUILD)/$* && TMPDIR=/tmp $(YOSYS) -q -l block.log \
-	  -p "$(foreach lib,$(PNR_LIBS),read_liberty -lib $(lib);) \
-	      read_verilog $(abspath $(PNR_CARVED)); hierarchy -top eyd_slice; proc; opt_clean; \
-	      select -assert-min 1 eyd_slice/c:u_$* eyd_slice/c:u_$*_u_*; \
-	      submod -name eyd_pnr_$* eyd_slice/c:u_$* eyd_slice/c:u_$*_u_*; \
-	      hierarchy -top eyd_pnr_$*; tee -q -o block_stat.txt stat; write_json block.json" \
-	  || { echo "pnr: no block for unit $*"; exit 1; }
-	@python3 syn/pnr/block_ports.py $(PNR_BUILD)/$*/block.json eyd_pnr_$* \
-	  $(PNR_BUILD)/$*/block_ports.json || { echo "pnr: port renaming failed for $*"; exit 1; }
-	@cd $(PNR_BUILD)/$* && TMPDIR=/tmp $(YOSYS) -q \
+define PNR_BLOCK_RULE
+.PRECIOUS: $(PNR_BUILD)/$(1)/eyd_pnr.v
+
+$(PNR_BUILD)/$(1)/eyd_pnr.v: $(call pnr_carved,$(1)) syn/pnr/block_ports.py mk/pnr.mk
+	@test -n "$$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_BUILD)/$(1)
+	@rm -f $$@
+	@cd $(PNR_BUILD)/$(1) && TMPDIR=/tmp $$(YOSYS) -q -l block.log \
+	  -p "$$(foreach lib,$$(PNR_LIBS),read_liberty -lib $$(lib);) \
+	      read_verilog $$(abspath $(call pnr_carved,$(1))); hierarchy -top eyd_slice; proc; opt_clean; \
+	      $(call pnr_assert,$(1)) \
+	      submod -name eyd_pnr_$(1) $(call pnr_select,$(1)); \
+	      hierarchy -top eyd_pnr_$(1); tee -q -o block_stat.txt stat; write_json block.json" \
+	  || { echo "pnr: no block $(1) (units $(call pnr_units,$(1)))"; exit 1; }
+	@python3 syn/pnr/block_ports.py $(PNR_BUILD)/$(1)/block.json eyd_pnr_$(1) \
+	  $(PNR_BUILD)/$(1)/block_ports.json || { echo "pnr: port renaming failed for $(1)"; exit 1; }
+	@cd $(PNR_BUILD)/$(1) && TMPDIR=/tmp $$(YOSYS) -q \
 	  -p "read_json block_ports.json; write_verilog -noattr eyd_pnr.v" \
-	  || { echo "pnr: block netlist failed for $*"; exit 1; }
+	  || { echo "pnr: block netlist failed for $(1)"; exit 1; }
+endef
+
+$(foreach block,$(PNR_BLOCKS),$(eval $(call PNR_BLOCK_RULE,$(block))))
 
 # ----------------------------------------------------------------------------
 # Flow, then routing and timing checks
