@@ -43,8 +43,8 @@ pnr-netlists: $(foreach block,$(PNR_BLOCKS),$(PNR_BUILD)/$(block)/eyd_pnr.v)
 # ----------------------------------------------------------------------------
 
 # The tracker file and the writeback buffer are over 40,000 cells at full
-# size. They are cut from a Sets=256 slice whose package has 16 trackers
-# (12 for requests, 4 reserved) and 24 writeback entries. The copy must
+# size. They are cut from a Sets=256 slice whose package has 8 trackers
+# (4 for requests, 4 reserved) and 24 writeback entries. The copy must
 # differ from the package in exactly those three lines.
 PNR_SMALL     := $(PNR_BUILD)/small
 PNR_SMALL_PKG := $(PNR_SMALL)/eyd_pkg.sv
@@ -52,8 +52,8 @@ PNR_SMALL_RTL  = $(patsubst rtl/pkg/eyd_pkg.sv,$(PNR_SMALL_PKG),$(SYN_RTL))
 
 $(PNR_SMALL_PKG): rtl/pkg/eyd_pkg.sv mk/pnr.mk
 	@mkdir -p $(dir $@)
-	@sed -E -e 's/^(  localparam int unsigned NumTrackers +=) 64;/\1 16;/' \
-	        -e 's/^(  localparam int unsigned NumReqTrk +=) 60;/\1 12;/' \
+	@sed -E -e 's/^(  localparam int unsigned NumTrackers +=) 64;/\1 8;/' \
+	        -e 's/^(  localparam int unsigned NumReqTrk +=) 60;/\1 4;/' \
 	        -e 's/^(  localparam int unsigned NumWbEntries +=) 48;/\1 24;/' $< > $@.tmp
 	@test "$$(diff $< $@.tmp | grep -c '^>')" = 3 \
 	  || { echo "pnr: the size constants of rtl/pkg/eyd_pkg.sv were not found"; rm -f $@.tmp; exit 1; }
