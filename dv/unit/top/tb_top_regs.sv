@@ -625,6 +625,12 @@ module tb_top_regs;
     send_event(2, ERR_AXI_READ);
     repeat (3) @(negedge clk);
     rd(REG_ERR_FIRST_INFO, info_of(sent[0]), "ERR_FIRST_INFO second capture");
+
+    // only a write of VALID to ERR_FIRST_INFO re-arms
+    wr(REG_ERR_FIRST_INFO, 32'h7FFF_FFFF, 1'b0, "ERR_FIRST_INFO write without VALID");
+    wr(REG_ERR_MASK, 32'h8000_0A00, 1'b0, "ERR_MASK write with bit 31");
+    rd(REG_ERR_MASK, 32'h0000_0A00, "ERR_MASK upper bits ignored");
+    rd(REG_ERR_FIRST_INFO, info_of(sent[0]), "ERR_FIRST_INFO held");
     wr(16'h0234, 32'h1, 1'b0, "IRQ_ENABLE restore");
   endtask
 
