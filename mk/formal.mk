@@ -24,6 +24,9 @@ FORMAL_PROOFS := \
   fifo_d2:eyd_fifo_formal:d2 \
   fifo_d3:eyd_fifo_formal:d3 \
   fifo_d4:eyd_fifo_formal:d4 \
+  peek_d2:eyd_fifo_peek_formal:d2 \
+  peek_d3:eyd_fifo_peek_formal:d3 \
+  peek_d4:eyd_fifo_peek_formal:d4 \
   proto_prove:eyd_proto_formal:prove \
   proto_cover:eyd_proto_formal:cover
 
@@ -64,6 +67,8 @@ formal-lists: $(FORMAL_PKG)
 	  > $(FORMAL_BUILD)/trk_files.f
 	@printf '%s\n' $(abspath rtl/common/eyd_fifo.sv dv/formal/eyd_fifo_formal.sv) \
 	  > $(FORMAL_BUILD)/fifo_files.f
+	@printf '%s\n' $(abspath rtl/common/eyd_fifo_peek.sv dv/formal/eyd_fifo_peek_formal.sv) \
+	  > $(FORMAL_BUILD)/peek_files.f
 	@printf '%s\n' $(abspath rtl/pkg/eyd_pkg.sv $(FORMAL_PROTO_RTL) dv/formal/eyd_proto_formal.sv) \
 	  > $(FORMAL_BUILD)/proto_files.f
 
@@ -128,7 +133,8 @@ $(FORMAL_BUILD)/sva/Vtb_eyd_trk_formal: rtl/pkg/eyd_pkg.sv $(FORMAL_TRK_RTL) \
 
 # The occupancy check compares against Depth, which is constant at depth 3.
 $(FORMAL_BUILD)/sva/Vtb_eyd_formal_units: rtl/pkg/eyd_pkg.sv rtl/common/eyd_fifo.sv \
-    $(FORMAL_PROTO_RTL) dv/formal/eyd_fifo_formal.sv dv/formal/eyd_proto_formal.sv \
+    rtl/common/eyd_fifo_peek.sv $(FORMAL_PROTO_RTL) dv/formal/eyd_fifo_formal.sv \
+    dv/formal/eyd_fifo_peek_formal.sv dv/formal/eyd_proto_formal.sv \
     dv/formal/tb_eyd_formal_units.sv mk/formal.mk
 	@mkdir -p $(FORMAL_BUILD)/sva
 	@{ $(VERILATE) --main --exe --timing --assert -Wno-CMPCONST \
@@ -148,7 +154,7 @@ run-formal_sva: $(TEST_BUILD_formal_sva)
 	    status=0; \
 	    $(FORMAL_BUILD)/sva/V$$top +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
 	      > $(FORMAL_BUILD)/sva/$$top.log 2>&1 || status=$$?; \
-	    grep -E '^(chain|longest|fifo|protocol)' $(FORMAL_BUILD)/sva/$$top.log; \
+	    grep -E '^(chain|longest|fifo|peek|protocol)' $(FORMAL_BUILD)/sva/$$top.log; \
 	    if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(FORMAL_BUILD)/sva/$$top.log \
 	       || grep -q 'Assertion failed' $(FORMAL_BUILD)/sva/$$top.log; then \
 	      grep -m 5 -E '^TEST FAILED|%Error' $(FORMAL_BUILD)/sva/$$top.log; bad=1; \

@@ -9,11 +9,14 @@ module tb_eyd_formal_units;
   localparam int unsigned Cycles = 40000;
   localparam int unsigned Fifos = 3;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic      [Fifos-1:0] in_valid;
-  logic      [Fifos-1:0] out_ready;
-  proto_in_t             pin;
+  logic                       clk;
+  logic                       rst_n;
+  logic      [Fifos-1:0]      in_valid;
+  logic      [Fifos-1:0]      out_ready;
+  logic      [Fifos-1:0]      peek_in_valid;
+  logic      [Fifos-1:0]      peek_out_ready;
+  logic      [      3:0][1:0] peek_set       [Fifos];
+  proto_in_t                  pin;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -30,6 +33,18 @@ module tb_eyd_formal_units;
         .rst_n    (rst_n),
         .in_valid (in_valid[f]),
         .out_ready(out_ready[f])
+    );
+  end
+
+  for (genvar f = 0; f < Fifos; f++) begin : g_peek
+    eyd_fifo_peek_formal #(
+        .Depth(f + 2)
+    ) u_peek (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (peek_in_valid[f]),
+        .out_ready(peek_out_ready[f]),
+        .flag_set (peek_set[f][f+1:0])
     );
   end
 
@@ -123,14 +138,19 @@ module tb_eyd_formal_units;
   int unsigned seed;
   int unsigned pops         [Fifos];
   int unsigned full_pops    [Fifos];
+  int unsigned peek_full    [Fifos];
+  int unsigned peek_flagged [Fifos];
   int unsigned proto_steps;
   int unsigned own_grants;
   int unsigned owned_writes;
 
   always_ff @(negedge clk) begin
     for (int f = 0; f < Fifos; f++) begin
-      in_valid[f]  <= chance(55);
+      in_valid[f] <= chance(55);
       out_ready[f] <= chance(45);
+      peek_in_valid[f] <= chance(55);
+      peek_out_ready[f] <= chance(45);
+      for (int i = 0; i < 4; i++) peek_set[f][i] <= chance(10) ? 2'($urandom) : 2'b00;
     end
     pin <= make_input();
   end
@@ -138,8 +158,10 @@ module tb_eyd_formal_units;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int f = 0; f < Fifos; f++) begin
-        pops[f]      <= 0;
-        full_pops[f] <= 0;
+        pops[f]         <= 0;
+        full_pops[f]    <= 0;
+        peek_full[f]    <= 0;
+        peek_flagged[f] <= 0;
       end
       proto_steps  <= 0;
       own_grants   <= 0;
@@ -151,6 +173,12 @@ module tb_eyd_formal_units;
       if (g_fifo[0].u_fifo.pop && (g_fifo[0].u_fifo.held_q == 2)) full_pops[0] <= full_pops[0] + 1;
       if (g_fifo[1].u_fifo.pop && (g_fifo[1].u_fifo.held_q == 3)) full_pops[1] <= full_pops[1] + 1;
       if (g_fifo[2].u_fifo.pop && (g_fifo[2].u_fifo.held_q == 4)) full_pops[2] <= full_pops[2] + 1;
+      if (g_peek[0].u_peek.pop_full) peek_full[0] <= peek_full[0] + 1;
+      if (g_peek[1].u_peek.pop_full) peek_full[1] <= peek_full[1] + 1;
+      if (g_peek[2].u_peek.pop_full) peek_full[2] <= peek_full[2] + 1;
+      if (g_peek[0].u_peek.pop_flagged) peek_flagged[0] <= peek_flagged[0] + 1;
+      if (g_peek[1].u_peek.pop_flagged) peek_flagged[1] <= peek_flagged[1] + 1;
+      if (g_peek[2].u_peek.pop_flagged) peek_flagged[2] <= peek_flagged[2] + 1;
       if (u_proto.entries_ok) begin
         proto_steps <= proto_steps + 1;
         if (u_proto.grant_own) own_grants <= own_grants + 1;
@@ -175,11 +203,23 @@ module tb_eyd_formal_units;
     for (int f = 0; f < Fifos; f++) begin
       $display("fifo depth %0d: %0d pops, %0d from full", f + 2, pops[f], full_pops[f]);
     end
+    for (int f = 0; f < Fifos; f++) begin
+      $display("peek fifo depth %0d: %0d pops from full, %0d with flags set while held", f + 2,
+               peek_full[f], peek_flagged[f]);
+    end
     $display("protocol table: %0d steps checked, %0d owner grants, %0d owned entries written",
              proto_steps, own_grants, owned_writes);
     for (int f = 0; f < Fifos; f++) begin
       if (full_pops[f] == 0) begin
         $display("TEST FAILED formal_sva: FIFO of depth %0d never popped while full", f + 2);
+        $finish;
+      end
+    end
+    for (int f = 0; f < Fifos; f++) begin
+      if (peek_full[f] == 0 || peek_flagged[f] == 0) begin
+        $display(
+            "TEST FAILED formal_sva: peek FIFO of depth %0d never popped while full or flagged",
+            f + 2);
         $finish;
       end
     end
