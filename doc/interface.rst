@@ -750,7 +750,9 @@ outcome is that of running the requests one at a time in that order. The
 slice sends no message for a later operation on a line until the earlier one
 has sent its last message (its Data response, Put-Ack, DMA response, error
 response or the write of its line), so same-line operations complete in
-order.
+order. An operation has its turn on the line when every operation ordered
+ahead of it there has completed. It reads the line's state and sends its
+first message at its turn, not when it is ordered.
 
 The order can be read at the ports. For each operation, the first message
 that the home sends, to an agent or to memory, leaves the slice in
@@ -838,17 +840,26 @@ or resource.
    * - A fence and a request of the fenced agent in flight
      - the request completes normally or with an error response, as the
        fence reached the slice after or before its response was sent. A miss
-       decides at the points that `Fences`_ gives
+       decides at the points that `Fences`_ gives. A request of another agent
+       waiting behind the miss runs against the state that the miss leaves,
+       so after a fence in force before the last R beat a GetS finds V with
+       the memory data and gets a Data(E) without poison
    * - A fence and a request of another agent to a line that the fenced
        agent holds
-     - a request ordered in its slice before the fence is in force there
-       forwards to the owner and completes from the fence as from a timeout,
-       so a GetS gets a poisoned Data(S) with Sh = {r}. A request ordered
-       later finds the lost copy and runs as on V, so a GetS gets a poisoned
-       Data(E) with o = r. In the same way a PutS or PutM that leaves only
-       the fenced agent in Sh leaves the line in S before the fence and in V
-       after it. A fence is in force in every slice within four cycles of the
-       cycle in which it is set
+     - a request whose turn on the line comes before the fence is in force
+       in its slice forwards to the owner and completes from the fence as
+       from a timeout, so a GetS gets a poisoned Data(S) with Sh = {r}. A
+       request whose turn comes later finds the lost copy and runs as on V,
+       so a GetS gets a poisoned Data(E) with o = r. A request that still
+       waits behind another transaction on the line when the fence is in
+       force has its turn later. In the same way a PutS or PutM that leaves
+       only the fenced agent in Sh leaves the line in S before the fence and
+       in V after it. A fence is in force in every slice within four cycles
+       of the cycle in which it is set. The ports show a turn only by its
+       forward, which the fenced agent's egress may discard, so both outcomes
+       are correct for a request whose header was taken before the fence was
+       in force, unless a transaction ordered ahead of it on the line still
+       waited for an answer or a fill when the fence came into force
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value

@@ -107,7 +107,8 @@ typedef struct {
   uint8_t  got_poison;
   uint8_t  lost;        /* the awaited owner was fenced: its copy is lost */
   uint16_t need_ack;
-  uint16_t pad2;
+  uint8_t  req_fence;   /* miss of a fenced requester: 1 fence set, 2 in force before the fill */
+  uint8_t  pad2;
   txn_t    t;
   uint8_t  buf[EYD_LINE_BYTES];
 } act_t;
@@ -425,6 +426,16 @@ static int finish(hyp_t *h, line_t *l) {
     memcpy(h->data, a->buf, EYD_LINE_BYTES);
     h->dirty = 1;
     h->poison = a->got_poison;
+  }
+
+  /* a miss whose requester was fenced before its fill ends in V */
+  if (a->req_fence == 2 && (t->kind == K_GETS || t->kind == K_GETM)) {
+    h->state = EYD_DIR_V;
+    h->owner = 0;
+    h->sharers = 0;
+    if (!pool_add(h, X_ERR_RSP, r, t->tid, 0, 0, 0, NULL, t->id)) return 0;
+    memset(a, 0, sizeof *a);
+    return 1;
   }
 
   switch (t->kind) {
@@ -964,6 +975,15 @@ static int observe(line_t *l, const obs_t *o) {
   hset_t out = {NULL, NULL, 0, 0};
   if (l->ignored) return 0;
   g_checks++;
+
+  /* A fill that meets a fence of its requester still on its way may end
+   * either way, so the line leaves the check. */
+  if (o->input && o->kind == EYD_MEM_R + 0x100)
+    for (int i = 0; i < l->nhyp; i++)
+      if (l->hyp[i].act.on && l->hyp[i].act.need_fill && l->hyp[i].act.req_fence == 1) {
+        l->ignored = 1;
+        return 0;
+      }
 
   for (int i = 0; i < l->nhyp; i++) {
     hyp_t *h = (hyp_t *)malloc(sizeof(hyp_t));
@@ -1642,22 +1662,46 @@ static int agent_live(const line_t *l, int a) {
   return 0;
 }
 
+/* is the agent's one live request on the line its own miss, still waiting for the fill */
+static int miss_only(const line_t *l, int a) {
+  for (int i = 0; i < l->nhyp; i++) {
+    const hyp_t *h = &l->hyp[i];
+    const act_t *x = &h->act;
+    if (!x->on || x->t.src != a || !x->need_fill || x->got_data) return 0;
+    if (x->t.kind != K_GETS && x->t.kind != K_GETM) return 0;
+    for (int j = 0; j < h->npend; j++)
+      if (h->pend[j].src == a) return 0;
+    for (int j = 0; j < h->npool; j++)
+      if ((h->pool[j].kind == X_DATA_RSP || h->pool[j].kind == X_PUT_ACK ||
+           h->pool[j].kind == X_ERR_RSP) && h->pool[j].dest == a)
+        return 0;
+  }
+  return 1;
+}
+
 /* Fencing an agent acts on every tracker waiting for it as its timeout
  * would. A request of the agent still in flight may complete normally or
- * with an error response, so its line leaves the check. A request of another
- * agent still waiting may be ordered on either side of the fence. */
+ * with an error response, so its line leaves the check, unless it is a miss
+ * still waiting for its fill, which ends in V once the fence is in force.
+ * A request of another agent may have its turn on either side of the fence
+ * until the fence is known to be in force. */
 static int apply_fence(uint16_t added) {
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
+      uint16_t missing = 0;
       if (l->ignored) continue;
       for (int a = 0; a < EYD_NUM_AGENTS; a++)
-        if (((added >> a) & 1) && agent_live(l, a)) l->ignored = 1;
+        if (((added >> a) & 1) && agent_live(l, a)) {
+          if (miss_only(l, a)) missing |= (uint16_t)(1u << a);
+          else l->ignored = 1;
+        }
       if (l->ignored) continue;
       for (int i = 0; i < l->nhyp; i++) {
         hyp_t *h = &l->hyp[i];
         act_t *a = &h->act;
         if (h->state == EYD_DIR_S) h->gone |= (uint16_t)(h->sharers & added);
         h->sharers &= (uint16_t)~added;
+        if (a->on && ((missing >> a->t.src) & 1)) a->req_fence = 1;
         for (int j = 0; j < h->npend; j++) h->pend[j].around |= added;
         for (int j = h->npool - 1; j >= 0; j--)
           if ((h->pool[j].kind == X_FWD_GETS || h->pool[j].kind == X_FWD_GETM ||
@@ -1675,6 +1719,23 @@ static int apply_fence(uint16_t added) {
       }
     }
   return 0;
+}
+
+/* A request that still waits behind a live transaction of its line when the
+ * fence is in force has its turn after the fence, and a fenced requester's
+ * miss still waiting for its fill ends in V. */
+static void settle_fence(uint16_t settled) {
+  for (int hh = 0; hh < HASH_SIZE; hh++)
+    for (line_t *l = g_hash[hh]; l; l = l->next) {
+      if (l->ignored) continue;
+      for (int i = 0; i < l->nhyp; i++) {
+        hyp_t *h = &l->hyp[i];
+        act_t *a = &h->act;
+        if (!a->on) continue;
+        for (int j = 0; j < h->npend; j++) h->pend[j].around &= (uint16_t)~settled;
+        if (a->req_fence == 1 && ((settled >> a->t.src) & 1)) a->req_fence = 2;
+      }
+    }
 }
 
 /* the release sweep handles every line still owned by the agent as lost */
@@ -1721,6 +1782,7 @@ int eyd_ref_config(int item, int index, uint64_t value) {
     return 0;
   case EYD_CFG_FENCE_SETTLED:
     g_fence_open &= (uint16_t)~value;
+    settle_fence((uint16_t)value);
     return 0;
   case EYD_CFG_ROGUE:
     g_rogue = (uint16_t)value;

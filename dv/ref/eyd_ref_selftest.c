@@ -577,6 +577,40 @@ static void case_fenced_owner(void) {
   expect(data_rsp(3, 9, x, 2, 0, 0), 0, "Data after the error response");
 }
 
+/* agent 2 misses on x with agent 0's GetS behind it, and is fenced before the fill */
+static void case_fenced_miss(void) {
+  uint64_t x = 0x900340;
+  int st, ow, sh, d, p;
+
+  begin("gets_behind_fenced_miss_granted_clean_e");
+  req(2, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  req(0, EYD_OP_GETS, 2, x, 0);
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 2), 1, "fence of the requester");
+  expect(eyd_ref_config(EYD_CFG_FENCE_SETTLED, 0, 1u << 2), 1, "fence in force");
+  expect(mem(EYD_MEM_R, x, 0, 0x74), 1, "fill");
+  expect(data_rsp(2, 1, x, 3, 0, 0x74), 0, "Data M to the fenced requester");
+  expect(err_rsp(2, 1, x), 1, "error response to the fenced requester");
+  expect(eyd_ref_dir(x, &st, &ow, &sh, &d, &p) || st != EYD_DIR_V || d || p, 1,
+         "V with the memory data after the fenced miss");
+  expect(data_rsp(0, 2, x, 1, 1, 0x74), 0, "poisoned Data S, as if ordered ahead of the fence");
+  expect(data_rsp(0, 2, x, 2, 1, 0x74), 0, "poisoned Data E, as after a lost copy");
+  expect(data_rsp(0, 2, x, 2, 0, 0x74), 1, "clean Data E with the memory data");
+  expect(eyd_ref_dir(x, &st, &ow, &sh, &d, &p) || st != EYD_DIR_E || ow != 0 || d || p, 1,
+         "E owned by 0, clean");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("fenced_miss_fill_before_fence_in_force_unchecked");
+  req(2, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  req(0, EYD_OP_GETS, 2, x, 0);
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 2), 1, "fence of the requester");
+  expect(mem(EYD_MEM_R, x, 0, 0x75), 1, "fill");
+  expect(data_rsp(2, 1, x, 3, 0, 0x75), 1, "Data M delivered to the fenced requester");
+  expect(data_rsp(0, 2, x, 1, 1, 0x75), 1, "poisoned Data S from the fence");
+  expect(data_rsp(0, 2, x, 1, 1, 0x75), 0, "second response to one request");
+}
+
 int main(void) {
   case_owner_errors();
   case_s_eviction();
@@ -590,6 +624,7 @@ int main(void) {
   case_duplicate();
   case_write_error();
   case_fenced_owner();
+  case_fenced_miss();
   if (g_failures) {
     printf("TEST FAILED ref_model_selftest: %d of %d steps\n", g_failures, g_steps);
     return 1;

@@ -200,6 +200,7 @@ class eyd_tb_tests;
         if (!found) run_maint_regs(found);
         if (!found) run_dma(found);
         if (!found) run_duplicate(found);
+        if (!found) run_fence(found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1618,4 +1619,5 @@ class eyd_tb_tests;
   `include "eyd_tb_tests_maint_regs.svh"
   `include "eyd_tb_tests_dma.svh"
   `include "eyd_tb_tests_duplicate.svh"
+  `include "eyd_tb_tests_fence.svh"
 endclass
