@@ -11,7 +11,8 @@ FORMAL_TRK_RTL := rtl/if/eyd_trk_if.sv rtl/if/eyd_err_if.sv \
                   rtl/common/eyd_ram_1r1w_mask.sv rtl/slice/eyd_line_buf.sv \
                   rtl/slice/eyd_trk_pick.sv rtl/slice/eyd_trk_alloc.sv \
                   rtl/slice/eyd_trk_rsp.sv rtl/slice/eyd_trk_wake.sv \
-                  rtl/slice/eyd_trk_err.sv rtl/slice/eyd_trk_file.sv
+                  rtl/slice/eyd_trk_err.sv rtl/slice/eyd_trk_state.sv \
+                  rtl/slice/eyd_trk_issue.sv rtl/slice/eyd_trk_file.sv
 
 FORMAL_PROTO_RTL := rtl/slice/eyd_proto_pkg.sv rtl/slice/eyd_proto_req.sv \
                     rtl/slice/eyd_proto_cpl.sv rtl/slice/eyd_proto_mnt.sv \

@@ -19,6 +19,8 @@ TRK_RTL := \
   rtl/slice/eyd_trk_rsp.sv \
   rtl/slice/eyd_trk_wake.sv \
   rtl/slice/eyd_trk_err.sv \
+  rtl/slice/eyd_trk_state.sv \
+  rtl/slice/eyd_trk_issue.sv \
   rtl/slice/eyd_trk_file.sv
 
 TRK_CHK := rtl/check/eyd_trk_chk.sv

@@ -40,8 +40,10 @@ rtl/slice/eyd_tag_pipe.sv
 rtl/slice/eyd_trk_alloc.sv
 rtl/slice/eyd_trk_err.sv
 rtl/slice/eyd_trk_file.sv
+rtl/slice/eyd_trk_issue.sv
 rtl/slice/eyd_trk_pick.sv
 rtl/slice/eyd_trk_rsp.sv
+rtl/slice/eyd_trk_state.sv
 rtl/slice/eyd_trk_wake.sv
 rtl/slice/eyd_victim_sel.sv
 rtl/slice/eyd_wb_buf.sv

@@ -152,5 +152,5 @@ bind eyd_slice eyd_slice_chk u_slice_chk (
   .trk_upd_valid      (u_trk_file.upd_q_valid),
   .trk_upd_action     (u_trk_file.upd_q_action),
   .trk_upd_id         (u_trk_file.upd_q_id),
-  .trk_pred_valid_next(u_trk_file.pred_valid_d)
+  .trk_pred_valid_next(u_trk_file.u_state.pred_valid_d)
 );
