@@ -230,6 +230,27 @@ invalidation, which it acknowledges at once in every state, from a recall of
 a copy it owns or is about to own, which it defers until its own data has
 arrived.
 
+Tracker File Modules
+--------------------
+
+The tracker file (``eyd_trk_file``) holds the registered inputs from P and
+the fill path, the allocation handshake, the victim lookup for P, the source
+quotas and the busy way lookup. The rest of its work is placed in the
+following modules.
+
+================= ===========================================================
+Module            Contents
+================= ===========================================================
+``eyd_trk_alloc`` line compare for chains and duplicates, free tracker pick
+``eyd_trk_state`` tracker states, chain links, stored fields, timeout timers
+``eyd_trk_rsp``   response intake and matching against the named tracker
+``eyd_trk_issue`` wake fields, payload RAM, payload of the reserved trackers
+``eyd_trk_wake``  completion and replay pick, wake register
+``eyd_trk_err``   error counts and timeout records
+``eyd_trk_pick``  lowest set bit, pick tree of log depth
+``eyd_line_buf``  line data with byte lanes and parity, DMA byte masks
+================= ===========================================================
+
 Protocol Engine
 ===============
 
