@@ -45,5 +45,13 @@ export GDS_ALLOW_EMPTY    = fake.*
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 
-export CORE_UTILIZATION   = 40
+# A block with many ports needs a die perimeter that holds every pin, so
+# its utilization is lowered until the pins fit (PPL-0024 at 40 %). The
+# data array is packed tighter to shorten the clock tree to its macros.
+UTILIZATION_pipe_p        = 16
+UTILIZATION_pipe_wd       = 18
+UTILIZATION_out_err       = 15
+UTILIZATION_data_array    = 50
+
+export CORE_UTILIZATION   = $(or $(UTILIZATION_$(PNR_UNIT)),40)
 export PLACE_DENSITY      = 0.60
