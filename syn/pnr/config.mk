@@ -47,7 +47,10 @@ export GDS_ALLOW_EMPTY    = fake.*
 
 # A block with many ports needs a die perimeter that holds every pin, so
 # its utilization is lowered until the pins fit (PPL-0024 at 40 %). The
-# data array is packed tighter to shorten the clock tree to its macros.
+# tag pipeline's 30 macros left no free site near a clock buffer of the cts
+# step at 40 % (DPL-0036). The data array is packed tighter to shorten the
+# clock tree to its macros.
+UTILIZATION_tag_pipe      = 30
 UTILIZATION_pipe_p        = 16
 UTILIZATION_pipe_wd       = 18
 UTILIZATION_out_err       = 15
