@@ -81,7 +81,8 @@ T1     tag, directory and RRIP read of the set, busy-way lookup in the
 T2     SECDED check and correction of the 16 entries, tag compare
 P      protocol decision, victim choice, tracker update, memory read issue,
        line and fill buffer read
-W      SECDED encode and write of the set, data array read or write
+W      SECDED encode and write of the set, data array read or write in the
+       first cycle
 D2     data SECDED check, byte merge, response assembly
 O      output registers toward the forward, response, DMA and writeback paths
 ====== ====================================================================
@@ -110,7 +111,13 @@ Data Banks and Merges
 
 The data array has two banks, interleaved by set. The line buffer is read in
 P, because its index is the tracker number known since A, so a write to the
-data array has its data at the W edge. A write that depends on a merge (a
+data array has its data at the W edge. The array registers its enables and
+addresses once per row of RAM macros, so an operation's access is decided as
+it moves from P to W and made in its first cycle in W, also when W then
+stalls. The tag and directory write stays in the last cycle of W. The line
+read returns in the next cycle. When W stalls after the read, W keeps the
+line until the operation moves to D2, and D2 keeps its own copy while it
+stalls, so the line is checked and corrected in D2 as without a stall. A write that depends on a merge (a
 byte-masked DMA write to a present line, or a scrub or correction write-back)
 takes three slots: the read, one slot that the arbiter leaves empty, and the
 write. No other operation can reach P between the read and the write of that
@@ -126,7 +133,9 @@ A miss writes the final state of its line (E, M or V) at P, and its tracker
 keeps the way busy until the fill has been written. A clean fill takes no
 pipeline slot. The fill path writes the data array bank that the pipeline
 leaves free and sends the response itself on two channels of its own, one for
-agent responses and one for DMA lines. The slice output stage merges these
+agent responses and one for DMA lines. A fill takes the bank when no
+operation moving from P to W claims it, and its line is written in the next
+cycle. The slice output stage merges these
 with the O stage. The pipeline goes first, and a fill that has waited 8
 cycles goes next. A fill that carries an AXI error or poison, a DMA merge or a
 fenced requester takes one pipeline slot (``OPK_FILL_ERR``,

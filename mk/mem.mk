@@ -25,6 +25,7 @@ MEM_IFS     := rtl/if/eyd_data_if.sv \
                rtl/if/eyd_err_if.sv
 
 MEM_RTL     := rtl/slice/eyd_data_array.sv \
+               rtl/slice/eyd_data_dec.sv \
                rtl/slice/eyd_lost_lines.sv \
                rtl/slice/eyd_wb_buf.sv \
                rtl/slice/eyd_fill_out.sv \
@@ -49,7 +50,7 @@ MEM_AXI_TB  := dv/unit/mem/eyd_mem_dut.sv \
 
 $(MEM_BUILD)/data_array/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/unit/mem/tb_mem_data_array.sv $(COV_VLT)
 	@mkdir -p $(@D)
-	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv \
+	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv rtl/slice/eyd_data_dec.sv \
 	  rtl/check/eyd_data_array_chk.sv dv/unit/mem/tb_mem_data_array.sv \
 	  --top-module tb_mem_data_array -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \
 	  && $(call VL_MAKE,$(@D),tb_mem_data_array,$(MEM_OPT)) >> $(@D)/build.log 2>&1 \
@@ -57,7 +58,7 @@ $(MEM_BUILD)/data_array/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/u
 
 $(MEM_BUILD)/data_array_full/sim: $(MEM_COMMON) $(MEM_IFS) $(MEM_RTL) $(MEM_CHK) dv/unit/mem/tb_mem_data_array.sv $(COV_VLT)
 	@mkdir -p $(@D)
-	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv \
+	$(VERILATE) $(MEM_VFLAGS) $(MEM_COMMON) rtl/if/eyd_data_if.sv rtl/slice/eyd_data_array.sv rtl/slice/eyd_data_dec.sv \
 	  rtl/check/eyd_data_array_chk.sv dv/unit/mem/tb_mem_data_array.sv \
 	  --top-module tb_mem_data_array -GSets=2048 -GName='"mem_data_array_full"' \
 	  -Mdir $(@D) -o sim > $(@D)/build.log 2>&1 \

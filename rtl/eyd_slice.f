@@ -22,6 +22,7 @@ rtl/common/eyd_secded_enc.sv
 rtl/slice/eyd_arb.sv
 rtl/slice/eyd_axi_master.sv
 rtl/slice/eyd_data_array.sv
+rtl/slice/eyd_data_dec.sv
 rtl/slice/eyd_fill_out.sv
 rtl/slice/eyd_line_buf.sv
 rtl/slice/eyd_lost_lines.sv

@@ -92,30 +92,33 @@ foreach unit [lsort [array names unit_cells]] {
 # stage before the register or macro pin that ends it. An end that no name
 # rule knows falls to the stage of its carved unit.
 set stage_rules {
-  {u_(tag|rrip)_ram\..*/(raddr_in|ren_in)}  {A}
-  {u_(tag|rrip)_ram\.}                      {W}
-  {u_tag_pipe\.t1_}                         {A}
-  {u_tag_pipe\.t2_}                         {T1}
-  {u_tag_pipe\.}                            {T2}
-  {u_pipe_p\.}                              {P}
-  {u_data_array\.|u_pipe_wd\.d2_}           {W}
-  {u_pipe_wd\.|u_out\.}                     {D2}
-  {u_arb\.}                                 {A}
-  {u_trk_file\.}                            {trackers}
-  {u_axi_master\.}                          {AXI master}
-  {u_wb_buf\.}                              {writeback}
-  {u_maint\.}                               {maintenance}
-  {u_err\.}                                 {error log}
-  {^u_arb}                                  {A}
-  {^u_tag_pipe}                             {T2}
-  {^u_pipe_p}                               {P}
-  {^u_data_array}                           {W}
-  {^u_pipe_wd|^u_out}                       {D2}
-  {^u_trk_file}                             {trackers}
-  {^u_axi_master}                           {AXI master}
-  {^u_wb_buf}                               {writeback}
-  {^u_maint}                                {maintenance}
-  {^u_err}                                  {error log}
+  {u_(tag|rrip)_ram\..*/(raddr_in|ren_in)}     {A}
+  {u_(tag|rrip)_ram\.}                         {W}
+  {u_tag_pipe\.t1_}                            {A}
+  {u_tag_pipe\.t2_}                            {T1}
+  {u_tag_pipe\.}                               {T2}
+  {u_pipe_p\.}                                 {P}
+  {u_data_array\..*(row_en|row_we|row_addr)}   {P}
+  {u_data_array\..*(acc_re|pipe_now|rd_now)}   {P}
+  {u_pipe_wd\.w_read}                          {P}
+  {u_data_array\.|u_pipe_wd\.d2_}              {W}
+  {u_pipe_wd\.|u_out\.}                        {D2}
+  {u_arb\.}                                    {A}
+  {u_trk_file\.}                               {trackers}
+  {u_axi_master\.}                             {AXI master}
+  {u_wb_buf\.}                                 {writeback}
+  {u_maint\.}                                  {maintenance}
+  {u_err\.}                                    {error log}
+  {^u_arb}                                     {A}
+  {^u_tag_pipe}                                {T2}
+  {^u_pipe_p}                                  {P}
+  {^u_data_array}                              {W}
+  {^u_pipe_wd|^u_out}                          {D2}
+  {^u_trk_file}                                {trackers}
+  {^u_axi_master}                              {AXI master}
+  {^u_wb_buf}                                  {writeback}
+  {^u_maint}                                   {maintenance}
+  {^u_err}                                     {error log}
 }
 
 proc stage_of {name} {

@@ -503,6 +503,23 @@ begin
   endif;
 end;
 
+-- The data array takes its controls a cycle ahead, so an op makes its
+-- array access in its first cycle in W, also when W then stalls. Nothing
+-- reads the array before the next clock, so the write is applied as the op
+-- enters W. The tag write still lands as W advances.
+procedure MergeLands();
+var t : TrkId;
+begin
+  if pipe[S_W].valid & pipe[S_W].kind = K_MRGW then
+    t := pipe[S_W].trk;
+    if trk[t].st = T_MERGE then
+      assert tags[trk[t].way].valid & tags[trk[t].way].tag = pipe[S_W].line
+        "merged write lands on another line";
+      arr_fresh[trk[t].way] := mbuf_fresh;
+    endif;
+  endif;
+end;
+
 procedure Clock(stall : boolean; ik : InKind; il : LineId; ia : AgentId; it : TrkId);
 var t   : TrkId;
 var got : boolean;
@@ -544,7 +561,7 @@ begin
     Decide(pipe[S_P]);
   endif;
 
-  -- tag write and merge write land
+  -- tag write lands, a merge write retires
   if pipe[S_W].valid & pipe[S_W].writes then
     assert SameWays(pipe[S_W].copy.way, pipe[S_W].expect) "old set copy written back";
     tags := pipe[S_W].copy.way;
@@ -555,12 +572,7 @@ begin
   endif;
   if pipe[S_W].valid & pipe[S_W].kind = K_MRGW then
     t := pipe[S_W].trk;
-    if trk[t].st = T_MERGE then
-      assert tags[trk[t].way].valid & tags[trk[t].way].tag = pipe[S_W].line
-        "merged write lands on another line";
-      arr_fresh[trk[t].way] := mbuf_fresh;
-      Retire(t);
-    endif;
+    if trk[t].st = T_MERGE then Retire(t); endif;
   endif;
 
   -- advance
@@ -571,6 +583,7 @@ begin
   pipe[S_T2] := pipe[S_T1];
   pipe[S_T1] := pipe[S_A];
   ClearOp(pipe[S_A]);
+  MergeLands();
   if pipe[S_T1].valid then
     pipe[S_T1].copy.way := tags;
   endif;

@@ -8,6 +8,7 @@ module eyd_data_array_chk
     input logic             clk,
     input logic             rst_n,
     input logic             pipe_valid,
+    input logic             pipe_read,
     input logic             pipe_write,
     input logic [ SetW-1:0] pipe_set,
     input logic             rd_valid,
@@ -52,10 +53,13 @@ module eyd_data_array_chk
   // Read return and starvation flag
   // ==========================================================================
 
-  a_read_one_cycle :
-  assert property (pipe_valid && !pipe_write |=> rd_valid);
+  // controls a cycle ahead of the access, data a cycle after it
+  a_read_or_write :
+  assert property (!(pipe_read && pipe_write));
+  a_read_two_cycles :
+  assert property (pipe_valid && pipe_read |-> ##2 rd_valid);
   a_no_stray_read :
-  assert property (!(pipe_valid && !pipe_write) |=> !rd_valid);
+  assert property (!(pipe_valid && pipe_read) |-> ##2 !rd_valid);
   a_starved_needs_fill :
   assert property (fill_starved |-> fill_valid);
   a_starved_after_16 :
@@ -67,6 +71,7 @@ bind eyd_data_array eyd_data_array_chk u_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .pipe_valid  (data.pipe_valid),
+    .pipe_read   (data.pipe_read),
     .pipe_write  (data.pipe_write),
     .pipe_set    (data.pipe_set),
     .rd_valid    (data.rd_valid),

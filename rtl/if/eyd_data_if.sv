@@ -9,8 +9,10 @@ interface eyd_data_if
   input logic rst_n
 );
 
-  // pipeline access in W, read data in D2
+  // pipeline access of the next cycle (the first in W), write data in it,
+  // stored line one cycle later
   logic                 pipe_valid;
+  logic                 pipe_read;
   logic                 pipe_write;
   logic [SetW-1:0]      pipe_set;
   logic [WayW-1:0]      pipe_way;
@@ -18,12 +20,10 @@ interface eyd_data_if
   logic                 pipe_wpoison;
 
   logic                 rd_valid;
-  logic [LineW-1:0]     rd_data;
-  logic                 rd_corrected;
-  logic                 rd_double;
-  logic [DataWordIdxW+DataCheckW-1:0] rd_syndrome;  // {word, SECDED syndrome}
+  logic [LineCodeW-1:0] rd_code;
 
-  // fill write to the bank the pipeline leaves free
+  // fill write to the bank the pipeline leaves free, one cycle after the
+  // handshake
   logic                 fill_valid;
   logic                 fill_ready;
   logic [SetW-1:0]      fill_set;
@@ -32,16 +32,16 @@ interface eyd_data_if
   logic                 fill_starved;
 
   modport array (
-    input  pipe_valid, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
-    output rd_valid, rd_data, rd_corrected, rd_double, rd_syndrome,
+    input  pipe_valid, pipe_read, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
+    output rd_valid, rd_code,
     input  fill_valid, fill_set, fill_way, fill_data,
     output fill_ready,
     output fill_starved
   );
 
   modport pipe (
-    output pipe_valid, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
-    input  rd_valid, rd_data, rd_corrected, rd_double, rd_syndrome,
+    output pipe_valid, pipe_read, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
+    input  rd_valid, rd_code,
     input  fill_starved
   );
 

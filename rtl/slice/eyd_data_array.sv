@@ -28,11 +28,18 @@ module eyd_data_array
   // Encode
   // ==========================================================================
 
-  // A poisoned write stores zeros with valid check bits, so the stale or
-  // partial contents of a poisoned line never leave the array again.
+  // The fill line is taken in the cycle of its handshake and written in the
+  // next, like every access. A poisoned write stores zeros with valid check
+  // bits, so the stale or partial contents of a poisoned line never leave
+  // the array again.
+  logic [    LineW-1:0] fill_line;
   logic [    LineW-1:0] pipe_line;
   logic [LineCodeW-1:0] pipe_code;
   logic [LineCodeW-1:0] fill_code;
+
+  always_ff @(posedge clk) begin
+    fill_line <= data.fill_data;
+  end
 
   assign pipe_line = data.pipe_wpoison ? '0 : data.pipe_wdata;
 
@@ -52,16 +59,16 @@ module eyd_data_array
         .DataW (DataWordW),
         .CheckW(DataCheckW)
     ) u_fill_enc (
-        .data_i (data.fill_data[w*DataWordW+:DataWordW]),
+        .data_i (fill_line[w*DataWordW+:DataWordW]),
         .check_o(fill_check)
     );
 
     assign pipe_code[w*DataCodeW+:DataCodeW] = {pipe_check, pipe_line[w*DataWordW+:DataWordW]};
-    assign fill_code[w*DataCodeW+:DataCodeW] = {fill_check, data.fill_data[w*DataWordW+:DataWordW]};
+    assign fill_code[w*DataCodeW+:DataCodeW] = {fill_check, fill_line[w*DataWordW+:DataWordW]};
   end
 
   // ==========================================================================
-  // Bank access
+  // Bank access, decided a cycle ahead
   // ==========================================================================
 
   logic                 pipe_bank;
@@ -82,7 +89,8 @@ module eyd_data_array
     assign unused_set_hi = ^{data.pipe_set[SetW-1:SetIdxW], data.fill_set[SetW-1:SetIdxW]};
   end
 
-  // the pipeline always wins its bank
+  // The pipeline always wins its bank. A claim without a read or a write
+  // (a merge write with nothing to merge) leaves the bank idle for a cycle.
   assign data.fill_ready = !(data.pipe_valid && (pipe_bank == fill_bank));
   assign fill_take       = data.fill_valid && data.fill_ready;
 
@@ -94,20 +102,29 @@ module eyd_data_array
     logic                 en;
     logic                 we;
     logic [BankAddrW-1:0] addr;
+    logic                 pipe_now;
     logic [LineCodeW-1:0] wdata;
 
     assign pipe_sel = data.pipe_valid && (pipe_bank == 1'(b));
     assign fill_sel = fill_take && (fill_bank == 1'(b));
-    assign en       = pipe_sel || fill_sel;
+    assign en       = pipe_sel ? (data.pipe_read || data.pipe_write) : fill_sel;
     assign we       = pipe_sel ? data.pipe_write : fill_sel;
     assign addr     = pipe_sel ? pipe_addr : fill_addr;
-    assign wdata    = pipe_sel ? pipe_code : fill_code;
+
+    // write data source of the access in this cycle
+    always_ff @(posedge clk) begin
+      if (!rst_n) pipe_now <= 1'b0;
+      else pipe_now <= pipe_sel;
+    end
+
+    assign wdata = pipe_now ? pipe_code : fill_code;
 
     eyd_ram_1rw #(
         .Width(LineCodeW),
         .Depth(BankDepth)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (en),
         .we   (we),
         .addr (addr),
@@ -117,63 +134,32 @@ module eyd_data_array
   end
 
   // ==========================================================================
-  // Read return, stage D2
+  // Read return
   // ==========================================================================
 
+  // The line leaves as stored, and stage D2 checks and corrects it. The
+  // macro output is valid for one cycle only, so D2 also keeps its copy.
+  logic rd_now;
+  logic rd_now_bank;
   logic rd_valid_q;
   logic rd_bank_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid_q <= 1'b0;
-      rd_bank_q  <= 1'b0;
+      rd_now      <= 1'b0;
+      rd_now_bank <= 1'b0;
+      rd_valid_q  <= 1'b0;
+      rd_bank_q   <= 1'b0;
     end else begin
-      rd_valid_q <= data.pipe_valid && !data.pipe_write;
-      if (data.pipe_valid && !data.pipe_write) rd_bank_q <= pipe_bank;
+      rd_now      <= data.pipe_valid && data.pipe_read;
+      rd_now_bank <= pipe_bank;
+      rd_valid_q  <= rd_now;
+      if (rd_now) rd_bank_q <= rd_now_bank;
     end
   end
 
-  logic [   LineCodeW-1:0]                 rd_code;
-  logic [   LineCodeW-1:0]                 rd_hold;
-  logic [WordsPerLine-1:0]                 word_single;
-  logic [WordsPerLine-1:0]                 word_double;
-  logic [WordsPerLine-1:0][DataCheckW-1:0] word_syndrome;
-
-  // The macro output is valid only in the cycle after a read, and a fill
-  // write in a stall of D2 replaces it, so the line is held from then on.
-  always_ff @(posedge clk) begin
-    if (rd_valid_q) rd_hold <= bank_rdata[rd_bank_q];
-  end
-
-  assign rd_code = rd_valid_q ? bank_rdata[rd_bank_q] : rd_hold;
-
-  for (genvar w = 0; w < WordsPerLine; w++) begin : g_dec
-    eyd_secded_dec #(
-        .DataW (DataWordW),
-        .CheckW(DataCheckW)
-    ) u_dec (
-        .data_i    (rd_code[w*DataCodeW+:DataWordW]),
-        .check_i   (rd_code[w*DataCodeW+DataWordW+:DataCheckW]),
-        .data_o    (data.rd_data[w*DataWordW+:DataWordW]),
-        .syndrome_o(word_syndrome[w]),
-        .single_o  (word_single[w]),
-        .double_o  (word_double[w])
-    );
-  end
-
-  // Report the lowest word with a nonzero syndrome as {word, syndrome}.
-  always_comb begin
-    data.rd_syndrome = '0;
-    for (int w = WordsPerLine - 1; w >= 0; w--) begin
-      if (word_syndrome[w] != '0) begin
-        data.rd_syndrome = {DataWordIdxW'(w), word_syndrome[w]};
-      end
-    end
-  end
-
-  assign data.rd_valid     = rd_valid_q;
-  assign data.rd_corrected = rd_valid_q && (word_single != '0);
-  assign data.rd_double    = rd_valid_q && (word_double != '0);
+  assign data.rd_valid = rd_valid_q;
+  assign data.rd_code  = bank_rdata[rd_bank_q];
 
   // ==========================================================================
   // Fill starvation

@@ -52,6 +52,7 @@ module eyd_pipe_p
   // stage W register
   output logic                                w_valid,
   output pipe_ctl_t                           w_ctl,
+  output pipe_ctl_t                           w_ctl_next,
   output logic                                w_tag_write,
   output logic                                w_rrip_write,
   output logic       [   SetW-1:0]            w_set,
@@ -468,6 +469,9 @@ module eyd_pipe_p
     ctl.wb_release     = pout.wb_release;
     ctl.wb_keep        = pout.wb_keep;
   end
+
+  // the data array takes its access from here a cycle ahead
+  assign w_ctl_next = ctl;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

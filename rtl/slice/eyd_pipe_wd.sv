@@ -13,9 +13,13 @@ module eyd_pipe_wd
 
   input logic pipe_adv,
 
-  // stage W register
+  // stage W register and its next value from P
   input logic      w_valid,
   input pipe_ctl_t w_ctl,
+  input logic      p_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // only the array controls are taken from P
+  input pipe_ctl_t w_ctl_next,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // line and fill buffer data, one cycle after the read in P
   eyd_trk_if.pipe_wd  trk,
@@ -133,12 +137,33 @@ module eyd_pipe_wd
   assign w_lb_poison = w_valid && w_write && w_lb_bad &&
                        (w_ctl.array_dsrc inside {DSRC_LBUF, DSRC_FMRG});
 
-  assign data.pipe_valid = w_valid && pipe_adv && (w_write || w_ctl.array_read);
-  assign data.pipe_write = w_write;
-  assign data.pipe_set = w_ctl.set;
-  assign data.pipe_way = w_ctl.way;
-  assign data.pipe_wdata = w_wdata;
+  // The array takes its controls a cycle ahead and registers them per macro
+  // row, so the access of an op is decided as it moves from P to W and made
+  // in its first cycle in W, whether W then stalls or not. The write data
+  // belongs to that first cycle. A merge write finds out from the capture
+  // in D2 in the same cycle whether it writes at all.
+  logic merge_needed_next;
+  logic next_write;
+  logic next_read;
+  logic w_read;
+
+  assign next_write = w_ctl_next.array_write &&
+                      ((w_ctl_next.array_dsrc != DSRC_MERGE) || merge_needed_next);
+  assign next_read  = w_ctl_next.array_read && !next_write;
+
+  assign data.pipe_valid   = p_valid && pipe_adv &&
+                             (w_ctl_next.array_read || w_ctl_next.array_write);
+  assign data.pipe_read    = next_read;
+  assign data.pipe_write   = next_write;
+  assign data.pipe_set     = w_ctl_next.set;
+  assign data.pipe_way     = w_ctl_next.way;
+  assign data.pipe_wdata   = w_wdata;
   assign data.pipe_wpoison = w_wpoison;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) w_read <= 1'b0;
+    else if (pipe_adv) w_read <= p_valid && next_read;
+  end
 
   // fill buffer entry free once its data is in the D2 register
   assign mem.op_done_valid = w_valid && pipe_adv && w_ctl.fb_read &&
@@ -150,6 +175,7 @@ module eyd_pipe_wd
   // ==========================================================================
 
   logic                      d2_valid;
+  logic                      d2_read;
   /* verilator lint_off UNUSEDSIGNAL */  // array and buffer controls were used in W
   pipe_ctl_t                 d2_ctl;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -162,8 +188,10 @@ module eyd_pipe_wd
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       d2_valid <= 1'b0;
+      d2_read  <= 1'b0;
     end else if (pipe_adv) begin
       d2_valid <= w_valid;
+      d2_read  <= w_read;
     end
   end
 
@@ -183,14 +211,16 @@ module eyd_pipe_wd
   // ==========================================================================
 
   logic                 fire;
+  logic [LineCodeW-1:0] w_code_hold;
+  logic [LineCodeW-1:0] code_hold;
+  logic [LineCodeW-1:0] d2_code;
+  logic [    LineW-1:0] array_data;
+  logic                 array_single;
+  logic                 array_multi;
   logic                 array_valid;
   logic                 array_corrected;
   logic                 array_double;
   logic [ReadSyndW-1:0] array_syndrome;
-  logic                 held_valid;
-  logic                 held_corrected;
-  logic                 held_double;
-  logic [ReadSyndW-1:0] held_syndrome;
   logic [ LineParW-1:0] lb_fails;
   logic                 lb_bad;
   logic [    LineW-1:0] array_merge;
@@ -198,31 +228,33 @@ module eyd_pipe_wd
 
   assign fire = d2_valid && pipe_adv;
 
-  // The array flags last one cycle while its data holds until the next
-  // read, so the flags are kept for a stalled D2.
+  // The array returns the line in the cycle after the first cycle in W. If
+  // W stalled, the line waits in the W hold until the op reaches D2, and a
+  // stalled D2 keeps its own copy, because the op in W has read by then.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_valid     <= 1'b0;
-      held_corrected <= 1'b0;
-      held_double    <= 1'b0;
-    end else if (w_fresh) begin
-      held_valid     <= data.rd_valid;
-      held_corrected <= data.rd_corrected;
-      held_double    <= data.rd_double;
-    end
+    if (data.rd_valid) w_code_hold <= data.rd_code;
   end
 
+  assign d2_code = !w_fresh ? code_hold : (data.rd_valid ? data.rd_code : w_code_hold);
+
   always_ff @(posedge clk) begin
-    if (w_fresh) held_syndrome <= data.rd_syndrome;
+    if (w_fresh) code_hold <= d2_code;
   end
 
-  assign array_valid     = d2_ctl.array_read && (w_fresh ? data.rd_valid : held_valid);
-  assign array_corrected = array_valid && (w_fresh ? data.rd_corrected : held_corrected);
-  assign array_double    = array_valid && (w_fresh ? data.rd_double : held_double);
-  assign array_syndrome  = w_fresh ? data.rd_syndrome : held_syndrome;
+  eyd_data_dec u_data_dec (
+      .code     (d2_code),
+      .line     (array_data),
+      .corrected(array_single),
+      .double   (array_multi),
+      .syndrome (array_syndrome)
+  );
+
+  assign array_valid     = d2_ctl.array_read && d2_read;
+  assign array_corrected = array_valid && array_single;
+  assign array_double    = array_valid && array_multi;
   assign lb_fails        = parity_fails(d2_lb_data, d2_lb_parity, d2_lb_mask);
   assign lb_bad          = d2_ctl.lb_read && (lb_fails != '0);
-  assign array_merge     = byte_merge(data.rd_data, d2_lb_data, d2_lb_mask);
+  assign array_merge     = byte_merge(array_data, d2_lb_data, d2_lb_mask);
   assign fill_merge      = byte_merge(d2_fb_data, d2_lb_data, d2_lb_mask);
 
   function automatic logic [LineW-1:0] line_of(
@@ -255,13 +287,13 @@ module eyd_pipe_wd
   logic [LineW-1:0] wb_line;
 
   assign rsp_line = line_of(
-      d2_ctl.rsp_dsrc, data.rd_data, d2_lb_data, array_merge, d2_fb_data, fill_merge
+      d2_ctl.rsp_dsrc, array_data, d2_lb_data, array_merge, d2_fb_data, fill_merge
   );
   assign dma_line = line_of(
-      d2_ctl.dma_rsp_dsrc, data.rd_data, d2_lb_data, array_merge, d2_fb_data, fill_merge
+      d2_ctl.dma_rsp_dsrc, array_data, d2_lb_data, array_merge, d2_fb_data, fill_merge
   );
   assign wb_line = line_of(
-      d2_ctl.wb_dsrc, data.rd_data, d2_lb_data, array_merge, d2_fb_data, fill_merge
+      d2_ctl.wb_dsrc, array_data, d2_lb_data, array_merge, d2_fb_data, fill_merge
   );
 
   // ==========================================================================
@@ -338,17 +370,21 @@ module eyd_pipe_wd
   assign capture        = fire && d2_ctl.merge_capture;
   assign capture_poison = (d2_ctl.op.kind != OPK_SCRUB) && (array_double || lb_bad);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      merge_needed <= 1'b0;
-    end else if (capture) begin
-      merge_needed <= (d2_ctl.op.kind == OPK_SCRUB) ? (array_corrected && !array_double) : 1'b1;
+  always_comb begin
+    merge_needed_next = merge_needed;
+    if (capture) begin
+      merge_needed_next = (d2_ctl.op.kind == OPK_SCRUB) ? (array_corrected && !array_double) : 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) merge_needed <= 1'b0;
+    else merge_needed <= merge_needed_next;
+  end
+
+  always_ff @(posedge clk) begin
     if (capture) begin
-      merge_data   <= (d2_ctl.op.kind == OPK_SCRUB) ? data.rd_data : array_merge;
+      merge_data   <= (d2_ctl.op.kind == OPK_SCRUB) ? array_data : array_merge;
       merge_poison <= capture_poison;
     end
   end

@@ -205,6 +205,7 @@ module eyd_slice
 
   logic                                     w_valid;
   pipe_ctl_t                                w_ctl;
+  pipe_ctl_t                                w_ctl_next;
   logic                                     w_tag_write;
   logic                                     w_rrip_write;
   logic          [     SetW-1:0]            w_set;
@@ -350,6 +351,7 @@ module eyd_slice
     .wb             (u_wb_if.pipe_p),
     .w_valid        (w_valid),
     .w_ctl          (w_ctl),
+    .w_ctl_next     (w_ctl_next),
     .w_tag_write    (w_tag_write),
     .w_rrip_write   (w_rrip_write),
     .w_set          (w_set),
@@ -386,6 +388,8 @@ module eyd_slice
     .pipe_adv      (pipe_adv),
     .w_valid       (w_valid),
     .w_ctl         (w_ctl),
+    .p_valid       (p_valid),
+    .w_ctl_next    (w_ctl_next),
     .trk           (u_trk_if.pipe_wd),
     .mem           (u_mem_if.pipe_wd),
     .data          (u_data_if.pipe),

@@ -172,18 +172,35 @@ module eyd_mem_dut
   // Pipeline side
   // ==========================================================================
 
+  // The array takes its controls a cycle ahead of the access, so the write
+  // data follows them by one cycle here, as stage W gives it.
+  logic [LineW-1:0] pipe_wdata_q;
+  logic             pipe_wpoison_q;
+
+  always_ff @(posedge clk) begin
+    pipe_wdata_q   <= pipe_wdata;
+    pipe_wpoison_q <= pipe_wpoison;
+  end
+
   assign data_if.pipe_valid   = pipe_valid;
-  assign data_if.pipe_write   = pipe_write;
+  assign data_if.pipe_read    = pipe_valid && !pipe_write;
+  assign data_if.pipe_write   = pipe_valid && pipe_write;
   assign data_if.pipe_set     = pipe_set;
   assign data_if.pipe_way     = pipe_way;
-  assign data_if.pipe_wdata   = pipe_wdata;
-  assign data_if.pipe_wpoison = pipe_wpoison;
+  assign data_if.pipe_wdata   = pipe_wdata_q;
+  assign data_if.pipe_wpoison = pipe_wpoison_q;
   assign rd_valid             = data_if.rd_valid;
-  assign rd_data              = data_if.rd_data;
-  assign rd_corrected         = data_if.rd_corrected;
-  assign rd_double            = data_if.rd_double;
-  assign rd_syndrome          = data_if.rd_syndrome;
   assign fill_starved         = data_if.fill_starved;
+
+  eyd_data_dec u_data_dec (
+      .code     (data_if.rd_code),
+      .line     (rd_data),
+      .corrected(rd_corrected),
+      .double   (rd_double),
+      .syndrome (rd_syndrome[DataWordIdxW+DataCheckW-1:0])
+  );
+
+  assign rd_syndrome[15:DataWordIdxW+DataCheckW] = '0;
 
   assign wb_if.alloc_valid    = wb_alloc_valid;
   assign wb_if.alloc_line     = wb_alloc_line;

@@ -72,40 +72,67 @@ module tb_mem_data_array
   // Pipeline side, driven on the falling edge
   // ==========================================================================
 
+  // Controls are taken a cycle ahead of the access and the write data in
+  // the access cycle, so the data follows the controls by one clock.
+  logic [LineW-1:0] wdata_next;
+  logic             wpoison_next;
+
+  always @(posedge clk) begin
+    data_if.pipe_wdata   <= wdata_next;
+    data_if.pipe_wpoison <= wpoison_next;
+  end
+
+  // stored line, checked and corrected as stage D2 does
+  logic [    LineW-1:0] rd_line;
+  logic                 rd_corrected;
+  logic                 rd_double;
+  logic [DataWordIdxW+DataCheckW-1:0] rd_syndrome;
+
+  eyd_data_dec u_dec (
+      .code     (data_if.rd_code),
+      .line     (rd_line),
+      .corrected(rd_corrected),
+      .double   (rd_double),
+      .syndrome (rd_syndrome)
+  );
+
   task automatic pipe_idle();
-    data_if.pipe_valid   = 1'b0;
-    data_if.pipe_write   = 1'b0;
-    data_if.pipe_wpoison = 1'b0;
+    data_if.pipe_valid = 1'b0;
+    data_if.pipe_read  = 1'b0;
+    data_if.pipe_write = 1'b0;
+    wpoison_next       = 1'b0;
   endtask
 
   task automatic pipe_write(logic [SetW-1:0] set, logic [WayW-1:0] way, logic [LineW-1:0] line,
                             logic poison = 1'b0);
-    data_if.pipe_valid   = 1'b1;
-    data_if.pipe_write   = 1'b1;
-    data_if.pipe_set     = set;
-    data_if.pipe_way     = way;
-    data_if.pipe_wdata   = line;
-    data_if.pipe_wpoison = poison;
+    data_if.pipe_valid = 1'b1;
+    data_if.pipe_write = 1'b1;
+    data_if.pipe_set   = set;
+    data_if.pipe_way   = way;
+    wdata_next         = line;
+    wpoison_next       = poison;
     @(negedge clk);
     pipe_idle();
     ref_line[{set[SetIdxW-1:0], way}] = poison ? '0 : line;
   endtask
 
-  // read, result one cycle later
+  // read, result two cycles after the controls
   task automatic pipe_read(logic [SetW-1:0] set, logic [WayW-1:0] way,
                            output logic [LineW-1:0] line, output logic corrected,
                            output logic double, output logic [15:0] syndrome);
     data_if.pipe_valid = 1'b1;
+    data_if.pipe_read  = 1'b1;
     data_if.pipe_write = 1'b0;
     data_if.pipe_set   = set;
     data_if.pipe_way   = way;
     @(negedge clk);
     pipe_idle();
+    @(negedge clk);
     if (!data_if.rd_valid) fail("rd_valid missing");
-    line      = data_if.rd_data;
-    corrected = data_if.rd_corrected;
-    double    = data_if.rd_double;
-    syndrome  = data_if.rd_syndrome;
+    line      = rd_line;
+    corrected = rd_corrected;
+    double    = rd_double;
+    syndrome  = 16'(rd_syndrome);
   endtask
 
   task automatic check_read(logic [SetW-1:0] set, logic [WayW-1:0] way);
@@ -130,11 +157,13 @@ module tb_mem_data_array
   // Fault injection into the RAM model
   // ==========================================================================
 
-  // Flips one stored bit through a hierarchical reference into the bank model.
+  // Flips one stored bit through a hierarchical reference into the bank
+  // model, one cycle on so that a write just issued has landed.
   task automatic flip(logic [SetW-1:0] set, logic [WayW-1:0] way, int unsigned word,
                       int unsigned bit_idx);
     logic [SetIdxW+WayW-2:0] addr;
     int unsigned pos;
+    @(negedge clk);
     addr = {set[SetIdxW-1:1], way};
     pos  = word * DataCodeW + bit_idx;
     if (set[0])
@@ -308,6 +337,7 @@ module tb_mem_data_array
             pipe_idle();
           end else begin
             data_if.pipe_valid = 1'b1;
+            data_if.pipe_read  = 1'b1;
             data_if.pipe_write = 1'b0;
             data_if.pipe_set   = SetW'(2 * $urandom_range(Sets / 2 - 1));
             data_if.pipe_way   = WayW'($urandom());
@@ -327,6 +357,7 @@ module tb_mem_data_array
       fill_write(SetW'(3), 4'd1, rand_line());
       begin
         data_if.pipe_valid = 1'b1;
+        data_if.pipe_read  = 1'b1;
         data_if.pipe_write = 1'b0;
         data_if.pipe_set   = SetW'(4);
         data_if.pipe_way   = 4'd0;
@@ -391,7 +422,7 @@ module tb_mem_data_array
     data_if.fill_valid = 1'b0;
     data_if.pipe_set   = '0;
     data_if.pipe_way   = '0;
-    data_if.pipe_wdata = '0;
+    wdata_next         = '0;
     data_if.fill_set   = '0;
     data_if.fill_way   = '0;
     data_if.fill_data  = '0;

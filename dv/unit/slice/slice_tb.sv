@@ -456,12 +456,17 @@ module slice_tb;
   int unsigned          buf_line_writes;
   int unsigned          buf_line_poisoned;
 
+  // The array takes its controls a cycle ahead of the write data, so the
+  // poison flag is read in the cycle after the controls.
+  bit buf_line_write_next;
+
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_data_if.pipe_valid && u_dut.u_data_if.pipe_write &&
-        (u_dut.u_data_if.pipe_set[7:0] == buf_err_line[7:0])) begin
+    if (rst_n && buf_line_write_next) begin
       buf_line_writes++;
       if (u_dut.u_data_if.pipe_wpoison) buf_line_poisoned++;
     end
+    buf_line_write_next = rst_n && u_dut.u_data_if.pipe_valid && u_dut.u_data_if.pipe_write &&
+                          (u_dut.u_data_if.pipe_set[7:0] == buf_err_line[7:0]);
   end
   int unsigned stall_cycles;
   int unsigned set_bypasses;
