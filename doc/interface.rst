@@ -725,7 +725,12 @@ rules behind the table are these:
   line it holds in M or MI_A, invalidates the lines as the table shows, and
   then sends one Inv-Set ack. IM_D_I handles a GetM whose data may have been
   granted before the recall: the data serves one store and goes back at once
-  with a PutM.
+  with a PutM. The agent cannot tell whether its GetM was ordered before the
+  recall or waited behind it, so it does the same in both cases. The PutM of
+  a GetM ordered after the recall finds the agent recorded as owner and is
+  written as any PutM. That of a GetM ordered before it finds the line
+  invalid and is acknowledged as stale, so the store is lost and only the set
+  loss flag marks the line.
 * An agent answers every forward, Inv and Inv-Set within the forward timeout
   (`Forward Timeout`_), and takes at least one beat in every 16 cycles in which one
   of its egress planes offers a beat (`Egress Timeout`_).
@@ -734,7 +739,9 @@ rules behind the table are these:
 * The poison flag stays with the data in the private cache and returns in
   PutM, Data and Inv-Set data.
 * An agent is reset with the block, and before its fence is released it is
-  reset with an empty cache.
+  reset with an empty cache. From that reset until ``FENCE.RELEASED`` is set
+  for it, the agent sends nothing and takes every beat offered to it on
+  ``fwd`` and ``rsp_out``, and it discards those messages.
 
 Ordering
 ========
@@ -849,6 +856,12 @@ or resource.
        the fenced agent in Sh leaves the line in S before the fence and in V
        after it. A fence is in force in every slice within four cycles of the
        cycle in which it is set
+   * - A release sweep and a request of another agent to a line that the
+       released agent holds
+     - serialized like two requests, order free. The outcome is the same in
+       either order, because the request already counts the fenced agent as
+       absent (a lost copy is poisoned with d set, a fenced sharer gets no
+       Inv)
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value
@@ -1009,13 +1022,18 @@ An agent is fenced by a forward timeout, an egress timeout or a write of
 A fence stays until software releases it through ``FENCE_RELEASE``, after the
 agent has been reset with an empty cache. The release sweep runs in every
 slice. It waits until no tracker names the agent, removes the agent from
-every sharer vector (an S line left without sharers becomes V), handles
+every sharer vector (an S line left with no sharer bit becomes V), handles
 every line still recorded as owned by the agent as a lost copy (V, d = 1,
-p = 1), and then clears the fence. Only the agents being released are
-swept. An agent that stays fenced keeps its sharer bits and owner fields, so
-a line it owns in E or M is still handled as a lost copy when next used. The
-first message that the agent sends after ``FENCE.RELEASED`` is set is
-handled as from any unfenced agent.
+p = 1), and then clears the fence. The sweep step on a line waits behind a
+live transaction of the line like a request. The fence is cleared only when,
+in addition, no request of the agent waits anywhere in the block (every
+request taken before the fence has had its response or its error response)
+and the response-plane egress queue of the agent is empty. A message meant
+for the agent before its reset therefore never reaches it after the release.
+Only the agents being released are swept. An agent that stays fenced keeps
+its sharer bits and owner fields, so a line it owns in E or M is still
+handled as a lost copy when next used. The first message that the agent
+sends after ``FENCE.RELEASED`` is set is handled as from any unfenced agent.
 
 Error Outcomes
 ==============

@@ -36,10 +36,58 @@ Any agent may go silent at any time, after which it takes no message and
 sends none, while messages it has already sent are still delivered. A silent
 agent may then be fenced, which stands for both the forward timeout of a
 tracker waiting for it and the egress timeout. The fence drops the agent's
-queued messages in both directions and completes every tracker waiting for it
-as a timeout would. A lost E or M copy sets the poison and dirty bits of the
-line, and a tracker whose requester is fenced still completes and leaves the
-requester out.
+queued forwards and the answers it has sent, and completes every tracker
+waiting for it as a timeout would. A tracker whose requester is fenced still
+completes and leaves the requester out. Idle directory entries keep the
+fenced agent in their sharer vectors and owner fields, where it counts as
+absent. The next request, eviction or DMA operation on a line that it owns
+handles the line as a lost copy (V with the poison and dirty bits set). A
+request of the agent still queued when the fence is set is refused without
+touching the line when the home reaches it, and a Data response still queued
+for the agent stays queued.
+
+Fence Release
+-------------
+
+Software may release a fenced agent. It first resets the agent, whose lines
+all become I, and then writes ``FENCE_RELEASE``. The reset agent sends
+nothing and drops any response still queued for it. Releases that are written
+while a sweep runs wait for the next one, and releases written before a sweep
+starts are gathered into it. The sweep visits each line once, at a time when
+no transaction is live on it, which covers every order in which the slices
+can run their sweeps. A visit removes the swept agents from the sharer
+vector, turns an S line with no sharer bit left into V and handles a line
+owned by a swept agent as a lost copy. Agents that stay fenced keep their
+bits. The sweep ends, and the swept agents become unfenced, when every line
+has been visited, no request of a swept agent is queued and no response is
+queued for it. A released agent then takes part as any other, and it may go
+silent again while the silence limit allows it.
+
+The constants ``WaitRequests`` and ``WaitResponses`` set to false let the
+sweep end while a request of the agent or a response for it is still queued,
+which is the release rule as the interface specification stated it before
+this model.
+
+Set Recall
+----------
+
+With ``SetRecallOn`` the home may start one set recall. Every line of the
+model lies in the recalled set and every way of the set is unreadable, so no
+line is evicted first. The recall starts when no transaction of the set is
+live, and every later request, eviction, DMA operation and sweep step waits
+until it completes. The home sends Inv-Set to every unfenced agent. An agent
+takes it after every forward queued before it, returns Inv-Set data for each
+line it holds in M or MI_A, moves each line as the agent table of the
+interface specification gives, and then sends its Inv-Set ack, which the home
+takes after that agent's Inv-Set data. Inv-Set data is written to memory. When
+every unfenced agent has answered or has been fenced, the directory entries of
+the set become I, the LLC copies are dropped, and the set loss flag is set.
+Every later fill of the set is then poisoned and dirty. A GetM whose Data(M)
+arrives after the agent took the Inv-Set ends in IM_D_I, where the data serves
+one store and goes back at once with a PutM.
+
+The constant ``LossClearOn`` lets software clear the set loss flag at any time
+after the recall. It is off in every run of ``make model`` (see `Findings`_).
 
 Channels
 --------
@@ -84,20 +132,34 @@ Single writer or many readers      among unfenced agents, an agent in E or M
 Data                               every Data response and DMA read data leaves
                                    the home current or poisoned, agents in S, E,
                                    M and SM_D hold current or poisoned data, an
-                                   idle V or S line has a current LLC copy, an
-                                   I line has current memory
+                                   idle V or S line has a current LLC copy
+                                   outside a set recall, an I line has current
+                                   memory or its set loss flag set
 Unexpected message                 an agent or home state that does not expect
                                    a message fails an assertion (for example Inv
                                    in E, Data from a non-owner, Put-Ack in S)
 Exactly once                       a second Data, Put-Ack or DMA response for
                                    one request fails the state assertions above
-Fenced agents                      an idle directory entry names no fenced
-                                   agent, S has at least one sharer
+Fenced agents and release          an unfenced agent recorded as owner of an
+                                   idle E or M line holds it in E, M, EI_A or
+                                   MI_A or has its Data response queued, S has
+                                   at least one sharer bit, and when a sweep
+                                   ends no sharer bit, owner field or tracker
+                                   names a released agent
 Deadlock                           stuck detection: only a quiet state (no live
                                    transaction, empty queues, unfenced agents
-                                   stable) may have no successor
+                                   stable, no release waiting or running) may
+                                   have no successor
 Progress                           liveness (``LiveOn``): a quiet state is
                                    reachable from every reachable state
+Cover points                       a sweep with a lost copy to handle, a sweep
+                                   while another agent stays fenced, two agents
+                                   released in one sweep, Data taken after
+                                   every silent agent was released, a GetM
+                                   granted before a set recall ending in
+                                   IM_D_I, and Inv-Set data. A point that the
+                                   configuration of a run cannot reach counts
+                                   as hit
 ================================== =============================================
 
 With a request budget every run ends in a quiet state or in a deadlock, so
@@ -164,8 +226,9 @@ Running the Models
 ==================
 
 ``make model`` builds each verifier with rumur and ``gcc -O2 -mcx16`` in
-``build/murphi/`` and runs it with four threads under a limit of 300 seconds
-(``MODEL_LIMIT``, ``MODEL_THREADS``). It runs outside CI. A run that reaches
+``build/murphi/`` and runs it under a limit of 300 seconds (``MODEL_LIMIT``).
+The release, set recall and demonstration runs use one thread, and the others
+four (``MODEL_THREADS``). It runs outside CI. A run that reaches
 the limit or ends without a state count fails. A demonstration passes only
 when its verifier reports the expected failure.
 
@@ -173,19 +236,29 @@ The runs of ``make model`` and their results are listed in the following
 table. The times were measured on the shared build machine while other jobs
 kept it loaded, and they vary with that load.
 
-=============== ========================================== =========== ========== ========
-Run             Configuration                              Expected    States     Time (s)
-=============== ========================================== =========== ========== ========
-protocol_2line  3 agents, 2 lines, 3 GetS or GetM in all,  pass        811,424    45
-                eviction, 1 silent agent, no DMA
-protocol_1line  3 agents, 1 line, no request limit, DMA in pass        1,161,621  70
-                both modes, eviction, 1 silent agent,
-                liveness
-pipeline        2 ways, 3 lines, 2 agents, 4 requests      pass        1,874,623  137
-pipeline_dr06   ``BypassMode`` 1, ``CheckAtP`` off, one    fails       111,574    4
-                thread
-pipeline_head   ``HeadCheck`` 1, one thread                fails       424,977    25
-=============== ========================================== =========== ========== ========
+=================== ========================================== =========== ========== ========
+Run                 Configuration                              Expected    States     Time (s)
+=================== ========================================== =========== ========== ========
+protocol_2line      3 agents, 2 lines, 2 GetS or GetM in all,  pass        348,331    71
+                    2 silent agents, fence release, eviction,
+                    no DMA, one thread
+protocol_2line_3req 3 agents, 2 lines, 3 GetS or GetM in all,  pass        1,057,812  130
+                    1 silent agent, eviction, no release, no
+                    DMA
+protocol_setrecall  3 agents, 2 lines in one set, 2 GetS or    pass        137,995    46
+                    GetM in all, 1 silent agent, one set
+                    recall, eviction, no release, no DMA, one
+                    thread
+protocol_1line      3 agents, 1 line, no request limit, DMA in pass        1,887,062  241
+                    both modes, eviction, 1 silent agent, no
+                    release, liveness
+protocol_drain      as protocol_2line with ``WaitRequests``    fails       11,148     1
+                    and ``WaitResponses`` false, one thread
+pipeline            2 ways, 3 lines, 2 agents, 4 requests      pass        1,874,623  137
+pipeline_dr06       ``BypassMode`` 1, ``CheckAtP`` off, one    fails       111,574    4
+                    thread
+pipeline_head       ``HeadCheck`` 1, one thread                fails       424,977    25
+=================== ========================================== =========== ========== ========
 
 A demonstration runs on one thread, so that it reports the shortest
 counterexample. ``pipeline_dr06`` then fails on "an owned line is recorded
@@ -241,6 +314,35 @@ description in ``dv/tests/cases/``.
      - The whole-set bypass of the design passes. This is DR-06, shown with a
        single stall cycle.
      - ``model_bypass_stall.txt``
+   * - Agent 1 sends GetS and goes silent. It is fenced, reset and released.
+       The sweep visits both lines while the GetS still waits in the home,
+       and the fence clears. The old GetS is then served as a new request,
+       and the reset agent's own next GetS meets it (run ``protocol_drain``,
+       "second request for one line").
+     - The fence clears only when no request of the agent waits anywhere in
+       the block. Added to the interface specification (Fences).
+     - ``model_release_queued_request.txt``
+   * - Agent 1 sends GetS and goes silent, and the home answers Data(E). The
+       agent is fenced, reset and released while the Data(E) waits in its
+       egress queue, and the reset agent takes it in I ("data in an
+       unexpected state", with ``WaitResponses`` false only).
+     - The fence clears only when the response-plane egress queue of the
+       agent is empty, and a reset agent takes and drops every beat offered
+       to it until ``FENCE.RELEASED`` is set. Both added to the interface
+       specification (Fences, Agent Obligations).
+     - ``model_release_queued_response.txt``
+   * - Agent 1 sends GetM to a line in I and is granted M. A set recall starts
+       while the Data(M) is on its way, agent 1 takes the Inv-Set in IM_D and
+       acknowledges, and the line is rewritten as I. The Data(M) serves one
+       store, and the PutM that returns it finds the line in I and is
+       acknowledged as stale. With ``LossClearOn`` the model then fails on
+       "memory is current when the line is absent".
+     - Open. While the set loss flag is set every fill of the line is
+       poisoned, so no read returns the old data. The interface specification
+       now states the outcome of this PutM, but not when software may clear
+       the flag, and once it has, a read returns memory data without the
+       store and without poison.
+     - ``model_setrecall_imdi_store.txt``
 
 Decisions
 =========
@@ -261,10 +363,34 @@ them.
   never sends PutS from an M owner or GetS or GetM from the owner.
 * Data granting S never reaches an agent that holds a deferred forward,
   because forwards go only to the recorded owner.
-* A fence is applied to idle lines at once (the agent leaves every sharer
-  vector, and a line it owns in E or M becomes V with poison and dirty set).
-  The RTL masks fenced agents when the line is next used, which gives the
-  same directory state.
+* A fence leaves idle directory entries as they are. The next request,
+  eviction or DMA operation on a line counts fenced agents as absent, and a
+  line owned by a fenced agent becomes V with poison and dirty set before the
+  operation runs. An operation that keeps a line in S keeps the bits of
+  fenced sharers, and one that moves it out of S clears them. The
+  specification leaves this free, because every use masks fenced agents.
+* A request of a fenced agent that reaches the home is refused and changes
+  nothing, whenever it was sent. A tracker that had already started for it
+  completes and leaves the requester out.
+* The release sweep step on a line waits behind a live transaction of the
+  line, like a request. Requests of other agents and sweep steps meet on a
+  line in either order with the same outcome. The interface specification
+  now states this at its meeting points.
+* An S line that the sweep leaves with no sharer bit becomes V. An S line
+  whose only remaining bits belong to agents that stay fenced stays S, as it
+  would without the sweep.
+* The sweep clears the fence only when no request of the agent waits in the
+  block and its response-plane egress queue is empty, and the reset agent
+  sends nothing and takes every beat offered to it until then. These are the
+  rules added to the interface specification after the findings above.
+* An agent reaches IM_D_I also with a GetM that waits behind the recall,
+  because it cannot tell the two cases apart. The PutM that follows the store
+  is then written as from the owner. The interface specification now states
+  both outcomes of that PutM.
+* The model's agent answers a deferred forward before it takes an Inv-Set.
+  The recall waits for every earlier transaction of the set, so no forward of
+  the set can be deferred then, and the interface specification needs no rule
+  for it.
 * The arbiter reserves the empty slot and the merge write slot when it issues
   a byte-masked DMA write or the completion of one, before P knows whether the
   write hits.
@@ -275,22 +401,44 @@ What the Models Leave Out
 The state space grows too fast for the full configuration to finish in five
 minutes on the build machine, so each run is cut down as listed below.
 
-* ``protocol_2line`` allows three GetS or GetM in all, over both lines and
-  every agent, and leaves out DMA. Puts, silent drops, stores and evictions
-  are not limited. ``protocol_1line`` covers DMA without a request limit, on
-  one line. A run with two lines, three requests, one DMA operation and
-  liveness did not finish in five minutes on two threads (4.07 million states
-  explored by then).
+* ``protocol_2line``, the run with fence release, allows two GetS or GetM in
+  all, over both lines and every agent, and leaves out DMA. Puts, silent
+  drops, stores, evictions and releases are not limited. With three requests
+  and one silent agent, release did not finish in five minutes on one thread
+  (stopped at 2.69 million states after 506 seconds, 220,000 still queued).
+  ``protocol_2line_3req`` keeps three requests without release, and
+  ``protocol_1line`` covers DMA without a request limit on one line, also
+  without release. With release, that run was stopped at 3.57 million states
+  after 308 seconds on one thread, 342,000 still queued. A release sweep
+  therefore never meets a DMA operation in the model.
+* ``protocol_setrecall`` has no release, and no run has a set recall together
+  with DMA. A run with the recall added to ``protocol_2line`` is not part of
+  ``make model``.
+* A run with two lines, three requests, one DMA operation and liveness did
+  not finish in five minutes on two threads (4.07 million states explored by
+  then).
 * The pipeline model allows four new requests, of which at most one is a DMA
   write.
-* At most one agent goes silent. Only silent agents time out, so a late
-  answer from an agent still alive is not modelled. Its messages would be
-  dropped as those of any fenced agent.
+* At most two agents go silent in ``protocol_2line`` and one in the other
+  runs, counted over the whole run, so a released agent goes silent again
+  only while that limit allows. Only silent agents time out, so a late answer
+  from an agent still alive is not modelled. Its messages would be dropped as
+  those of any fenced agent. Software fences (``FENCE_SET``) of an agent that
+  still answers are left out for the same reason.
+* Software releases only a silent, fenced agent. A release written for an
+  agent that is not fenced or is already being swept, which the block
+  ignores, is not modelled. A refused request of a fenced agent sends no
+  error response in the model, so an error response still queued when the
+  fence clears is covered only by the response queue rule, not by a run.
 * The protocol model has no memory latency (a miss fills at once), no
   byte masks (a DMA write replaces the line), no poison from memory, SECDED
-  or parity, no set recall or Inv-Set, no flush or invalidate maintenance, no
-  fence release, no quotas, no duplicate requests and no malformed messages.
-  Poison is never cleared by a full-line write.
+  or parity, no flush or invalidate maintenance, no quotas, no duplicate
+  requests and no malformed messages. Poison is never cleared by a full-line
+  write. A flush of one line runs as an eviction does, so the eviction of the
+  model stands for it. Whole-cache commands, the invalidate command, the
+  lost-line table and LOSS_CLEAR are not modelled. The set recall has every
+  way unreadable, so a recall that first evicts readable ways is covered only
+  by the eviction of the model.
 * The pipeline model has one set, two ways, no RRIP, no partition masks, no
   SECDED, no data array banks, no memory timing, no writeback buffer and no
   fill path. A fill is taken to land at the tag write. DMA writes on a miss

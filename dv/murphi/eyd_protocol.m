@@ -10,15 +10,25 @@ const
   NumAgents  : 3;
   NumLines   : 2;
   FwdDepth   : 2;
-  MaxSilent  : 1;
+  MaxSilent  : 2;
   DmaEnable  : false;
   EvictOn    : true;
   Budgeted   : true;
-  GetBudget  : 3;
+  GetBudget  : 2;
   DmaBudget  : 1;
 
   -- progress by liveness, needed when requests are not budgeted
   LiveOn     : false;
+
+  -- fence release, and whether the fence waits for the agent's queues
+  ReleaseOn     : true;
+  WaitRequests  : true;
+  WaitResponses : true;
+
+  -- one set recall with every line of the set unreadable, and whether
+  -- software may then clear the set loss flag
+  SetRecallOn   : false;
+  LossClearOn   : false;
 
 -- ============================================================================
 -- Types
@@ -31,12 +41,12 @@ type
   DirState : enum { D_I, D_V, D_S, D_E, D_M, D_SD, D_MD, D_SMA, D_SIA, D_EID, D_MID };
 
   AgState  : enum { A_I, A_S, A_E, A_M,
-                    A_IS_D, A_IS_D_I, A_IM_D, A_SM_D,
+                    A_IS_D, A_IS_D_I, A_IM_D, A_IM_D_I, A_SM_D,
                     A_MI_A, A_EI_A, A_SI_A, A_II_A };
 
   ReqOp    : enum { R_GETS, R_GETM, R_PUTS, R_PUTM };
   FwdOp    : enum { F_FWD_GETS, F_FWD_GETM, F_INV, F_PUT_ACK };
-  InOp     : enum { I_INV_ACK, I_DATA };
+  InOp     : enum { I_INV_ACK, I_DATA, I_SET_DATA };
   Grant    : enum { G_S, G_E, G_M };
   TrkKind  : enum { K_GETS, K_GETM, K_EVICT, K_DMA };
   DmaState : enum { DMA_IDLE, DMA_REQ, DMA_WAIT };
@@ -119,9 +129,21 @@ var
   silent       : array [Agent] of boolean;
   fenced       : array [Agent] of boolean;
   silent_count : 0..MaxSilent;
+  release_req  : array [Agent] of boolean;
+  in_sweep     : array [Agent] of boolean;
+  sweep_on     : boolean;
+  swept        : array [Line] of boolean;
   dma          : DmaPort;
   get_budget   : 0..GetBudget;
   dma_budget   : 0..DmaBudget;
+
+  -- set recall: Inv-Set and its ack travel on the planes of their agent
+  recall_on    : boolean;
+  recall_done  : boolean;
+  recall_wait  : array [Agent] of boolean;
+  inv_set      : array [Agent] of boolean;
+  set_ack      : array [Agent] of boolean;
+  set_loss     : boolean;
 
 -- ============================================================================
 -- State classes
@@ -153,9 +175,32 @@ begin
   return !silent[a] & !fenced[a];
 end;
 
+-- fenced agents count as absent from sharer vectors and owner fields
+function LiveSharer(l : Line; a : Agent) : boolean;
+begin
+  return dir[l].sharers[a] & !fenced[a];
+end;
+
 function AnySharer(l : Line) : boolean;
 begin
+  return exists a : Agent do LiveSharer(l, a) endexists;
+end;
+
+function AnyRecorded(l : Line) : boolean;
+begin
   return exists a : Agent do dir[l].sharers[a] endexists;
+end;
+
+function OwnerIs(l : Line; a : Agent) : boolean;
+begin
+  return (dir[l].state = D_E | dir[l].state = D_M) & dir[l].owner = a;
+end;
+
+function NamesAgent(l : Line; a : Agent) : boolean;
+begin
+  return Busy(l) &
+         (dir[l].trk.pending[a] |
+          ((dir[l].trk.kind = K_GETS | dir[l].trk.kind = K_GETM) & dir[l].trk.req = a));
 end;
 
 -- ============================================================================
@@ -208,7 +253,7 @@ begin
   assert !rspin[a][l].valid "response-in slot overflow";
   rspin[a][l].valid := true;
   rspin[a][l].op    := op;
-  if op = I_DATA then
+  if op != I_INV_ACK then
     rspin[a][l].dirty := dirty;
     rspin[a][l].data  := d;
   endif;
@@ -300,6 +345,10 @@ procedure Fill(l : Line);
 begin
   dir[l].llc   := dir[l].mem;
   dir[l].dirty := false;
+  if set_loss then
+    dir[l].llc.poison := true;
+    dir[l].dirty      := true;
+  endif;
 end;
 
 procedure DropLine(l : Line);
@@ -338,7 +387,7 @@ begin
   switch dir[l].state
   case D_S:
     for b : Agent do
-      if dir[l].sharers[b] then
+      if LiveSharer(l, b) then
         dir[l].trk.pending[b] := true;
         SendFwd(b, F_INV, l);
       endif;
@@ -358,21 +407,38 @@ begin
 end;
 
 -- ============================================================================
--- Fence
+-- Fence and release
 -- ============================================================================
 
--- Idle lines drop the agent at once, which gives the same outcome as the
--- fence mask applied at the next access. Busy lines act as on a timeout.
+procedure LoseCopy(l : Line);
+begin
+  dir[l].llc.poison := true;
+  dir[l].dirty      := true;
+  dir[l].state      := D_V;
+  undefine dir[l].owner;
+end;
+
+-- a line owned by a fenced agent is a lost copy when next used
+procedure UseLine(l : Line);
+begin
+  if (dir[l].state = D_E | dir[l].state = D_M) & fenced[dir[l].owner] then
+    LoseCopy(l);
+  endif;
+end;
+
+-- Idle directory entries keep the agent, which counts as absent from then on.
+-- A queued response may still be delivered and a queued request is refused.
 procedure Fence(p : Agent);
 begin
-  fenced[p] := true;
+  fenced[p]      := true;
+  recall_wait[p] := false;
+  inv_set[p]     := false;
+  set_ack[p]     := false;
 
   for l : Line do
     fwd[p][l].count := 0;
     undefine fwd[p][l].op;
-    ClearRsp(p, l);
     ClearIn(p, l);
-    ClearReq(p, l);
     undefine cache[p][l];
 
     if Busy(l) then
@@ -384,19 +450,44 @@ begin
           dir[l].trk.lost := true;
         endif;
       endif;
-    else
-      dir[l].sharers[p] := false;
-      if dir[l].state = D_S & !AnySharer(l) then
-        dir[l].state := D_V;
-      endif;
-      if (dir[l].state = D_E | dir[l].state = D_M) & dir[l].owner = p then
-        dir[l].llc.poison := true;
-        dir[l].dirty      := true;
-        dir[l].state      := D_V;
-        undefine dir[l].owner;
-      endif;
     endif;
   endfor;
+end;
+
+-- one sweep operation, serialized on the line like a request
+procedure SweepLine(l : Line);
+begin
+  for a : Agent do
+    if in_sweep[a] then
+      dir[l].sharers[a] := false;
+    endif;
+  endfor;
+  if dir[l].state = D_S & !AnyRecorded(l) then
+    dir[l].state := D_V;
+  endif;
+  if (dir[l].state = D_E | dir[l].state = D_M) & in_sweep[dir[l].owner] then
+    LoseCopy(l);
+  endif;
+  swept[l] := true;
+end;
+
+procedure EndSweep();
+begin
+  for a : Agent do
+    if in_sweep[a] then
+      for l : Line do
+        assert !dir[l].sharers[a] "released agent left in a sharer vector";
+        if !isundefined(dir[l].owner) then
+          assert dir[l].owner != a "released agent left as owner";
+        endif;
+        assert !NamesAgent(l, a) "released agent named by a tracker";
+      endfor;
+      fenced[a]   := false;
+      in_sweep[a] := false;
+    endif;
+  endfor;
+  sweep_on := false;
+  undefine swept;
 end;
 
 -- ============================================================================
@@ -444,12 +535,12 @@ begin
     dir[l].owner := a;
     SendData(a, l, G_M, dir[l].llc);
   case D_S:
-    others := exists b : Agent do b != a & dir[l].sharers[b] endexists;
+    others := exists b : Agent do b != a & LiveSharer(l, b) endexists;
     if others then
       StartTracker(l, K_GETM);
       dir[l].trk.req := a;
       for b : Agent do
-        if b != a & dir[l].sharers[b] then
+        if b != a & LiveSharer(l, b) then
           dir[l].trk.pending[b] := true;
           SendFwd(b, F_INV, l);
         endif;
@@ -480,6 +571,7 @@ begin
   if dir[l].state = D_S & dir[l].sharers[a] then
     dir[l].sharers[a] := false;
     if !AnySharer(l) then
+      ClearSharers(l);
       dir[l].state := D_V;
     endif;
   elsif (dir[l].state = D_E | dir[l].state = D_M) & dir[l].owner = a then
@@ -576,7 +668,7 @@ begin
   switch op
   case F_INV:
     switch c.state
-    case A_I, A_IM_D, A_IS_D_I:
+    case A_I, A_IM_D, A_IS_D_I, A_IM_D_I:
       SendIn(a, I_INV_ACK, l, false, c.data);
     case A_S:
       SendIn(a, I_INV_ACK, l, false, c.data);
@@ -605,7 +697,7 @@ begin
     case A_M, A_MI_A:
       SendIn(a, I_DATA, l, true, c.data);
       if c.state = A_M then c.state := A_S; else c.state := A_SI_A; endif;
-    case A_IS_D, A_IS_D_I, A_IM_D, A_SM_D:
+    case A_IS_D, A_IS_D_I, A_IM_D, A_IM_D_I, A_SM_D:
       assert !c.deferred "second deferred forward";
       c.deferred := true;
       c.defer_op := op;
@@ -627,7 +719,7 @@ begin
       SendIn(a, I_DATA, l, true, c.data);
       if c.state = A_M then c.state := A_I; else c.state := A_II_A; endif;
       undefine c.data;
-    case A_IS_D, A_IS_D_I, A_IM_D, A_SM_D:
+    case A_IS_D, A_IS_D_I, A_IM_D, A_IM_D_I, A_SM_D:
       assert !c.deferred "second deferred forward";
       c.deferred := true;
       c.defer_op := op;
@@ -675,9 +767,21 @@ begin
       ClearRsp(a, l);
       ClearIn(a, l);
     endfor;
-    silent[a] := false;
-    fenced[a] := false;
+    silent[a]      := false;
+    fenced[a]      := false;
+    release_req[a] := false;
+    in_sweep[a]    := false;
   endfor;
+  sweep_on := false;
+  undefine swept;
+  for a : Agent do
+    recall_wait[a] := false;
+    inv_set[a]     := false;
+    set_ack[a]     := false;
+  endfor;
+  recall_on   := false;
+  recall_done := false;
+  set_loss    := false;
   silent_count := 0;
   get_budget   := GetBudget;
   dma_budget   := DmaBudget;
@@ -761,7 +865,8 @@ ruleset a : Agent; l : Line do
   rule "agent answers deferred forward"
     Live(a) & cache[a][l].deferred &
     (cache[a][l].state = A_S | cache[a][l].state = A_E |
-     cache[a][l].state = A_M | cache[a][l].state = A_EI_A)
+     cache[a][l].state = A_M | cache[a][l].state = A_EI_A |
+     cache[a][l].state = A_MI_A)
   ==>
   var op : FwdOp;
   begin
@@ -786,7 +891,7 @@ endruleset;
 ruleset a : Agent; l : Line do
 
   rule "agent takes forward"
-    !silent[a] & fwd[a][l].count > 0
+    !silent[a] & !fenced[a] & fwd[a][l].count > 0
   ==>
   var op : FwdOp;
   begin
@@ -796,7 +901,7 @@ ruleset a : Agent; l : Line do
   endrule;
 
   rule "agent takes Fwd-GetM in E with clean Inv-Ack"
-    !silent[a] & fwd[a][l].count > 0 & fwd[a][l].op[0] = F_FWD_GETM &
+    !silent[a] & !fenced[a] & fwd[a][l].count > 0 & fwd[a][l].op[0] = F_FWD_GETM &
     (cache[a][l].state = A_E | cache[a][l].state = A_EI_A)
   ==>
   begin
@@ -805,12 +910,16 @@ ruleset a : Agent; l : Line do
   endrule;
 
   rule "agent takes data"
-    !silent[a] & rsp[a][l].valid
+    !silent[a] & !fenced[a] & rsp[a][l].valid
   ==>
   var m : RspSlot;
   begin
     m := rsp[a][l];
     ClearRsp(a, l);
+    cover "agents take data after every silent agent is released"
+      !ReleaseOn |
+      (silent_count = MaxSilent &
+       forall b : Agent do !silent[b] & !fenced[b] endforall);
     alias c : cache[a][l] do
     switch c.state
     case A_IS_D:
@@ -835,10 +944,65 @@ ruleset a : Agent; l : Line do
       assert Good(m.data) "GetM data is old";
       c.data  := m.data;
       c.state := A_M;
+    case A_IM_D_I:
+      -- the data serves one store and goes back at once
+      assert m.grant = G_M "GetM granted less than M";
+      MarkStale(l);
+      c.data       := m.data;
+      c.data.fresh := true;
+      c.state      := A_MI_A;
+      SendReq(a, l, R_PUTM);
     else
       error "data in an unexpected state";
     endswitch;
     endalias;
+  endrule;
+
+endruleset;
+
+-- Inv-Set leaves the forward plane behind every earlier forward, and a
+-- deferred forward is answered before the agent takes the next message.
+ruleset a : Agent do
+
+  rule "agent takes Inv-Set"
+    !silent[a] & !fenced[a] & inv_set[a] &
+    forall l : Line do
+      fwd[a][l].count = 0 &
+      !(cache[a][l].deferred &
+        (cache[a][l].state = A_S | cache[a][l].state = A_E |
+         cache[a][l].state = A_M | cache[a][l].state = A_EI_A |
+         cache[a][l].state = A_MI_A))
+    endforall
+  ==>
+  begin
+    inv_set[a] := false;
+    for l : Line do
+      alias c : cache[a][l] do
+      switch c.state
+      case A_S, A_E:
+        c.state := A_I;
+        undefine c.data;
+      case A_M:
+        SendIn(a, I_SET_DATA, l, true, c.data);
+        c.state := A_I;
+        undefine c.data;
+      case A_MI_A:
+        SendIn(a, I_SET_DATA, l, true, c.data);
+        c.state := A_II_A;
+        undefine c.data;
+      case A_EI_A, A_SI_A:
+        c.state := A_II_A;
+        undefine c.data;
+      case A_IS_D:
+        c.state := A_IS_D_I;
+      case A_IM_D, A_SM_D:
+        c.state := A_IM_D_I;
+        undefine c.data;
+      else
+      endswitch;
+      endalias;
+    endfor;
+    set_ack[a] := true;
   endrule;
 
 endruleset;
@@ -861,7 +1025,79 @@ ruleset a : Agent do
     Fence(a);
   endrule;
 
+  -- The agent comes out of its reset with an empty cache, sends nothing until
+  -- its release ends, and takes every beat offered to it.
+  rule "software resets fenced agent and writes FENCE_RELEASE"
+    ReleaseOn & fenced[a] & silent[a]
+  ==>
+  begin
+    silent[a] := false;
+    for l : Line do
+      cache[a][l].state    := A_I;
+      undefine cache[a][l].data;
+      cache[a][l].deferred := false;
+      undefine cache[a][l].defer_op;
+    endfor;
+    release_req[a] := true;
+  endrule;
+
 endruleset;
+
+ruleset a : Agent; l : Line do
+
+  -- Taken and dropped by the reset agent. Discarding it earlier at the egress
+  -- gives the same states, so that choice is not modelled.
+  rule "reset agent drops queued response"
+    fenced[a] & !silent[a] & rsp[a][l].valid
+  ==>
+  begin
+    ClearRsp(a, l);
+  endrule;
+
+endruleset;
+
+-- ============================================================================
+-- Release sweep
+-- ============================================================================
+
+-- written releases are gathered into one sweep when it starts
+rule "release sweep starts"
+  !sweep_on & exists a : Agent do release_req[a] endexists
+==>
+begin
+  for a : Agent do
+    in_sweep[a]    := release_req[a];
+    release_req[a] := false;
+  endfor;
+  sweep_on := true;
+  for l : Line do
+    swept[l] := false;
+  endfor;
+endrule;
+
+ruleset l : Line do
+  rule "release sweep visits line"
+    sweep_on & !swept[l] & !Busy(l) & !recall_on
+  ==>
+  begin
+    SweepLine(l);
+  endrule;
+endruleset;
+
+-- The fence clears only once no request of the agent waits in the home and
+-- its response egress is empty, so nothing from before its reset reaches it.
+rule "release sweep ends"
+  sweep_on & (forall l : Line do swept[l] endforall) &
+  forall a : Agent do
+    in_sweep[a] ->
+    forall l : Line do
+      (!WaitRequests | !req[a][l].valid) & (!WaitResponses | !rsp[a][l].valid)
+    endforall
+  endforall
+==>
+begin
+  EndSweep();
+endrule;
 
 -- ============================================================================
 -- Home rules
@@ -870,7 +1106,7 @@ endruleset;
 ruleset a : Agent; l : Line do
 
   rule "home accepts request"
-    req[a][l].valid & !Busy(l)
+    req[a][l].valid & !Busy(l) & !recall_on
   ==>
   var op : ReqOp;
   var d  : Data;
@@ -878,6 +1114,13 @@ ruleset a : Agent; l : Line do
     op := req[a][l].op;
     d  := req[a][l].data;
     ClearReq(a, l);
+
+    -- error response with ERR_FENCED, the line is untouched
+    if fenced[a] then
+      return;
+    endif;
+
+    UseLine(l);
     switch op
     case R_GETS:
       ServeGetS(a, l);
@@ -893,7 +1136,7 @@ endruleset;
 ruleset a : Agent; l : Line do
 
   rule "home takes response"
-    rspin[a][l].valid
+    rspin[a][l].valid & rspin[a][l].op != I_SET_DATA
   ==>
   var m : InSlot;
   begin
@@ -928,9 +1171,10 @@ ruleset l : Line do
   endrule;
 
   rule "home evicts line"
-    EvictOn & !Busy(l) & dir[l].state != D_I
+    EvictOn & !Busy(l) & !recall_on & dir[l].state != D_I
   ==>
   begin
+    UseLine(l);
     if dir[l].state = D_V then
       DropLine(l);
     else
@@ -955,7 +1199,7 @@ ruleset l : Line do
   endruleset;
 
   rule "home accepts DMA request"
-    dma.state = DMA_REQ & dma.line = l & !Busy(l)
+    dma.state = DMA_REQ & dma.line = l & !Busy(l) & !recall_on
   ==>
   begin
     dma.state := DMA_WAIT;
@@ -963,6 +1207,7 @@ ruleset l : Line do
       Fill(l);
       dir[l].state := D_V;
     endif;
+    UseLine(l);
     if dma.coh & dir[l].state != D_V then
       StartRecall(l, K_DMA);
     else
@@ -974,12 +1219,88 @@ ruleset l : Line do
 endruleset;
 
 -- ============================================================================
+-- Set recall
+-- ============================================================================
+
+-- Every way of the set is unreadable, so no line is evicted first and the
+-- whole directory of the set is lost.
+rule "home starts set recall"
+  SetRecallOn & !recall_done & forall l : Line do !Busy(l) endforall
+==>
+begin
+  recall_on   := true;
+  recall_done := true;
+  for a : Agent do
+    if !fenced[a] then
+      recall_wait[a] := true;
+      inv_set[a]     := true;
+    endif;
+  endfor;
+endrule;
+
+ruleset a : Agent; l : Line do
+  rule "home takes Inv-Set data"
+    rspin[a][l].valid & rspin[a][l].op = I_SET_DATA
+  ==>
+  begin
+    assert recall_on & recall_wait[a] "Inv-Set data outside a set recall";
+    dir[l].mem := rspin[a][l].data;
+    ClearIn(a, l);
+  endrule;
+endruleset;
+
+ruleset a : Agent do
+  rule "home takes Inv-Set ack"
+    set_ack[a] &
+    forall l : Line do
+      !(rspin[a][l].valid & rspin[a][l].op = I_SET_DATA)
+    endforall
+  ==>
+  begin
+    assert recall_on & recall_wait[a] "Inv-Set ack outside a set recall";
+    recall_wait[a] := false;
+    set_ack[a]     := false;
+  endrule;
+endruleset;
+
+rule "home completes set recall"
+  recall_on & forall a : Agent do !recall_wait[a] endforall
+==>
+begin
+  for a : Agent do
+    for l : Line do
+      if !fenced[a] then
+        assert !IsReader(cache[a][l].state) & cache[a][l].state != A_SI_A
+          "agent keeps a copy after the set recall";
+      endif;
+    endfor;
+  endfor;
+  for l : Line do
+    dir[l].state := D_I;
+    dir[l].dirty := false;
+    undefine dir[l].llc;
+    undefine dir[l].owner;
+    ClearSharers(l);
+  endfor;
+  set_loss  := true;
+  recall_on := false;
+endrule;
+
+rule "software clears the set loss flag"
+  LossClearOn & set_loss & !recall_on
+==>
+begin
+  set_loss := false;
+endrule;
+
+-- ============================================================================
 -- Quiescence
 -- ============================================================================
 
 function Quiet() : boolean;
 begin
-  return dma.state = DMA_IDLE &
+  return dma.state = DMA_IDLE & !sweep_on & !recall_on &
+    (forall a : Agent do !release_req[a] endforall) &
     forall l : Line do
       !Busy(l) &
       forall a : Agent do
@@ -1020,28 +1341,36 @@ invariant "readers hold the last ordered write"
     endforall
   endforall;
 
+-- during a set recall the directory of the set is unreadable
 invariant "idle LLC copy without owner is current"
   forall l : Line do
-    (dir[l].state = D_V | dir[l].state = D_S) -> Good(dir[l].llc)
+    (!recall_on & (dir[l].state = D_V | dir[l].state = D_S)) -> Good(dir[l].llc)
   endforall;
 
+-- the set loss flag poisons every later fill
 invariant "memory is current when the line is absent"
   forall l : Line do
-    dir[l].state = D_I -> Good(dir[l].mem)
+    dir[l].state = D_I -> (Good(dir[l].mem) | set_loss)
   endforall;
 
-invariant "idle directory names no fenced agent"
+-- an unfenced owner holds the line, has it on the way or is giving it up
+invariant "recorded owner holds the line"
+  !recall_on ->
   forall l : Line do
-    !Busy(l) ->
     forall a : Agent do
-      fenced[a] -> (!dir[l].sharers[a] &
-                    !((dir[l].state = D_E | dir[l].state = D_M) & dir[l].owner = a))
+      (OwnerIs(l, a) & !fenced[a]) ->
+      (cache[a][l].state = A_E | cache[a][l].state = A_M |
+       cache[a][l].state = A_EI_A | cache[a][l].state = A_MI_A |
+       ((cache[a][l].state = A_IS_D | cache[a][l].state = A_IS_D_I |
+         cache[a][l].state = A_IM_D | cache[a][l].state = A_IM_D_I |
+         cache[a][l].state = A_SM_D) &
+        rsp[a][l].valid))
     endforall
   endforall;
 
-invariant "S has a sharer"
+invariant "S has a recorded sharer"
   forall l : Line do
-    dir[l].state = D_S -> AnySharer(l)
+    dir[l].state = D_S -> AnyRecorded(l)
   endforall;
 
 -- ============================================================================
@@ -1050,3 +1379,38 @@ invariant "S has a sharer"
 
 liveness "a quiet state is always reachable"
   !LiveOn | Quiet();
+
+-- ============================================================================
+-- Release cover points
+-- ============================================================================
+
+-- a point that the configuration cannot reach counts as hit
+cover "a sweep has a lost copy to handle"
+  !ReleaseOn |
+  (sweep_on &
+   exists l : Line do exists a : Agent do
+     !swept[l] & in_sweep[a] & OwnerIs(l, a)
+   endexists endexists);
+
+cover "a sweep runs while another agent stays fenced"
+  !ReleaseOn | MaxSilent < 2 |
+  (sweep_on & exists a : Agent do fenced[a] & !in_sweep[a] endexists);
+
+cover "two agents released in one sweep"
+  !ReleaseOn | MaxSilent < 2 |
+  (sweep_on &
+   exists a : Agent do exists b : Agent do
+     a != b & in_sweep[a] & in_sweep[b]
+   endexists endexists);
+
+cover "a GetM granted before a set recall ends in IM_D_I"
+  !SetRecallOn |
+  exists a : Agent do exists l : Line do
+    !fenced[a] & cache[a][l].state = A_IM_D_I & rsp[a][l].valid
+  endexists endexists;
+
+cover "Inv-Set data returns an M copy"
+  !SetRecallOn |
+  exists a : Agent do exists l : Line do
+    rspin[a][l].valid & rspin[a][l].op = I_SET_DATA
+  endexists endexists;

@@ -32,6 +32,9 @@ rc=$?
 secs=$(( $(date +%s) - start ))
 states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, .*/\1/p' "$dir/$name.out" | tail -1)
 first=$(sed -n '/error trace for the error/{n;n;p;q}' "$dir/$name.out" | sed 's/^[[:space:]]*//')
+if [ -z "$first" ]; then
+  first=$(sed -n 's/^[[:space:]]*\(cover ".*" not hit\)/\1/p' "$dir/$name.out" | head -1)
+fi
 
 if [ "$rc" -eq 124 ]; then
   echo "MODEL FAILED $name: no result within $limit s"; exit 1
