@@ -17,7 +17,7 @@ home. Owner data and Inv-Acks return to the home, which sends the data on to
 the requester.
 
 Each agent runs the L2 side of the protocol with the states I, S, E, M, IS_D,
-IS_D_I, IM_D, SM_D, MI_A, EI_A, SI_A and II_A. An agent may drop S silently,
+IS_D_I, IM_D, IM_D_I, SM_D, MI_A, EI_A, SI_A and II_A. An agent may drop S silently,
 moves from E to M on a store without telling the home, and defers a forward
 that arrives before the data of its own request. An E owner (also in EI_A)
 answers Fwd-GetM with clean Data or with Inv-Ack, both of which the model
@@ -95,15 +95,20 @@ Channels
 The message planes of the model are listed in the following table. The model
 keeps one queue per agent and line. Messages of different lines may therefore
 overtake each other, which covers every interleaving that a FIFO per agent
-allows.
+allows. Inv-Set and its ack cover a whole set and keep the order of their
+plane: an agent takes Inv-Set only when its forward queues are empty, and the
+home takes an ack only after the Inv-Set data of the same agent.
 
 =========================== ============= ===================================
 Plane                       Depth         Messages
 =========================== ============= ===================================
 Request, agent to home      1 per line    GetS, GetM, PutS, PutM with data
 Forward, home to agent      2 per line    Fwd-GetS, Fwd-GetM, Inv, Put-Ack
+Forward, home to agent      1 per agent   Inv-Set
 Response, home to agent     1 per line    Data with grant S, E or M
-Response, agent to home     1 per line    Inv-Ack, Data with dirty flag
+Response, agent to home     1 per line    Inv-Ack, Data with dirty flag,
+                                          Inv-Set data
+Response, agent to home     1 per agent   Inv-Set ack
 =========================== ============= ===================================
 
 An overflow of any queue fails an assertion, so the depths above are shown to
@@ -412,8 +417,9 @@ minutes on the build machine, so each run is cut down as listed below.
   after 308 seconds on one thread, 342,000 still queued. A release sweep
   therefore never meets a DMA operation in the model.
 * ``protocol_setrecall`` has no release, and no run has a set recall together
-  with DMA. A run with the recall added to ``protocol_2line`` is not part of
-  ``make model``.
+  with DMA. The recall added to ``protocol_2line`` passed in a run by hand
+  (1,695,827 states in 174 seconds on one thread), which is too close to the
+  limit on the loaded machine to be part of ``make model``.
 * A run with two lines, three requests, one DMA operation and liveness did
   not finish in five minutes on two threads (4.07 million states explored by
   then).
