@@ -51,8 +51,8 @@ export GDS_ALLOW_EMPTY    = fake.*
 # step at 40 % (DPL-0036). The data array is packed tighter to shorten the
 # clock tree to its macros.
 UTILIZATION_tag_pipe      = 30
-UTILIZATION_pipe_p        = 16
-UTILIZATION_pipe_wd       = 18
+UTILIZATION_pipe_p        = 14
+UTILIZATION_pipe_wd       = 14
 UTILIZATION_out_err       = 15
 UTILIZATION_data_array    = 50
 
