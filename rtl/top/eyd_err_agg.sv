@@ -98,9 +98,9 @@ module eyd_err_agg
   localparam int unsigned SumW = $clog2(NumPulse + NumInc * ((1 << ErrIncW) - 1) + 1);
   localparam int unsigned CountW = 32;
 
-  logic       [NumPulse-1:0]                fire_q;
-  err_class_e                               fire_cls_q[NumPulse];
-  err_inc_t                                 inc_q     [  NumInc];
+  logic       [     NumPulse-1:0]           fire_q;
+  err_class_e [     NumPulse-1:0]           fire_cls_q;
+  err_inc_t                                 inc_q      [NumInc];
   logic       [NumErrClasses-1:0][SumW-1:0] sum_q;
 
   always_ff @(posedge clk) begin
