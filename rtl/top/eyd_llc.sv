@@ -570,187 +570,65 @@ module eyd_llc
   end
 
   // ==========================================================================
-  // Forward multicast
+  // Outbound
   // ==========================================================================
 
-  logic [NumSlices-1:0][NumAgents-1:0] fan_valid;
-  logic [NumSlices-1:0][NumAgents-1:0] fan_ready;
+  logic       [2*NumAgents-1:0] out_err_valid;
+  logic       [2*NumAgents-1:0] out_err_ready;
+  err_event_t                   out_err_ev    [2*NumAgents];
+  logic       [2*NumAgents-1:0] out_err_fire;
+  logic       [2*NumAgents-1:0] out_err_lost;
 
-  for (genvar s = 0; s < NumSlices; s++) begin : g_fanout
-    eyd_fwd_fanout u_fanout (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .fwd_valid(slice_fwd_valid[s]),
-        .fwd_ready(slice_fwd_ready[s]),
-        .fwd_msg  (slice_fwd_msg[s]),
-        .out_valid(fan_valid[s]),
-        .out_ready(fan_ready[s])
-    );
-  end
+  eyd_outbound u_outbound (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .slice_fwd_valid(slice_fwd_valid),
+      .slice_fwd_ready(slice_fwd_ready),
+      .slice_fwd_msg  (slice_fwd_msg),
+      .slice_rsp_valid(slice_rsp_valid),
+      .slice_rsp_ready(slice_rsp_ready),
+      .slice_rsp_msg  (slice_rsp_msg),
+      .ersp_valid     (ersp_valid),
+      .ersp_ready     (ersp_ready),
+      .ersp           (ersp),
+      .dma_out_valid  (dma_out_valid),
+      .dma_out_ready  (dma_out_ready),
+      .dma_out_msg    (dma_out_msg),
+      .fwd_valid      (fwd_valid),
+      .fwd_ready      (fwd_ready),
+      .fwd_data       (fwd_data),
+      .fwd_parity     (fwd_parity),
+      .fwd_last       (fwd_last),
+      .rsp_out_valid  (rsp_out_valid),
+      .rsp_out_ready  (rsp_out_ready),
+      .rsp_out_data   (rsp_out_data),
+      .rsp_out_parity (rsp_out_parity),
+      .rsp_out_last   (rsp_out_last),
+      .dma_rsp_valid  (dma_rsp_valid),
+      .dma_rsp_ready  (dma_rsp_ready),
+      .dma_rsp_data   (dma_rsp_data),
+      .dma_rsp_parity (dma_rsp_parity),
+      .dma_rsp_last   (dma_rsp_last),
+      .held_close     (held_close),
+      .taken_close    (taken_close),
+      .slice_close    (slice_close),
+      .drain_fence    (drain_fence),
+      .err_valid      (out_err_valid),
+      .err_ready      (out_err_ready),
+      .err_ev         (out_err_ev),
+      .err_fire       (out_err_fire),
+      .err_lost       (out_err_lost)
+  );
 
-  // ==========================================================================
-  // Closing messages leaving the slices
-  // ==========================================================================
-
-  // These are the same handshakes that the egress reports as taken, seen
-  // from the slice side for the crossbar. A Put-Ack has one destination.
-  for (genvar s = 0; s < NumSlices; s++) begin : g_close
-    logic [NumAgents-1:0] ack_taken;
-
-    assign ack_taken = fan_valid[s] & fan_ready[s];
-
-    always_comb begin
-      slice_close[s][0].valid = slice_rsp_valid[s] && slice_rsp_ready[s] &&
-          ((slice_rsp_msg[s].opcode == OP_DATA_RSP) ||
-           ((slice_rsp_msg[s].opcode == OP_ERR_RSP) && !slice_rsp_msg[s].dup_err));
-      slice_close[s][0].agent = slice_rsp_msg[s].dest;
-      slice_close[s][0].line  = slice_rsp_msg[s].addr[AddrW-1:LineOffW];
-      slice_close[s][1].valid = (ack_taken != '0) && (slice_fwd_msg[s].opcode == OP_PUT_ACK);
-      slice_close[s][1].agent = agent_of_mask(ack_taken);
-      slice_close[s][1].line  = slice_fwd_msg[s].addr[AddrW-1:LineOffW];
-    end
-  end
-
-  // ==========================================================================
-  // Egress
-  // ==========================================================================
-
-  localparam int unsigned RspIn = NumSlices + 1;
-
-  logic [NumAgents-1:0][NumSlices-1:0] rsp_out_ready_of;
-
-  for (genvar a = 0; a < NumAgents; a++) begin : g_agent_out
-    logic     [NumSlices-1:0] fwd_in_valid;
-    logic     [NumSlices-1:0] fwd_in_ready;
-    out_msg_t                 fwd_in_msg      [NumSlices];
-    logic     [    RspIn-1:0] rsp_in_valid_of;
-    logic     [    RspIn-1:0] rsp_in_ready_of;
-    out_msg_t                 rsp_in_msg      [    RspIn];
-    logic                     fwd_drain;
-    logic                     rsp_drain;
-
-    always_comb begin
-      for (int unsigned s = 0; s < NumSlices; s++) begin
-        fwd_in_valid[s]        = fan_valid[s][a];
-        fwd_in_msg[s]          = out_of_fwd(slice_fwd_msg[s]);
-        rsp_in_valid_of[s]     = slice_rsp_valid[s] && (slice_rsp_msg[s].dest == AgentW'(a));
-        rsp_in_msg[s]          = out_of_rsp(slice_rsp_msg[s]);
-        fan_ready[s][a]        = fwd_in_ready[s];
-        rsp_out_ready_of[a][s] = rsp_in_ready_of[s];
-      end
-      rsp_in_valid_of[NumSlices] = ersp_valid[a];
-      rsp_in_msg[NumSlices]      = ersp[a];
-      ersp_ready[a]              = rsp_in_ready_of[NumSlices];
-    end
-
-    eyd_egress #(
-        .NumIn(NumSlices),
-        .Drain(1'b1),
-        .Port (a),
-        .Plane(1'b0)
-    ) u_fwd_out (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid   (fwd_in_valid),
-        .in_ready   (fwd_in_ready),
-        .in_msg     (fwd_in_msg),
-        .out_valid  (fwd_valid[a]),
-        .out_ready  (fwd_ready[a]),
-        .out_data   (fwd_data[a]),
-        .out_parity (fwd_parity[a]),
-        .out_last   (fwd_last[a]),
-        .held_close (held_close[a][2*EgressDepth-1:EgressDepth]),
-        .taken_close(taken_close[a][1]),
-        .timeout    (cfg.egress_timeout),
-        .fenced     (cfg.fence[a]),
-        .drain_fence(fwd_drain),
-        .err_valid  (ev_valid[EvFwdOut+a]),
-        .err_ready  (ev_ready[EvFwdOut+a]),
-        .err_ev     (ev[EvFwdOut+a]),
-        .err_fire   (ev_fire[EvFwdOut+a]),
-        .err_lost   (ev_lost[EvFwdOut+a])
-    );
-
-    assign ev_fire_cls[EvFwdOut+a] = ERR_EGRESS_TIMEOUT;
-
-    eyd_egress #(
-        .NumIn(RspIn),
-        .Drain(1'b1),
-        .Port (a),
-        .Plane(1'b1)
-    ) u_rsp_out (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid   (rsp_in_valid_of),
-        .in_ready   (rsp_in_ready_of),
-        .in_msg     (rsp_in_msg),
-        .out_valid  (rsp_out_valid[a]),
-        .out_ready  (rsp_out_ready[a]),
-        .out_data   (rsp_out_data[a]),
-        .out_parity (rsp_out_parity[a]),
-        .out_last   (rsp_out_last[a]),
-        .held_close (held_close[a][EgressDepth-1:0]),
-        .taken_close(taken_close[a][0]),
-        .timeout    (cfg.egress_timeout),
-        .fenced     (cfg.fence[a]),
-        .drain_fence(rsp_drain),
-        .err_valid  (ev_valid[EvRspOut+a]),
-        .err_ready  (ev_ready[EvRspOut+a]),
-        .err_ev     (ev[EvRspOut+a]),
-        .err_fire   (ev_fire[EvRspOut+a]),
-        .err_lost   (ev_lost[EvRspOut+a])
-    );
-
-    assign ev_fire_cls[EvRspOut+a] = ERR_EGRESS_TIMEOUT;
-
-    assign drain_fence[a] = fwd_drain || rsp_drain;
-  end
-
-  always_comb begin
-    for (int unsigned s = 0; s < NumSlices; s++) begin
-      slice_rsp_ready[s] = rsp_out_ready_of[slice_rsp_msg[s].dest][s];
-    end
-  end
-
-  for (genvar p = 0; p < NumDmaPorts; p++) begin : g_dma_out
-    out_msg_t   in_msg           [1];
-    logic       unused_drain;
-    logic       unused_err_valid;
-    err_event_t unused_err_ev;
-    logic       unused_err_fire;
-    logic       unused_err_lost;
-    close_t     [EgressDepth-1:0] unused_held_close;
-    close_t     unused_taken_close;
-
-    assign in_msg[0] = dma_out_msg[p];
-
-    eyd_egress #(
-        .NumIn(1),
-        .Drain(1'b0),
-        .Port (NumAgents + p),
-        .Plane(1'b1)
-    ) u_dma_out (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid   (dma_out_valid[p]),
-        .in_ready   (dma_out_ready[p]),
-        .in_msg     (in_msg),
-        .out_valid  (dma_rsp_valid[p]),
-        .out_ready  (dma_rsp_ready[p]),
-        .out_data   (dma_rsp_data[p]),
-        .out_parity (dma_rsp_parity[p]),
-        .out_last   (dma_rsp_last[p]),
-        .held_close (unused_held_close),
-        .taken_close(unused_taken_close),
-        .timeout    (cfg.egress_timeout),
-        .fenced     (1'b0),
-        .drain_fence(unused_drain),
-        .err_valid  (unused_err_valid),
-        .err_ready  (1'b1),
-        .err_ev     (unused_err_ev),
-        .err_fire   (unused_err_fire),
-        .err_lost   (unused_err_lost)
-    );
+  // egress timeouts, forward plane then response plane per agent
+  for (genvar i = 0; i < 2 * NumAgents; i++) begin : g_out_err
+    assign ev_valid[EvFwdOut+i]    = out_err_valid[i];
+    assign out_err_ready[i]        = ev_ready[EvFwdOut+i];
+    assign ev[EvFwdOut+i]          = out_err_ev[i];
+    assign ev_fire[EvFwdOut+i]     = out_err_fire[i];
+    assign ev_fire_cls[EvFwdOut+i] = ERR_EGRESS_TIMEOUT;
+    assign ev_lost[EvFwdOut+i]     = out_err_lost[i];
   end
 
 endmodule
