@@ -13,6 +13,7 @@ module eyd_ram_1r1w_mask #(
     parameter  int unsigned Depth        = 64,
     parameter  int unsigned MaskW        = 64,
     parameter  int unsigned MacroMinBits = 4097,
+    parameter  bit          AddrEarly    = 1'b0,
     localparam int unsigned AddrW        = $clog2(Depth)
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
