@@ -22,6 +22,7 @@ rtl/common/eyd_secded_enc.sv
 rtl/slice/eyd_arb.sv
 rtl/slice/eyd_axi_master.sv
 rtl/slice/eyd_data_array.sv
+rtl/slice/eyd_data_dec.sv
 rtl/slice/eyd_fill_out.sv
 rtl/slice/eyd_line_buf.sv
 rtl/slice/eyd_lost_lines.sv
@@ -40,8 +41,10 @@ rtl/slice/eyd_tag_pipe.sv
 rtl/slice/eyd_trk_alloc.sv
 rtl/slice/eyd_trk_err.sv
 rtl/slice/eyd_trk_file.sv
+rtl/slice/eyd_trk_issue.sv
 rtl/slice/eyd_trk_pick.sv
 rtl/slice/eyd_trk_rsp.sv
+rtl/slice/eyd_trk_state.sv
 rtl/slice/eyd_trk_wake.sv
 rtl/slice/eyd_victim_sel.sv
 rtl/slice/eyd_wb_buf.sv
