@@ -95,3 +95,68 @@ area:
 	      tee -q -o $(SYN_BUILD)/area/stat.json stat -json" \
 	  || { echo "area: elaboration failed at Sets=$(AREA_SETS)"; exit 1; }
 	@python3 syn/area_table.py $(SYN_BUILD)/area/stat.json eyd_slice | tee $(SYN_BUILD)/area/area.rpt
+
+# ============================================================================
+# Top-level logic, slices as black boxes
+# ============================================================================
+
+# The slices are read as black boxes, and their pins are then cut out into
+# ports of eyd_llc (expose -evert), so that the SDC can give each pin the
+# slice's own budget. The top is carved per unit as the slice is.
+SYN_TOP       := $(SYN_BUILD)/top
+SYN_TOP_RTL   := $(SYN_RTL) $(shell sed -e '/^-f /d' -e '/^\/\//d' rtl/eyd_llc.f)
+SYN_TOP_SPLIT ?= u_outbound
+SYN_TOP_YOSYS  = cd $(SYN_TOP) && TMPDIR=/tmp $(YOSYS) -q
+SYN_TOP_READ   = $(foreach lib,$(SYN_LIBS),read_liberty -lib $(lib);) \
+                 read_slang -D SYNTHESIS -D EYD_ASAP7_MACROS --ignore-assertions \
+                   --unroll-limit=1000000 --top eyd_llc --blackboxed-module eyd_slice \
+                   $(abspath $(SYN_TOP_RTL))
+SYN_TOP_FLOW   = TIMING_UNITS=$(CURDIR)/syn/top_units.tcl \
+                 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(CURDIR)/syn/config_top.mk \
+                 WORK_HOME=$(CURDIR)/$(SYN_TOP) NUM_CORES=$(SYN_CORES)
+
+.PHONY: synth-top
+synth: synth-top
+
+.PRECIOUS: $(SYN_TOP)/eyd_llc_carved.v
+
+$(SYN_TOP)/eyd_llc_carved.v: $(SYN_TOP_RTL) syn/carve.py syn/carve_check.py
+	@test -n "$(FLOW_HOME)" || { echo "synth-top: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_TOP)
+	@rm -f $@
+	@$(SYN_TOP_YOSYS) -l elab.log \
+	  -p "$(SYN_TOP_READ); \
+	      proc; memory_collect; memory_map; bwmuxmap; bmuxmap; demuxmap; opt_clean; \
+	      expose -evert -sep __ eyd_llc/t:eyd_slice; hierarchy -top eyd_llc; \
+	      tee -q -o flat_stat.txt stat; tee -q -o flat_check.txt check; \
+	      write_json eyd_llc_flat.json" \
+	  || { echo "synth-top: elaboration failed"; exit 1; }
+	@$(SYN_TOP_YOSYS) -l hier.log \
+	  -p "$(SYN_TOP_READ) --keep-hierarchy; hierarchy -top eyd_llc; tee -q -o hier.txt ls" \
+	  || { echo "synth-top: hierarchy read failed"; exit 1; }
+	@python3 syn/carve.py $(SYN_TOP)/eyd_llc_flat.json $(SYN_TOP)/hier.txt \
+	  $(SYN_TOP)/eyd_llc_units.json --top eyd_llc --split "$(SYN_TOP_SPLIT)" --cut \
+	  --report $(SYN_TOP)/units.rpt --script $(SYN_TOP)/rename.ys \
+	  || { echo "synth-top: unit carving failed"; exit 1; }
+	@$(SYN_TOP_YOSYS) -l carve.log \
+	  -p "read_json eyd_llc_units.json; opt_clean -purge; splitnets -driver; submod; \
+	      script rename.ys; tee -q -o carved_check.txt check; \
+	      write_verilog -noattr eyd_llc_carved.v; \
+	      flatten; opt_clean; tee -q -o reflat_stat.txt stat; tee -q -o reflat_check.txt check" \
+	  || { echo "synth-top: submod failed"; exit 1; }
+	@cd $(SYN_TOP) && python3 $(CURDIR)/syn/carve_check.py flat_stat.txt flat_check.txt \
+	  carved_check.txt reflat_stat.txt reflat_check.txt eyd_llc_carved.v \
+	  || { rm -f $@; echo "synth-top: carved design differs from the flat one"; exit 1; }
+	@sed -n 's/^module eyd_llc_\([A-Za-z0-9_]*\)(.*/eyd_llc_\1$$eyd_llc.\1/p' \
+	  $(SYN_TOP)/eyd_llc_carved.v > $(SYN_TOP)/keep_modules.txt
+
+synth-top: $(SYN_TOP)/eyd_llc_carved.v
+	@cd $(SYN_TOP) && TMPDIR=/tmp $(SYN_TOP_FLOW) synth > flow.log 2>&1 \
+	  || { tail -n 30 flow.log; echo "synth-top: flow failed"; exit 1; }
+	@rm -f $(SYN_TOP)/timing.rpt
+	@cd $(SYN_TOP) && $(SYN_TOP_FLOW) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing > timing.log 2>&1; \
+	  grep -q '^SUMMARY' timing.rpt 2>/dev/null \
+	  || { tail -n 30 timing.log; echo "synth-top: timing failed"; exit 1; }
+	@cat $(SYN_TOP)/timing.rpt

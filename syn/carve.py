@@ -21,6 +21,8 @@ parser.add_argument("--split", default="",
                     help="units carved one level deeper, comma separated")
 parser.add_argument("--report", help="cells and weight per group")
 parser.add_argument("--script", help="yosys renames of the unit instances")
+parser.add_argument("--cut", action="store_true",
+                    help="black boxes were cut into ports (expose -evert)")
 args = parser.parse_args()
 
 split_units = {unit for unit in args.split.split(",") if unit}
@@ -153,7 +155,14 @@ def group_of(inst):
                 rest = rest[1:]
             child = rest[0]
             return (prefix + "." + child).replace(".", "_").replace("[", "_").replace("]", "")
-    return components[0]
+    # The copies of a unit under a generate loop (g_agent_in[0].u_req_in)
+    # form one group, because ABC takes as long for a small module as for
+    # a few of them together.
+    depth = 1
+    while depth < len(components) and components[depth - 1].startswith("g_"):
+        depth += 1
+    path = re.sub(r"\[\d+\]", "", ".".join(components[:depth]))
+    return re.sub(r"\W+", "_", path).strip("_")
 
 
 def weight(cell):
@@ -189,6 +198,32 @@ if args.script:
             if label != "(top)":
                 handle.write(f"rename {args.top}_{label} {label}\n")
         handle.write("cd ..\n")
+
+# Ports cut from a black box (g_slice[0].u_slice__req_valid) get plain
+# names, so that the SDC can select them. A net that fed the same pin of
+# every slice (cfg) or came straight from an input keeps only its first
+# port, and a name for part of a cut port's net (egress timeout in cfg)
+# is dropped, because submod leaves such copies undriven inside the unit
+# that drives them.
+if args.cut:
+    seen_bits = set()
+    for name in list(top["ports"]):
+        bits = tuple(top["ports"][name]["bits"])
+        if top["ports"][name]["direction"] == "output" and bits in seen_bits:
+            del top["ports"][name]
+            continue
+        seen_bits.add(bits)
+    port_bits = [set(bit for bit in port["bits"] if isinstance(bit, int))
+                 for name, port in top["ports"].items() if re.search(r"\W", name)]
+    for name in list(top["netnames"]):
+        bits = set(bit for bit in top["netnames"][name]["bits"] if isinstance(bit, int))
+        if name not in top["ports"] and any(bits < port for port in port_bits):
+            del top["netnames"][name]
+    for name in list(top["ports"]):
+        plain = re.sub(r"\W+", "_", name).strip("_")
+        if plain != name:
+            top["ports"][plain] = top["ports"].pop(name)
+            top["netnames"][plain] = top["netnames"].pop(name)
 
 with open(args.out_json, "w") as handle:
     json.dump(design, handle)

@@ -24,7 +24,7 @@ def cell_types(path):
         for line in handle:
             match = re.match(r"\s+(\d+)\s+(\S+)\s*$", line)
             if match and not match.group(2).endswith("wires") and match.group(2) not in (
-                    "wire", "public", "cells", "$scopeinfo"):
+                    "wire", "public", "cells", "ports", "$scopeinfo"):
                 counts[match.group(2)] += int(match.group(1))
                 seen = True
     if not seen:
@@ -42,7 +42,7 @@ def problems(path):
             if match:
                 found = int(match.group(1))
             elif line.startswith("Warning:"):
-                text = re.sub(r"\$flatten\\[^.]+\.|eyd_slice_[A-Za-z0-9_]+\.", "", line.strip())
+                text = re.sub(r"\$flatten\\[^.]+\.|eyd_(?:slice|llc)_[A-Za-z0-9_]+\.", "", line.strip())
                 warnings[text] += 1
     if found is None:
         sys.exit(f"carve_check.py: no problem count in {path}")

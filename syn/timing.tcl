@@ -13,6 +13,22 @@ proc emit {line} {
   puts $line
 }
 
+# Another design than the slice names the unit of a cell and of a path in
+# the procs of its own file (TIMING_UNITS), which replace these two.
+proc cell_unit {name} {
+  set unit "(no unit in name)"
+  regexp {^\\?([A-Za-z0-9_]+)[./]} $name -> unit
+  return $unit
+}
+
+proc path_stage {start end} {
+  return [stage_of $end]
+}
+
+if {[info exists ::env(TIMING_UNITS)]} {
+  source $::env(TIMING_UNITS)
+}
+
 # ----------------------------------------------------------------------------
 # Size
 # ----------------------------------------------------------------------------
@@ -64,9 +80,7 @@ foreach name [lsort [array names macro_count]] {
 array set unit_cells {}
 array set unit_macros {}
 foreach inst [$block getInsts] {
-  set name [$inst getName]
-  set unit "(no unit in name)"
-  regexp {^\\?([A-Za-z0-9_]+)[./]} $name -> unit
+  set unit [cell_unit [$inst getName]]
   if {![info exists unit_cells($unit)]} {
     set unit_cells($unit) 0
     set unit_macros($unit) 0
@@ -153,7 +167,7 @@ foreach path_end $path_ends {
   if {$slack < 0} {
     incr failing
   }
-  set stage [stage_of $end]
+  set stage [path_stage $start $end]
   if {![info exists worst($stage)]} {
     set worst($stage) [list $slack $start $end]
     lappend order $stage
