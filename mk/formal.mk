@@ -18,10 +18,13 @@ FORMAL_PROTO_RTL := rtl/slice/eyd_proto_pkg.sv rtl/slice/eyd_proto_req.sv \
                     rtl/slice/eyd_proto_cpl.sv rtl/slice/eyd_proto_mnt.sv \
                     rtl/slice/eyd_proto.sv
 
-# proof name, then its sby file and task
+# proof name, then its sby file and task, the longest first
 FORMAL_PROOFS := \
-  trk_bmc:eyd_trk_formal:bmc \
+  trk_life:eyd_trk_formal:life \
+  trk_deep:eyd_trk_formal:order_deep \
+  trk_deep_cover:eyd_trk_formal:order_cover \
   trk_cover:eyd_trk_formal:cover \
+  trk_bmc:eyd_trk_formal:bmc \
   fifo_d2:eyd_fifo_formal:d2 \
   fifo_d3:eyd_fifo_formal:d3 \
   fifo_d4:eyd_fifo_formal:d4 \
@@ -31,13 +34,17 @@ FORMAL_PROOFS := \
   proto_prove:eyd_proto_formal:prove \
   proto_cover:eyd_proto_formal:cover
 
-# The unbounded tracker order proof closes in 30 s to 200 s for most
-# netlists, but runs past 600 s for others that differ only in unused
-# logic, so it runs outside the test (make formal-unbounded).
+# The unbounded order proof took from 50 to more than 150 CPU-seconds on
+# netlists that differ only in unused logic, and past 600 s wall on a busy
+# machine, so it runs outside the test (make formal-unbounded).
 FORMAL_EXTRA := trk_order:eyd_trk_formal:order
 
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
 FORMAL_ALL   := $(FORMAL_PROOFS) $(FORMAL_EXTRA)
+
+# the 40-step life bound takes the longest, every other proof gets the default
+FORMAL_LIMIT_trk_life ?= 900
+formal_limit = $(or $(FORMAL_LIMIT_$(1)),$(FORMAL_LIMIT))
 formal_file   = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_ALL))))
 formal_task   = $(word 3,$(subst :, ,$(filter $(1):%,$(FORMAL_ALL))))
 
@@ -50,22 +57,31 @@ TESTS += formal formal_sva
 # Proofs
 # ============================================================================
 
-# The tracker count is a package constant, so the tracker proofs read a copy
-# of the package with 8 trackers (4 for requests, 4 reserved). The copy must
+# The tracker count is a package constant, so the tracker proofs read copies
+# of the package with 8 trackers (4 for requests) and with 6 (2 for
+# requests), both with the 4 reserved trackers of the package. Each copy must
 # differ from the package in exactly those two lines.
-FORMAL_PKG := $(FORMAL_BUILD)/pkg/eyd_pkg.sv
+FORMAL_PKG       := $(FORMAL_BUILD)/pkg/eyd_pkg.sv
+FORMAL_PKG_SMALL := $(FORMAL_BUILD)/pkg_small/eyd_pkg.sv
 
-$(FORMAL_PKG): rtl/pkg/eyd_pkg.sv mk/formal.mk
+formal_pkg_trk = $(if $(filter $(FORMAL_PKG_SMALL),$(1)),6,8)
+formal_pkg_req = $(if $(filter $(FORMAL_PKG_SMALL),$(1)),2,4)
+
+$(FORMAL_PKG) $(FORMAL_PKG_SMALL): rtl/pkg/eyd_pkg.sv mk/formal.mk
 	@mkdir -p $(dir $@)
-	@sed -E -e 's/^(  localparam int unsigned NumTrackers +=) 64;/\1 8;/' \
-	        -e 's/^(  localparam int unsigned NumReqTrk +=) 60;/\1 4;/' $< > $@.tmp
+	@sed -E -e 's/^(  localparam int unsigned NumTrackers +=) 64;/\1 $(call formal_pkg_trk,$@);/' \
+	        -e 's/^(  localparam int unsigned NumReqTrk +=) 60;/\1 $(call formal_pkg_req,$@);/' $< > $@.tmp
 	@test "$$(diff $< $@.tmp | grep -c '^>')" = 2 \
 	  || { echo "formal: the tracker counts of rtl/pkg/eyd_pkg.sv were not found"; rm -f $@.tmp; exit 1; }
+	@grep -q '^  localparam int unsigned NumRsvTrk *= 4;' $@.tmp \
+	  || { echo "formal: the package no longer reserves 4 trackers"; rm -f $@.tmp; exit 1; }
 	@mv $@.tmp $@
 
-formal-lists: $(FORMAL_PKG)
+formal-lists: $(FORMAL_PKG) $(FORMAL_PKG_SMALL)
 	@printf '%s\n' $(abspath $(FORMAL_PKG) $(FORMAL_TRK_RTL) dv/formal/eyd_trk_formal.sv) \
 	  > $(FORMAL_BUILD)/trk_files.f
+	@printf '%s\n' $(abspath $(FORMAL_PKG_SMALL) $(FORMAL_TRK_RTL) dv/formal/eyd_trk_formal.sv) \
+	  > $(FORMAL_BUILD)/trk_small_files.f
 	@printf '%s\n' $(abspath rtl/common/eyd_fifo.sv dv/formal/eyd_fifo_formal.sv) \
 	  > $(FORMAL_BUILD)/fifo_files.f
 	@printf '%s\n' $(abspath rtl/common/eyd_fifo_peek.sv dv/formal/eyd_fifo_peek_formal.sv) \
@@ -76,18 +92,18 @@ formal-lists: $(FORMAL_PKG)
 # An undecided or timed-out proof is a failure, never a pass. Each proof
 # leaves one line in its result file: PASS or FAIL, seconds, reason.
 $(addprefix formal-,$(FORMAL_NAMES) trk_order): formal-%: formal-lists
-	@for tool in $(SBY) yosys yosys-abc yices-smt2; do \
+	@for tool in $(SBY) yosys yosys-abc yices-smt2 bitwuzla; do \
 	  command -v $$tool > /dev/null \
 	    || { echo "FAIL 0 missing tool $$tool" > $(FORMAL_BUILD)/$*.result; exit 1; }; \
 	done
 	@start=$$(date +%s); \
-	  ( cd dv/formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(CURDIR)/$(FORMAL_BUILD)/$* \
+	  ( cd dv/formal && timeout $(call formal_limit,$*) $(SBY) -f -d $(CURDIR)/$(FORMAL_BUILD)/$* \
 	    $(call formal_file,$*).sby $(call formal_task,$*) ) > $(FORMAL_BUILD)/$*.txt 2>&1; \
 	  status=$$?; secs=$$(( $$(date +%s) - start )); \
 	  if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*.txt; then \
 	    echo "PASS $$secs" > $(FORMAL_BUILD)/$*.result; \
 	  elif [ $$status -eq 124 ]; then \
-	    echo "FAIL $$secs no result within $(FORMAL_LIMIT) s" > $(FORMAL_BUILD)/$*.result; exit 1; \
+	    echo "FAIL $$secs no result within $(call formal_limit,$*) s" > $(FORMAL_BUILD)/$*.result; exit 1; \
 	  else \
 	    echo "FAIL $$secs $$(grep -m 1 -oE 'DONE \([A-Z]+' $(FORMAL_BUILD)/$*.txt || echo 'sby exit') $$status" \
 	      > $(FORMAL_BUILD)/$*.result; exit 1; \
@@ -155,7 +171,7 @@ run-formal_sva: $(TEST_BUILD_formal_sva)
 	    status=0; \
 	    $(FORMAL_BUILD)/sva/V$$top +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
 	      > $(FORMAL_BUILD)/sva/$$top.log 2>&1 || status=$$?; \
-	    grep -E '^(chain|longest|fifo|peek|protocol)' $(FORMAL_BUILD)/sva/$$top.log; \
+	    grep -E '^(chain|longest|requests|fifo|peek|protocol)' $(FORMAL_BUILD)/sva/$$top.log; \
 	    if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(FORMAL_BUILD)/sva/$$top.log \
 	       || grep -q 'Assertion failed' $(FORMAL_BUILD)/sva/$$top.log; then \
 	      grep -m 5 -E '^TEST FAILED|%Error' $(FORMAL_BUILD)/sva/$$top.log; bad=1; \

@@ -24,6 +24,7 @@ module eyd_trk_formal
     parameter bit                       Victims   = 1'b1,
     parameter bit                       Fences    = 1'b1,
     parameter bit                       FenceHold = 1'b1,
+    parameter bit                       MetCover  = 1'b0,
     parameter logic        [       4:0] Check     = '1,
     parameter logic        [SliceW-1:0] SliceId   = 2'd1
 ) (
@@ -573,6 +574,10 @@ module eyd_trk_formal
   logic [Slots-1:0] chain_wake;
   logic [Slots-1:0] cmpl_wake;
   logic [Slots-1:0] tmo_wake;
+  logic [Slots-1:0] met_victim_q;
+  logic [Slots-1:0] met_timeout_q;
+  logic [Slots-1:0] met_replay_q;
+  logic [Slots-1:0] met_all;
   logic [Slots-1:0] older_live;
   logic [Slots-1:0] older_req_live;
   logic             same_line_live;
@@ -605,6 +610,31 @@ module eyd_trk_formal
         wake_known = 1'b1;
     end
   end
+
+  // A live request that has met a victim, a timeout and its own chain
+  // replay on its line shows that a run reaches the cases that matter.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      met_victim_q  <= '0;
+      met_timeout_q <= '0;
+      met_replay_q  <= '0;
+    end else begin
+      for (int s = 0; s < Slots; s++) begin
+        for (int t = 0; t < Slots; t++) begin
+          if (used_q[t] && victim_q[t] && (line_q[t] == line_q[s])) met_victim_q[s] <= 1'b1;
+          if (tmo_wake[t] && (line_q[t] == line_q[s])) met_timeout_q[s] <= 1'b1;
+        end
+        if (chain_wake[s]) met_replay_q[s] <= 1'b1;
+      end
+      if (alloc_take) begin
+        met_victim_q[free_slot]  <= 1'b0;
+        met_timeout_q[free_slot] <= 1'b0;
+        met_replay_q[free_slot]  <= 1'b0;
+      end
+    end
+  end
+
+  assign met_all = used_q & ~victim_q & met_victim_q & met_timeout_q & met_replay_q;
 
 `ifdef FORMAL
 
@@ -660,6 +690,7 @@ module eyd_trk_formal
       cover (|tmo_wake);
       cover (trk.upd_valid && (trk.upd_action == TRK_PARK_HEAD));
       cover (|(retiring & victim_q));
+      if (MetCover) cover (|met_all);
     end
   end
 

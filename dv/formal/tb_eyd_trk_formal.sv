@@ -66,6 +66,7 @@ module tb_eyd_trk_formal
   int unsigned victims;
   int unsigned longest_wait;
   int unsigned longest_life;
+  int unsigned met_all;
 
   always_ff @(negedge clk) begin
     new_valid        <= chance(30);
@@ -105,7 +106,9 @@ module tb_eyd_trk_formal
       victims      <= 0;
       longest_wait <= 0;
       longest_life <= 0;
+      met_all      <= 0;
     end else begin
+      if (harness.met_all != '0) met_all <= met_all + 1;
       if (harness.trk.upd_valid && (harness.trk.upd_action == TRK_PARK_HEAD))
         head_parks <= head_parks + 1;
       for (int s = 0; s < harness.Slots; s++) begin
@@ -141,7 +144,10 @@ module tb_eyd_trk_formal
              replays, completions, timeouts, head_parks, victims);
     $display("longest wake wait %0d cycles, longest tracker life %0d cycles", longest_wait,
              longest_life);
-    if (replays == 0 || completions == 0 || timeouts == 0 || head_parks == 0 || victims == 0) begin
+    $display("cycles with a request past a victim, a timeout and a replay on its line %0d",
+             met_all);
+    if (replays == 0 || completions == 0 || timeouts == 0 || head_parks == 0 || victims == 0
+        || met_all == 0) begin
       $display(
           "TEST FAILED trk_formal_sva: a chain replay, completion, timeout, head park or victim was never reached");
       $finish;
