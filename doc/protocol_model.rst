@@ -325,9 +325,10 @@ description in ``dv/tests/cases/``.
      - ``model_bypass_stall.txt``
    * - Agent 1 sends GetS and goes silent. It is fenced, reset and released.
        The sweep visits both lines while the GetS still waits in the home,
-       and the fence clears. The old GetS is then served as a new request,
-       and the reset agent's own next GetS meets it (run ``protocol_drain``,
-       "second request for one line").
+       and the fence clears. The reset agent sends GetS to the same line,
+       which meets the old one still queued (run ``protocol_drain``, "second
+       request for one line"). Served first, the old GetS would give the
+       agent a Data response that it does not expect.
      - The fence clears only when no request of the agent waits anywhere in
        the block. Added to the interface specification (Fences).
      - ``model_release_queued_request.txt``
@@ -445,8 +446,9 @@ minutes on the build machine, so each run is cut down as listed below.
   or parity, no flush or invalidate maintenance, no quotas, no duplicate
   requests and no malformed messages. Poison is never cleared by a full-line
   write. A flush of one line runs as an eviction does, so the eviction of the
-  model stands for it. Whole-cache commands, the invalidate command, the
-  lost-line table and LOSS_CLEAR are not modelled. The set recall has every
+  model stands for it. Whole-cache commands, the invalidate command and the
+  lost-line table are not modelled, and LOSS_CLEAR only through
+  ``LossClearOn``, which no run of ``make model`` sets. The set recall has every
   way unreadable, so a recall that first evicts readable ways is covered only
   by the eviction of the model.
 * The pipeline model has one set, two ways, no RRIP, no partition masks, no
