@@ -17,12 +17,12 @@ home. Owner data and Inv-Acks return to the home, which sends the data on to
 the requester.
 
 Each agent runs the L2 side of the protocol with the states I, S, E, M, IS_D,
-IS_D_I, IM_D, IM_D_I, SM_D, MI_A, EI_A, SI_A and II_A. An agent may drop S silently,
-moves from E to M on a store without telling the home, and defers a forward
-that arrives before the data of its own request. An E owner (also in EI_A)
-answers Fwd-GetM with clean Data or with Inv-Ack, both of which the model
-tries. Data granting E in IS_D_I serves one load, after which the agent sends a
-clean PutS as owner and answers forwards from EI_A until its Put-Ack.
+IS_D_I, IM_D, IM_D_I, SM_D, MI_A, EI_A, SI_A and II_A. An agent may drop S
+silently, moves from E to M on a store without telling the home, and defers a
+forward that arrives before the data of its own request. An E owner (also in
+EI_A) answers Fwd-GetM with clean Data or with Inv-Ack, both of which the
+model tries. Data granting E in IS_D_I serves one load, after which the agent
+sends a clean PutS as owner and answers forwards from EI_A until its Put-Ack.
 
 The directory side follows the tables of the interface specification for
 GetS, GetM, PutS, PutM, LLC eviction and DMA line operations, with the
@@ -448,9 +448,9 @@ minutes on the build machine, so each run is cut down as listed below.
   write. A flush of one line runs as an eviction does, so the eviction of the
   model stands for it. Whole-cache commands, the invalidate command and the
   lost-line table are not modelled, and LOSS_CLEAR only through
-  ``LossClearOn``, which no run of ``make model`` sets. The set recall has every
-  way unreadable, so a recall that first evicts readable ways is covered only
-  by the eviction of the model.
+  ``LossClearOn``, which no run of ``make model`` sets. The set recall has
+  every way unreadable, so a recall that first evicts readable ways is
+  covered only by the eviction of the model.
 * The pipeline model has one set, two ways, no RRIP, no partition masks, no
   SECDED, no data array banks, no memory timing, no writeback buffer and no
   fill path. A fill is taken to land at the tag write. DMA writes on a miss

@@ -200,7 +200,8 @@ function NamesAgent(l : Line; a : Agent) : boolean;
 begin
   return Busy(l) &
          (dir[l].trk.pending[a] |
-          ((dir[l].trk.kind = K_GETS | dir[l].trk.kind = K_GETM) & dir[l].trk.req = a));
+          ((dir[l].trk.kind = K_GETS | dir[l].trk.kind = K_GETM) &
+           dir[l].trk.req = a));
 end;
 
 -- ============================================================================
@@ -901,7 +902,8 @@ ruleset a : Agent; l : Line do
   endrule;
 
   rule "agent takes Fwd-GetM in E with clean Inv-Ack"
-    !silent[a] & !fenced[a] & fwd[a][l].count > 0 & fwd[a][l].op[0] = F_FWD_GETM &
+    !silent[a] & !fenced[a] & fwd[a][l].count > 0 &
+    fwd[a][l].op[0] = F_FWD_GETM &
     (cache[a][l].state = A_E | cache[a][l].state = A_EI_A)
   ==>
   begin
