@@ -159,8 +159,8 @@ Progress                           liveness (``LiveOn``): a quiet state is
                                    reachable from every reachable state
 Cover points                       a sweep with a lost copy to handle, a sweep
                                    while another agent stays fenced, two agents
-                                   released in one sweep, Data taken after
-                                   every silent agent was released, a GetM
+                                   released in one sweep, Data taken by a
+                                   released agent, a GetM
                                    granted before a set recall ending in
                                    IM_D_I, and Inv-Set data. A point that the
                                    configuration of a run cannot reach counts

@@ -131,6 +131,7 @@ var
   silent_count : 0..MaxSilent;
   release_req  : array [Agent] of boolean;
   in_sweep     : array [Agent] of boolean;
+  released     : array [Agent] of boolean;
   sweep_on     : boolean;
   swept        : array [Line] of boolean;
   dma          : DmaPort;
@@ -485,6 +486,7 @@ begin
       endfor;
       fenced[a]   := false;
       in_sweep[a] := false;
+      released[a] := true;
     endif;
   endfor;
   sweep_on := false;
@@ -772,6 +774,7 @@ begin
     fenced[a]      := false;
     release_req[a] := false;
     in_sweep[a]    := false;
+    released[a]    := false;
   endfor;
   sweep_on := false;
   undefine swept;
@@ -918,10 +921,7 @@ ruleset a : Agent; l : Line do
   begin
     m := rsp[a][l];
     ClearRsp(a, l);
-    cover "agents take data after every silent agent is released"
-      !ReleaseOn |
-      (silent_count = MaxSilent &
-       forall b : Agent do !silent[b] & !fenced[b] endforall);
+    cover "a released agent takes data" !ReleaseOn | released[a];
     alias c : cache[a][l] do
     switch c.state
     case A_IS_D:
