@@ -422,7 +422,7 @@ minutes on the build machine, so each run is cut down as listed below.
   therefore never meets a DMA operation in the model.
 * ``protocol_setrecall`` has no release, and no run has a set recall together
   with DMA. The recall added to ``protocol_2line`` passed in a run by hand
-  (1,695,827 states in 174 seconds on one thread), which is too close to the
+  (2,462,664 states in 258 seconds on one thread), which is too close to the
   limit on the loaded machine to be part of ``make model``.
 * A run with two lines, three requests, one DMA operation and liveness did
   not finish in five minutes on two threads (4.07 million states explored by
