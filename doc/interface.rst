@@ -1184,7 +1184,11 @@ The line of an unreadable way may have been dirty in the LLC, and its data is
 lost. Every set recall therefore sets the loss flag of its set and logs
 ERR_SET_LOSS with the unreadable ways. While the flag is set, every memory
 fill for a line of that set is poisoned (`Memory Data`_). Software clears the
-flag with the LOSS_CLEAR maintenance command.
+flag with the LOSS_CLEAR maintenance command. A LOSS_CLEAR tells the block
+that memory holds the data software wants for every line of the set, so fills
+after it are clean even where a store was lost in the recall (for example the
+store of an IM_D_I agent whose PutM was acknowledged as stale). Software must
+therefore rewrite or discard the lines of the set before it clears the flag.
 
 Lost-Line Table
 ---------------
