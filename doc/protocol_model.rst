@@ -243,25 +243,25 @@ kept it loaded, and they vary with that load.
 =================== ========================================== =========== ========== ========
 Run                 Configuration                              Expected    States     Time (s)
 =================== ========================================== =========== ========== ========
-protocol_2line      3 agents, 2 lines, 2 GetS or GetM in all,  pass        474,031    50
+protocol_2line      3 agents, 2 lines, 2 GetS or GetM in all,  pass        474,031    52
                     2 silent agents, fence release, eviction,
                     no DMA, one thread
-protocol_2line_3req 3 agents, 2 lines, 3 GetS or GetM in all,  pass        1,057,812  112
+protocol_2line_3req 3 agents, 2 lines, 3 GetS or GetM in all,  pass        1,057,812  131
                     1 silent agent, eviction, no release, no
                     DMA
 protocol_setrecall  3 agents, 2 lines in one set, 2 GetS or    pass        137,995    14
                     GetM in all, 1 silent agent, one set
                     recall, eviction, no release, no DMA, one
                     thread
-protocol_1line      3 agents, 1 line, no request limit, DMA in pass        1,887,062  202
+protocol_1line      3 agents, 1 line, no request limit, DMA in pass        1,887,062  208
                     both modes, eviction, 1 silent agent, no
                     release, liveness
 protocol_drain      as protocol_2line with ``WaitRequests``    fails       11,156     1
                     and ``WaitResponses`` false, one thread
-pipeline            2 ways, 3 lines, 2 agents, 4 requests      pass        1,874,623  180
+pipeline            2 ways, 3 lines, 2 agents, 4 requests      pass        1,874,623  187
 pipeline_dr06       ``BypassMode`` 1, ``CheckAtP`` off, one    fails       111,574    5
                     thread
-pipeline_head       ``HeadCheck`` 1, one thread                fails       424,977    28
+pipeline_head       ``HeadCheck`` 1, one thread                fails       424,977    29
 =================== ========================================== =========== ========== ========
 
 A demonstration runs on one thread, so that it reports the shortest
@@ -271,7 +271,7 @@ request for one line". With more threads the first
 failure found can differ, and the run also accepts the other failures listed
 in ``mk/murphi.mk``. Generating and compiling each verifier takes another one
 to five minutes on the loaded machine, which the limit does not cover. The
-whole of ``make model`` took 18 minutes 22 seconds there.
+whole of ``make model`` took 18 minutes 30 seconds there.
 ``protocol_2line_3req`` and ``protocol_1line`` keep four threads, because on
 one thread ``protocol_2line_3req`` took 382 seconds in a run by hand on the
 loaded machine.
