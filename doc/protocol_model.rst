@@ -17,12 +17,12 @@ home. Owner data and Inv-Acks return to the home, which sends the data on to
 the requester.
 
 Each agent runs the L2 side of the protocol with the states I, S, E, M, IS_D,
-IS_D_I, IM_D, IM_D_I, SM_D, MI_A, EI_A, SI_A and II_A. An agent may drop S silently,
-moves from E to M on a store without telling the home, and defers a forward
-that arrives before the data of its own request. An E owner (also in EI_A)
-answers Fwd-GetM with clean Data or with Inv-Ack, both of which the model
-tries. Data granting E in IS_D_I serves one load, after which the agent sends a
-clean PutS as owner and answers forwards from EI_A until its Put-Ack.
+IS_D_I, IM_D, IM_D_I, SM_D, MI_A, EI_A, SI_A and II_A. An agent may drop S
+silently, moves from E to M on a store without telling the home, and defers a
+forward that arrives before the data of its own request. An E owner (also in
+EI_A) answers Fwd-GetM with clean Data or with Inv-Ack, both of which the
+model tries. Data granting E in IS_D_I serves one load, after which the agent
+sends a clean PutS as owner and answers forwards from EI_A until its Put-Ack.
 
 The directory side follows the tables of the interface specification for
 GetS, GetM, PutS, PutM, LLC eviction and DMA line operations, with the
@@ -159,12 +159,11 @@ Progress                           liveness (``LiveOn``): a quiet state is
                                    reachable from every reachable state
 Cover points                       a sweep with a lost copy to handle, a sweep
                                    while another agent stays fenced, two agents
-                                   released in one sweep, Data taken after
-                                   every silent agent was released, a GetM
-                                   granted before a set recall ending in
-                                   IM_D_I, and Inv-Set data. A point that the
-                                   configuration of a run cannot reach counts
-                                   as hit
+                                   released in one sweep, Data taken by a
+                                   released agent, a GetM granted before a set
+                                   recall ending in IM_D_I, and Inv-Set data.
+                                   A point that the configuration of a run
+                                   cannot reach counts as hit
 ================================== =============================================
 
 With a request budget every run ends in a quiet state or in a deadlock, so
@@ -244,34 +243,38 @@ kept it loaded, and they vary with that load.
 =================== ========================================== =========== ========== ========
 Run                 Configuration                              Expected    States     Time (s)
 =================== ========================================== =========== ========== ========
-protocol_2line      3 agents, 2 lines, 2 GetS or GetM in all,  pass        348,331    71
+protocol_2line      3 agents, 2 lines, 2 GetS or GetM in all,  pass        474,031    52
                     2 silent agents, fence release, eviction,
                     no DMA, one thread
-protocol_2line_3req 3 agents, 2 lines, 3 GetS or GetM in all,  pass        1,057,812  130
+protocol_2line_3req 3 agents, 2 lines, 3 GetS or GetM in all,  pass        1,057,812  131
                     1 silent agent, eviction, no release, no
                     DMA
-protocol_setrecall  3 agents, 2 lines in one set, 2 GetS or    pass        137,995    46
+protocol_setrecall  3 agents, 2 lines in one set, 2 GetS or    pass        137,995    14
                     GetM in all, 1 silent agent, one set
                     recall, eviction, no release, no DMA, one
                     thread
-protocol_1line      3 agents, 1 line, no request limit, DMA in pass        1,887,062  241
+protocol_1line      3 agents, 1 line, no request limit, DMA in pass        1,887,062  208
                     both modes, eviction, 1 silent agent, no
                     release, liveness
-protocol_drain      as protocol_2line with ``WaitRequests``    fails       11,148     1
+protocol_drain      as protocol_2line with ``WaitRequests``    fails       11,156     1
                     and ``WaitResponses`` false, one thread
-pipeline            2 ways, 3 lines, 2 agents, 4 requests      pass        1,874,623  137
-pipeline_dr06       ``BypassMode`` 1, ``CheckAtP`` off, one    fails       111,574    4
+pipeline            2 ways, 3 lines, 2 agents, 4 requests      pass        1,874,623  187
+pipeline_dr06       ``BypassMode`` 1, ``CheckAtP`` off, one    fails       111,574    5
                     thread
-pipeline_head       ``HeadCheck`` 1, one thread                fails       424,977    25
+pipeline_head       ``HeadCheck`` 1, one thread                fails       424,977    29
 =================== ========================================== =========== ========== ========
 
 A demonstration runs on one thread, so that it reports the shortest
 counterexample. ``pipeline_dr06`` then fails on "an owned line is recorded
-once", and ``pipeline_head`` on a deadlock. With more threads the first
+once", ``pipeline_head`` on a deadlock and ``protocol_drain`` on "second
+request for one line". With more threads the first
 failure found can differ, and the run also accepts the other failures listed
 in ``mk/murphi.mk``. Generating and compiling each verifier takes another one
 to five minutes on the loaded machine, which the limit does not cover. The
-whole of ``make model`` took 12 minutes 50 seconds there.
+whole of ``make model`` took 18 minutes 30 seconds there.
+``protocol_2line_3req`` and ``protocol_1line`` keep four threads, because on
+one thread ``protocol_2line_3req`` took 382 seconds in a run by hand on the
+loaded machine.
 
 Findings
 ========
@@ -321,9 +324,10 @@ description in ``dv/tests/cases/``.
      - ``model_bypass_stall.txt``
    * - Agent 1 sends GetS and goes silent. It is fenced, reset and released.
        The sweep visits both lines while the GetS still waits in the home,
-       and the fence clears. The old GetS is then served as a new request,
-       and the reset agent's own next GetS meets it (run ``protocol_drain``,
-       "second request for one line").
+       and the fence clears. The reset agent sends GetS to the same line,
+       which meets the old one still queued (run ``protocol_drain``, "second
+       request for one line"). Served first, the old GetS would give the
+       agent a Data response that it does not expect.
      - The fence clears only when no request of the agent waits anywhere in
        the block. Added to the interface specification (Fences).
      - ``model_release_queued_request.txt``
@@ -418,7 +422,7 @@ minutes on the build machine, so each run is cut down as listed below.
   therefore never meets a DMA operation in the model.
 * ``protocol_setrecall`` has no release, and no run has a set recall together
   with DMA. The recall added to ``protocol_2line`` passed in a run by hand
-  (1,695,827 states in 174 seconds on one thread), which is too close to the
+  (2,462,664 states in 258 seconds on one thread), which is too close to the
   limit on the loaded machine to be part of ``make model``.
 * A run with two lines, three requests, one DMA operation and liveness did
   not finish in five minutes on two threads (4.07 million states explored by
@@ -441,10 +445,11 @@ minutes on the build machine, so each run is cut down as listed below.
   or parity, no flush or invalidate maintenance, no quotas, no duplicate
   requests and no malformed messages. Poison is never cleared by a full-line
   write. A flush of one line runs as an eviction does, so the eviction of the
-  model stands for it. Whole-cache commands, the invalidate command, the
-  lost-line table and LOSS_CLEAR are not modelled. The set recall has every
-  way unreadable, so a recall that first evicts readable ways is covered only
-  by the eviction of the model.
+  model stands for it. Whole-cache commands, the invalidate command and the
+  lost-line table are not modelled, and LOSS_CLEAR only through
+  ``LossClearOn``, which no run of ``make model`` sets. The set recall has
+  every way unreadable, so a recall that first evicts readable ways is
+  covered only by the eviction of the model.
 * The pipeline model has one set, two ways, no RRIP, no partition masks, no
   SECDED, no data array banks, no memory timing, no writeback buffer and no
   fill path. A fill is taken to land at the tag write. DMA writes on a miss

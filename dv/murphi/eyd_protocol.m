@@ -131,6 +131,7 @@ var
   silent_count : 0..MaxSilent;
   release_req  : array [Agent] of boolean;
   in_sweep     : array [Agent] of boolean;
+  released     : array [Agent] of boolean;
   sweep_on     : boolean;
   swept        : array [Line] of boolean;
   dma          : DmaPort;
@@ -200,7 +201,8 @@ function NamesAgent(l : Line; a : Agent) : boolean;
 begin
   return Busy(l) &
          (dir[l].trk.pending[a] |
-          ((dir[l].trk.kind = K_GETS | dir[l].trk.kind = K_GETM) & dir[l].trk.req = a));
+          ((dir[l].trk.kind = K_GETS | dir[l].trk.kind = K_GETM) &
+           dir[l].trk.req = a));
 end;
 
 -- ============================================================================
@@ -484,6 +486,7 @@ begin
       endfor;
       fenced[a]   := false;
       in_sweep[a] := false;
+      released[a] := true;
     endif;
   endfor;
   sweep_on := false;
@@ -771,6 +774,7 @@ begin
     fenced[a]      := false;
     release_req[a] := false;
     in_sweep[a]    := false;
+    released[a]    := false;
   endfor;
   sweep_on := false;
   undefine swept;
@@ -901,7 +905,8 @@ ruleset a : Agent; l : Line do
   endrule;
 
   rule "agent takes Fwd-GetM in E with clean Inv-Ack"
-    !silent[a] & !fenced[a] & fwd[a][l].count > 0 & fwd[a][l].op[0] = F_FWD_GETM &
+    !silent[a] & !fenced[a] & fwd[a][l].count > 0 &
+    fwd[a][l].op[0] = F_FWD_GETM &
     (cache[a][l].state = A_E | cache[a][l].state = A_EI_A)
   ==>
   begin
@@ -916,10 +921,7 @@ ruleset a : Agent; l : Line do
   begin
     m := rsp[a][l];
     ClearRsp(a, l);
-    cover "agents take data after every silent agent is released"
-      !ReleaseOn |
-      (silent_count = MaxSilent &
-       forall b : Agent do !silent[b] & !fenced[b] endforall);
+    cover "a released agent takes data" !ReleaseOn | released[a];
     alias c : cache[a][l] do
     switch c.state
     case A_IS_D:
