@@ -160,11 +160,9 @@ module eyd_trk_file
       recall[i] = recall_q[i];
       freeing[i]   = (upd_retire && (upd_q_id == TrkW'(i)))
                      || (fill_q_valid && (fill_q_id == TrkW'(i)));
-      req_agent[i] = '0;
-      if (requester[i] && (source[i] < SourceW'(NumAgents))) begin
-        req_agent[i][source[i][AgentW-1:0]] = 1'b1;
-      end
-      fenced[i]   = |(req_agent[i] & fence_vec);
+      req_agent[i] = (requester[i] && (source[i] < SourceW'(NumAgents)))
+                     ? (NumAgents'(1) << source[i][AgentW-1:0]) : '0;
+      fenced[i] = |(req_agent[i] & fence_vec);
       occupied[i] = valid_q[i] || (vic_q_valid && (vic_q_id == TrkW'(i)));
     end
   end
@@ -523,21 +521,26 @@ module eyd_trk_file
   // Busy ways, named agents, fence requests
   // ==========================================================================
 
+  // one-hot way decodes ORed together, no indexed writes
+  logic [NumTrackers-1:0] busy_hit;
+  logic                   upd_busy;
+  logic                   vic_busy;
+
+  assign upd_busy = upd_q_valid && (upd_q_set == trk.busy_set)
+                    && ((upd_q_action == TRK_WAIT_RSP) || (upd_q_action == TRK_WAIT_FILL));
+  assign vic_busy = vic_q_valid && (vic_q_set == trk.busy_set);
+
   always_comb begin
     trk.busy_ways   = '0;
     trk.names_agent = '0;
     for (int i = 0; i < NumTrackers; i++) begin
-      if (valid_q[i] && way_valid_q[i] && (set_q[i] == trk.busy_set)) begin
-        trk.busy_ways[way_q[i]] = 1'b1;
-      end
-      if (valid_q[i]) trk.names_agent |= req_agent[i] | pending_q[i] | missing_q[i];
+      busy_hit[i] = valid_q[i] && way_valid_q[i] && (set_q[i] == trk.busy_set);
+      trk.busy_ways |= busy_hit[i] ? (NumWays'(1) << way_q[i]) : '0;
+      trk.names_agent |= valid_q[i] ? (req_agent[i] | pending_q[i] | missing_q[i]) : '0;
     end
-    if (upd_q_valid && ((upd_q_action == TRK_WAIT_RSP) || (upd_q_action == TRK_WAIT_FILL))
-        && (upd_q_set == trk.busy_set)) begin
-      trk.busy_ways[upd_q_way] = 1'b1;
-    end
-    if (vic_q_valid && (vic_q_set == trk.busy_set)) trk.busy_ways[vic_q_way] = 1'b1;
-    if (vic_q_valid) trk.names_agent |= vic_q_pending;
+    trk.busy_ways |= upd_busy ? (NumWays'(1) << upd_q_way) : '0;
+    trk.busy_ways |= vic_busy ? (NumWays'(1) << vic_q_way) : '0;
+    trk.names_agent |= vic_q_valid ? vic_q_pending : '0;
   end
 
   assign trk.fence_req = fence_req_q;
