@@ -83,10 +83,11 @@ module eyd_trk_err
   // Timeout records, one per agent
   // ==========================================================================
 
-  logic                tmo_found;
-  logic [AgentW-1:0]   tmo_agent;
-  logic                tmo_last;
-  err_event_t          tmo_ev;
+  logic                       tmo_found;
+  logic       [   AgentW-1:0] tmo_agent;
+  logic       [NumAgents-1:0] take_agents;
+  logic                       tmo_last;
+  err_event_t                 tmo_ev;
 
   eyd_trk_pick #(
       .Width(NumTrackers)
@@ -96,15 +97,18 @@ module eyd_trk_err
       .id   (tmo_take_id)
   );
 
+  // agents of the picked tracker, read once
+  assign take_agents = tmo_agents[tmo_take_id];
+
   always_comb begin
     tmo_agent = '0;
     for (int a = NumAgents - 1; a >= 0; a--) begin
-      if (tmo_agents[tmo_take_id][a]) tmo_agent = AgentW'(a);
+      if (take_agents[a]) tmo_agent = AgentW'(a);
     end
   end
 
   assign tmo_take_agent = NumAgents'(1) << tmo_agent;
-  assign tmo_last       = (tmo_agents[tmo_take_id] & ~tmo_take_agent) == '0;
+  assign tmo_last       = (take_agents & ~tmo_take_agent) == '0;
 
   always_comb begin
     tmo_ev              = '0;
@@ -124,13 +128,13 @@ module eyd_trk_err
   // An unexpected response cannot wait, so its record goes first. A timeout
   // record waits in its tracker and is lost only if the tracker is reused
   // before it leaves.
-  logic       slot_free;
-  logic       drop;
-  logic       reuse_lost;
+  logic slot_free;
+  logic drop;
+  logic reuse_lost;
 
-  assign slot_free  = !err.valid || err.ready;
-  assign tmo_take   = !unexpected && tmo_found && slot_free;
-  assign drop       = unexpected && !slot_free;
+  assign slot_free = !err.valid || err.ready;
+  assign tmo_take = !unexpected && tmo_found && slot_free;
+  assign drop = unexpected && !slot_free;
   assign reuse_lost = (tmo_pending & tmo_reuse & ~(tmo_take && tmo_last ?
       NumTrackers'(1) << tmo_take_id : '0)) != '0;
 

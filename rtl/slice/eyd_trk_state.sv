@@ -153,6 +153,34 @@ module eyd_trk_state
   logic                                        vic_succ_valid;
   logic       [       TrkW-1:0]                vic_succ;
 
+  // ==========================================================================
+  // Tracker selects
+  // ==========================================================================
+
+  // each tracker number is decoded once and shared by every update below
+  logic       [NumTrackers-1:0]                alloc_sel;
+  logic       [NumTrackers-1:0]                vic_sel;
+  logic       [NumTrackers-1:0]                upd_sel;
+  logic       [NumTrackers-1:0]                take_sel;
+  logic       [NumTrackers-1:0]                rsp_hit;
+  logic       [NumTrackers-1:0]                tail_hit;
+  logic       [NumTrackers-1:0]                head_hit;
+  logic       [NumTrackers-1:0]                tmo_hit;
+  logic       [       TrkW-1:0]                head_succ;
+
+  always_comb begin
+    for (int i = 0; i < NumTrackers; i++) begin
+      alloc_sel[i] = alloc_fire && (alloc_id == TrkW'(i));
+      vic_sel[i]   = vic_valid && (vic_id == TrkW'(i));
+      upd_sel[i]   = upd_valid && (upd_id == TrkW'(i));
+      take_sel[i]  = take && (take_id == TrkW'(i));
+      rsp_hit[i]   = (rsp_id == TrkW'(i));
+      tail_hit[i]  = (tail_id == TrkW'(i));
+      head_hit[i]  = (head_id == TrkW'(i));
+      tmo_hit[i]   = (err_tmo_id == TrkW'(i));
+    end
+  end
+
   // a zero timeout still gives one cycle
   assign timeout_load = (fwd_timeout == '0) ? TimeoutW'(1) : fwd_timeout;
 
@@ -171,7 +199,8 @@ module eyd_trk_state
   // victim link, forwarded past a head that frees in the same cycle
   assign vic_head_freeing = freeing[head_id];
   assign vic_succ_valid = head_found && (!vic_head_freeing || succ_valid_q[head_id]);
-  assign vic_succ = vic_head_freeing ? succ_q[head_id] : head_id;
+  assign head_succ = succ_q[head_id];
+  assign vic_succ = vic_head_freeing ? head_succ : head_id;
 
   // ==========================================================================
   // Events seen by every tracker
@@ -236,18 +265,18 @@ module eyd_trk_state
 
       // chain links
       if (pred_valid_q[i] && freeing[pred_q[i]]) begin
-        if (vic_link && head_found && vic_head_freeing && (succ_q[head_id] == TrkW'(i))
+        if (vic_link && head_found && vic_head_freeing && (head_succ == TrkW'(i))
             && (pred_q[i] == head_id)) begin
           pred_d[i] = vic_id;
         end else begin
           pred_valid_d[i] = 1'b0;
         end
       end
-      if (vic_link && head_found && !vic_head_freeing && (head_id == TrkW'(i))) begin
+      if (vic_link && head_found && !vic_head_freeing && head_hit[i]) begin
         pred_valid_d[i] = 1'b1;
         pred_d[i]       = vic_id;
       end
-      if (alloc_fire && alloc_tail && (tail_id == TrkW'(i))) begin
+      if (alloc_fire && alloc_tail && tail_hit[i]) begin
         succ_valid_d[i] = 1'b1;
         succ_d[i]       = alloc_id;
         tail_d[i]       = 1'b0;
@@ -261,7 +290,7 @@ module eyd_trk_state
 
       // responses, fences and timeout
       if (waiting[i]) begin
-        clear = (rsp_accept && (rsp_id == TrkW'(i))) ? rsp_agent : '0;
+        clear = (rsp_accept && rsp_hit[i]) ? rsp_agent : '0;
         still = pending_q[i] & ~clear & ~fence;
         missing_d[i] = missing_q[i] | (pending_q[i] & fence);
         pending_d[i] = still;
@@ -287,7 +316,7 @@ module eyd_trk_state
       end
 
       // update from P
-      if (upd_valid && (upd_id == TrkW'(i))) begin
+      if (upd_sel[i]) begin
         case (upd_action)
           TRK_WAIT_RSP: begin
             state_d[i]   = TS_WAIT_RSP;
@@ -309,14 +338,14 @@ module eyd_trk_state
       end
 
       // taken into the wake register
-      if (take && (take_id == TrkW'(i))) begin
+      if (take_sel[i]) begin
         state_d[i]    = TS_RUN;
         seen_set_d[i] = set_event;
         seen_res_d[i] = res_event;
       end
 
       // victim tracker taken in P
-      if (vic_valid && (vic_id == TrkW'(i))) begin
+      if (vic_sel[i]) begin
         valid_d[i]      = 1'b1;
         state_d[i]      = TS_WAIT_RSP;
         pred_valid_d[i] = 1'b0;
@@ -331,7 +360,7 @@ module eyd_trk_state
       end
 
       // new tracker at stage A
-      if (alloc_fire && (alloc_id == TrkW'(i))) begin
+      if (alloc_sel[i]) begin
         valid_d[i]      = 1'b1;
         state_d[i]      = alloc_chained ? TS_CHAIN : TS_RUN;
         pred_valid_d[i] = alloc_chained;
@@ -350,9 +379,11 @@ module eyd_trk_state
     end
 
     // timeout records leave one agent at a time
-    if (err_tmo_take && !tmo_reuse[err_tmo_id]) begin
-      tmo_agents_d[err_tmo_id] = tmo_agents_q[err_tmo_id] & ~err_tmo_agent;
-      if (tmo_agents_d[err_tmo_id] == '0) tmo_err_d[err_tmo_id] = 1'b0;
+    for (int i = 0; i < NumTrackers; i++) begin
+      if (err_tmo_take && !tmo_reuse[i] && tmo_hit[i]) begin
+        tmo_agents_d[i] = tmo_agents_q[i] & ~err_tmo_agent;
+        if (tmo_agents_d[i] == '0) tmo_err_d[i] = 1'b0;
+      end
     end
   end
 
@@ -392,20 +423,18 @@ module eyd_trk_state
       fence_req_q  <= fence_req_d;
 
       for (int i = 0; i < NumTrackers; i++) begin
-        if (alloc_fire && (alloc_id == TrkW'(i))) begin
+        if (alloc_sel[i]) begin
           way_valid_q[i] <= 1'b0;
           victim_q[i]    <= 1'b0;
         end
-        if (take && (take_id == TrkW'(i)) && (state_q[i] == TS_CMPL_Q)) completed_q[i] <= 1'b1;
-        if ((alloc_fire && (alloc_id == TrkW'(i))) || (vic_valid && (vic_id == TrkW'(i)))
-            || (upd_valid && (upd_id == TrkW'(i)) && (upd_action == TRK_WAIT_RSP))) begin
+        if (take_sel[i] && (state_q[i] == TS_CMPL_Q)) completed_q[i] <= 1'b1;
+        if ((alloc_sel[i]) || (vic_sel[i]) || (upd_sel[i] && (upd_action == TRK_WAIT_RSP))) begin
           completed_q[i] <= 1'b0;
         end
-        if (upd_valid && (upd_id == TrkW'(i))
-            && ((upd_action == TRK_WAIT_RSP) || (upd_action == TRK_WAIT_FILL))) begin
+        if (upd_sel[i] && ((upd_action == TRK_WAIT_RSP) || (upd_action == TRK_WAIT_FILL))) begin
           way_valid_q[i] <= 1'b1;
         end
-        if (vic_valid && (vic_id == TrkW'(i))) begin
+        if (vic_sel[i]) begin
           way_valid_q[i] <= 1'b1;
           victim_q[i]    <= 1'b1;
         end
@@ -421,7 +450,7 @@ module eyd_trk_state
     tmo_agents_q <= tmo_agents_d;
 
     for (int i = 0; i < NumTrackers; i++) begin
-      if (alloc_fire && (alloc_id == TrkW'(i))) begin
+      if (alloc_sel[i]) begin
         line_q[i]        <= alloc_op.line;
         source_q[i]      <= alloc_op.source;
         recall_q[i]      <= alloc_recall;
@@ -429,7 +458,7 @@ module eyd_trk_state
         masked_q[i]      <= (alloc_op.kind == OPK_DMA) && alloc_op.dma_write;
         owner_valid_q[i] <= 1'b0;
       end
-      if (vic_valid && (vic_id == TrkW'(i))) begin
+      if (vic_sel[i]) begin
         line_q[i]        <= vic_op.line;
         source_q[i]      <= vic_op.source;
         recall_q[i]      <= vic_recall;
@@ -442,7 +471,7 @@ module eyd_trk_state
         data_dirty_q[i]  <= 1'b0;
         data_poison_q[i] <= 1'b0;
       end
-      if (upd_valid && (upd_id == TrkW'(i))) begin
+      if (upd_sel[i]) begin
         if (upd_action == TRK_WAIT_RSP) begin
           owner_valid_q[i] <= upd_owner_valid;
           owner_q[i]       <= upd_owner;
@@ -456,7 +485,7 @@ module eyd_trk_state
         end
         if (upd_action == TRK_PARK_RES) park_res_q[i] <= upd_resource;
       end
-      if (rsp_data && (rsp_id == TrkW'(i))) begin
+      if (rsp_data && rsp_hit[i]) begin
         data_valid_q[i]  <= 1'b1;
         data_dirty_q[i]  <= rsp_dirty;
         data_poison_q[i] <= rsp_poison;
