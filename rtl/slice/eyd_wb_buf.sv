@@ -85,8 +85,8 @@ module eyd_wb_buf
   logic       [  WbIdW-1:0] id_next;
   logic       [  WbIdW-1:0] set_id_next;
 
-  assign alloc_take = wb.alloc_valid && wb.alloc_avail;
-  assign data_take  = wb.data_valid;
+  assign alloc_take    = wb.alloc_valid && wb.alloc_avail;
+  assign data_take     = wb.data_valid;
 
   // A release that keeps the held copy writes it only when it is dirty or
   // newly poisoned, and frees the entry otherwise.
@@ -95,21 +95,40 @@ module eyd_wb_buf
   assign enqueue       = data_take && (wb.data_release ? release_write : !wb.data_hold);
   assign free_release  = data_take && wb.data_release && !release_write;
 
-  // entries set before any is freed
+  // Entry numbers are decoded once here and shared by the entry state, the
+  // age matrix and the line store.
+  logic [Entries-1:0] alloc_at;
+  logic [Entries-1:0] data_at;
+  logic [Entries-1:0] set_at;
+  logic [Entries-1:0] resp_at;
+  logic [Entries-1:0] alloc_sel;
+  logic [Entries-1:0] set_sel;
+
   always_comb begin
-    set_mask   = '0;
-    clear_mask = '0;
-    if (set_write) set_mask[set_id] = 1'b1;
-    if (free_ok) clear_mask[free_ok_id] = 1'b1;
-    if (free_lost) clear_mask[free_lost_id] = 1'b1;
-    if (free_skip) clear_mask[free_skip_id] = 1'b1;
-    if (free_release) clear_mask[wb.data_id] = 1'b1;
-    valid_kept               = (valid | set_mask) & ~clear_mask;
-    valid_taken              = valid_kept;
-    valid_taken[wb.alloc_id] = !clear_mask[wb.alloc_id];
+    for (int e = 0; e < Entries; e++) begin
+      alloc_at[e] = (wb.alloc_id == WbIdW'(e));
+      data_at[e]  = (wb.data_id == WbIdW'(e));
+      set_at[e]   = (set_id == WbIdW'(e));
+      resp_at[e]  = (free_ok_id == WbIdW'(e));
+    end
   end
 
-  assign valid_next = alloc_take ? valid_taken : valid_kept;
+  assign alloc_sel = alloc_take ? alloc_at : '0;
+  assign set_sel   = set_write ? set_at : '0;
+
+  // entries set before any is freed
+  always_comb begin
+    set_mask   = set_sel;
+    clear_mask = '0;
+    for (int e = 0; e < Entries; e++) begin
+      clear_mask[e] = (free_ok && resp_at[e]) || (free_lost && (free_lost_id == WbIdW'(e)))
+                      || (free_skip && (free_skip_id == WbIdW'(e))) || (free_release && data_at[e]);
+      valid_kept[e] = (valid[e] || set_mask[e]) && !clear_mask[e];
+      valid_taken[e] = alloc_at[e] ? !clear_mask[e] : valid_kept[e];
+    end
+  end
+
+  assign valid_next  = alloc_take ? valid_taken : valid_kept;
 
   // The pipeline takes the lowest free entry and Inv-Set data the highest.
   // Entries claimed by a set recall are kept free, so both picks differ
@@ -125,23 +144,23 @@ module eyd_wb_buf
 
   localparam int unsigned ResW = $clog2(NumWays + 1);
 
-  logic            [ResW-1:0] reserved;
-  logic            [ResW-1:0] reserved_held;
-  logic            [ResW-1:0] reserved_next;
-  logic                       set_accept;
-  logic                       set_q_valid;
-  logic                       set_q_valid_next;
-  logic                       set_q_poison;
-  logic [LineAddrW-1:0]       set_q_line;
-  logic            [LineW-1:0] set_q_data;
-  logic            [  WbIdW:0] claimed_held;
-  logic            [  WbIdW:0] claimed_reserve;
-  logic            [  WbIdW:0] claimed_unreserve;
-  logic            [      1:0] avail_held;
-  logic            [      1:0] avail_reserve;
-  logic            [      1:0] avail_unreserve;
-  logic            [      1:0] recall_held;
-  logic            [      1:0] recall_unreserve;
+  logic [     ResW-1:0] reserved;
+  logic [     ResW-1:0] reserved_held;
+  logic [     ResW-1:0] reserved_next;
+  logic                 set_accept;
+  logic                 set_q_valid;
+  logic                 set_q_valid_next;
+  logic                 set_q_poison;
+  logic [LineAddrW-1:0] set_q_line;
+  logic [    LineW-1:0] set_q_data;
+  logic [      WbIdW:0] claimed_held;
+  logic [      WbIdW:0] claimed_reserve;
+  logic [      WbIdW:0] claimed_unreserve;
+  logic [          1:0] avail_held;
+  logic [          1:0] avail_reserve;
+  logic [          1:0] avail_unreserve;
+  logic [          1:0] recall_held;
+  logic [          1:0] recall_unreserve;
 
   // A recall gets back at most one line per way from conforming agents.
   // Inv-Set data beyond its reservation is dropped.
@@ -232,25 +251,29 @@ module eyd_wb_buf
       held_dirty <= '0;
     end else begin
       valid <= valid_next;
-      if (alloc_take) retried[wb.alloc_id] <= 1'b0;
-      if (set_write) begin
-        retried[set_id]    <= 1'b0;
-        poison[set_id]     <= set_q_poison;
-        held_dirty[set_id] <= 1'b0;
-      end
-      if (data_write) poison[wb.data_id] <= wb.data_poison;
-      else if (data_take) poison[wb.data_id] <= poison[wb.data_id] || wb.data_poison;
-      if (data_take) held_dirty[wb.data_id] <= !wb.data_release && wb.data_dirty;
-      if (retry_set) begin
-        retried[retry_id] <= 1'b1;
-        poison[retry_id]  <= 1'b1;
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_sel[e]) retried[e] <= 1'b0;
+        if (set_sel[e]) begin
+          retried[e]    <= 1'b0;
+          poison[e]     <= set_q_poison;
+          held_dirty[e] <= 1'b0;
+        end
+        if (data_write && data_at[e]) poison[e] <= wb.data_poison;
+        else if (data_take && data_at[e]) poison[e] <= poison[e] || wb.data_poison;
+        if (data_take && data_at[e]) held_dirty[e] <= !wb.data_release && wb.data_dirty;
+        if (retry_set && resp_at[e]) begin
+          retried[e] <= 1'b1;
+          poison[e]  <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_take) line[wb.alloc_id] <= wb.alloc_line;
-    if (set_write) line[set_id] <= set_q_line;
+    for (int e = 0; e < Entries; e++) begin
+      if (alloc_sel[e]) line[e] <= wb.alloc_line;
+      if (set_sel[e]) line[e] <= set_q_line;
+    end
   end
 
   // Allocation order of every pair of entries (i < j: bit set when i is the
@@ -270,10 +293,10 @@ module eyd_wb_buf
     end else begin
       for (int i = 0; i < Entries; i++) begin
         for (int j = i + 1; j < Entries; j++) begin
-          if (alloc_take && (wb.alloc_id == WbIdW'(j))) age[age_bit(i, j)] <= 1'b1;
-          if (alloc_take && (wb.alloc_id == WbIdW'(i))) age[age_bit(i, j)] <= 1'b0;
-          if (set_write && (set_id == WbIdW'(j))) age[age_bit(i, j)] <= 1'b1;
-          if (set_write && (set_id == WbIdW'(i))) age[age_bit(i, j)] <= 1'b0;
+          if (alloc_sel[j]) age[age_bit(i, j)] <= 1'b1;
+          if (alloc_sel[i]) age[age_bit(i, j)] <= 1'b0;
+          if (set_sel[j]) age[age_bit(i, j)] <= 1'b1;
+          if (set_sel[i]) age[age_bit(i, j)] <= 1'b0;
         end
       end
     end
@@ -303,14 +326,17 @@ module eyd_wb_buf
     end
   end
 
+  // the queued entry is decoded once, and each row of the matrix is an AND-OR
+  logic [Entries-1:0] enqueue_at;
+
   always_comb begin
+    for (int n = 0; n < Entries; n++) enqueue_at[n] = (enqueue_id_q == WbIdW'(n));
     enqueue_older = '0;
     for (int e = 0; e < Entries; e++) begin
       for (int n = 0; n < Entries; n++) begin
-        if (enqueue_id_q == WbIdW'(n)) begin
-          if (e < n) enqueue_older[e] = age[age_bit(e, n)];
-          else if (e > n) enqueue_older[e] = !age[age_bit(n, e)];
-        end
+        if (e < n) enqueue_older[e] = enqueue_older[e] || (enqueue_at[n] && age[age_bit(e, n)]);
+        else if (e > n)
+          enqueue_older[e] = enqueue_older[e] || (enqueue_at[n] && !age[age_bit(n, e)]);
       end
     end
   end
@@ -325,14 +351,19 @@ module eyd_wb_buf
         if (enqueue_q && valid[e] && enqueue_older[e] && (line[e] == enqueue_line))
           stale[e] <= 1'b1;
       end
-      if (alloc_take) stale[wb.alloc_id] <= 1'b0;
-      if (set_write) stale[set_id] <= 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_sel[e] || set_sel[e]) stale[e] <= 1'b0;
+      end
     end
   end
 
-  always_comb begin
-    live_count = '0;
-    for (int e = 0; e < Entries; e++) live_count += (WbIdW + 1)'(valid[e]);
+  // live entries from the free count of the next valid vector, no third count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_count <= '0;
+    end else begin
+      live_count <= (WbIdW + 1)'(Entries) - (alloc_take ? scan_taken.count : scan_kept.count);
+    end
   end
 
   assign wb.any_pending = (valid != '0) || set_q_valid;
