@@ -82,52 +82,83 @@ module eyd_trk_issue
   // Wake queue
   // ==========================================================================
 
-  op_t      [NumTrackers-1:0]            wake_ops;
-  op_t                                   wake_head;
-  logic                                  payload_we;
-  logic                                  payload_re;
-  logic     [       TrkW-1:0]            payload_raddr;
-  payload_t                              payload_rdata;
-  payload_t                              wake_payload;
-  payload_t [  NumRsvTrk-1:0]            rsv_payload_q;
-  logic     [  NumRsvTrk-1:0][WbIdW-1:0] rsv_wb_id_q;
+  // per-tracker fields of a wake op, the rest is constant or comes later
+  typedef struct packed {
+    logic [LineAddrW-1:0] line;
+    logic [SourceW-1:0]   source;
+    logic [WayW-1:0]      way;
+    logic                 complete;
+    logic [NumAgents-1:0] missing;
+    logic                 data_valid;
+    logic                 data_dirty;
+    logic                 data_poison;
+    logic                 fenced;
+  } wake_fields_t;
 
-  // The payload is left out here and joins the op after the wake register.
+  wake_fields_t [NumTrackers-1:0]            wake_fields;
+  wake_fields_t                              wake_held;
+  logic         [       TrkW-1:0]            wake_id;
+  op_t                                       wake_head;
+  logic                                      payload_we;
+  logic                                      payload_re;
+  logic         [       TrkW-1:0]            payload_raddr;
+  payload_t                                  payload_rdata;
+  payload_t                                  wake_payload;
+  payload_t     [  NumRsvTrk-1:0]            rsv_payload_q;
+  logic         [  NumRsvTrk-1:0][WbIdW-1:0] rsv_wb_id_q;
+
+  // Only the fields that differ per tracker pass the pick. The op is built
+  // after the wake register, where the payload joins it too.
   always_comb begin
     for (int i = 0; i < NumTrackers; i++) begin
-      wake_ops[i]           = '0;
-      wake_ops[i].line      = line_q[i];
-      wake_ops[i].source    = source_q[i];
-      wake_ops[i].trk       = TrkW'(i);
-      wake_ops[i].trk_valid = 1'b1;
-      wake_ops[i].way       = way_q[i];
-      if (complete[i]) begin
-        wake_ops[i].kind                 = OPK_COMPLETE;
-        wake_ops[i].rsp.timeout          = |missing_q[i];
-        wake_ops[i].rsp.missing          = missing_q[i];
-        wake_ops[i].rsp.data_valid       = data_valid_q[i];
-        wake_ops[i].rsp.data_dirty       = data_dirty_q[i];
-        wake_ops[i].rsp.data_poison      = data_poison_q[i];
-        wake_ops[i].rsp.requester_fenced = fenced[i];
-      end else begin
-        wake_ops[i].kind = OPK_REPLAY;
-        wake_ops[i].rsp  = '0;
-      end
+      wake_fields[i].line        = line_q[i];
+      wake_fields[i].source      = source_q[i];
+      wake_fields[i].way         = way_q[i];
+      wake_fields[i].complete    = complete[i];
+      wake_fields[i].missing     = missing_q[i];
+      wake_fields[i].data_valid  = data_valid_q[i];
+      wake_fields[i].data_dirty  = data_dirty_q[i];
+      wake_fields[i].data_poison = data_poison_q[i];
+      wake_fields[i].fenced      = fenced[i];
     end
   end
 
-  eyd_trk_wake u_wake (
+  eyd_trk_wake #(
+      .Width($bits(wake_fields_t))
+  ) u_wake (
       .clk       (clk),
       .rst_n     (rst_n),
       .cmpl_req  (cmpl_req),
       .replay_req(replay_req),
-      .trk_op    (wake_ops),
+      .trk_data  (wake_fields),
       .take      (take),
       .take_id   (take_id),
       .wake_valid(wake_valid),
       .wake_ready(wake_ready),
-      .wake_op   (wake_head)
+      .wake_id   (wake_id),
+      .wake_data (wake_held)
   );
+
+  always_comb begin
+    wake_head           = '0;
+    wake_head.line      = wake_held.line;
+    wake_head.source    = wake_held.source;
+    wake_head.trk       = wake_id;
+    wake_head.trk_valid = 1'b1;
+    wake_head.way       = wake_held.way;
+    // a completion that parked on a resource replays as a completion
+    if (wake_held.complete) begin
+      wake_head.kind                 = OPK_COMPLETE;
+      wake_head.rsp.timeout          = |wake_held.missing;
+      wake_head.rsp.missing          = wake_held.missing;
+      wake_head.rsp.data_valid       = wake_held.data_valid;
+      wake_head.rsp.data_dirty       = wake_held.data_dirty;
+      wake_head.rsp.data_poison      = wake_held.data_poison;
+      wake_head.rsp.requester_fenced = wake_held.fenced;
+    end else begin
+      wake_head.kind = OPK_REPLAY;
+    end
+  end
 
   // ==========================================================================
   // Payload RAM

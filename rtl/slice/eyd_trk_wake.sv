@@ -4,21 +4,24 @@
 
 module eyd_trk_wake
   import eyd_pkg::*;
-(
+#(
+    parameter int unsigned Width = 1
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic [NumTrackers-1:0] cmpl_req,
-    input logic [NumTrackers-1:0] replay_req,
-    input op_t  [NumTrackers-1:0] trk_op,
+    input logic [NumTrackers-1:0]            cmpl_req,
+    input logic [NumTrackers-1:0]            replay_req,
+    input logic [NumTrackers-1:0][Width-1:0] trk_data,
 
     // tracker moved into the output register this cycle
     output logic            take,
     output logic [TrkW-1:0] take_id,
 
-    output logic wake_valid,
-    input  logic wake_ready,
-    output op_t  wake_op
+    output logic             wake_valid,
+    input  logic             wake_ready,
+    output logic [ TrkW-1:0] wake_id,
+    output logic [Width-1:0] wake_data
 );
 
   logic [       TrkW-1:0] cmpl_last;
@@ -105,7 +108,10 @@ module eyd_trk_wake
   end
 
   always_ff @(posedge clk) begin
-    if (load) wake_op <= trk_op[take_id];
+    if (load) begin
+      wake_id   <= take_id;
+      wake_data <= trk_data[take_id];
+    end
   end
 
 endmodule
