@@ -101,10 +101,13 @@ module eyd_line_buf
   // Byte masks
   // ==========================================================================
 
-  // held in flops, because response merging reads them in the write cycle
+  // Held in flops, because response merging reads them in the write cycle.
+  // Each entry decodes both write numbers itself, a clear wins.
   always_ff @(posedge clk) begin
-    if (mask_wr_valid) mask_mem[mask_wr_id] <= mask_wr_data;
-    if (mask_clr_valid) mask_mem[mask_clr_id] <= '0;
+    for (int i = 0; i < NumTrackers; i++) begin
+      if (mask_wr_valid && (mask_wr_id == TrkW'(i))) mask_mem[i] <= mask_wr_data;
+      if (mask_clr_valid && (mask_clr_id == TrkW'(i))) mask_mem[i] <= '0;
+    end
   end
 
   // The read valid is decided late in stage P, so the mask of rd_id is taken
