@@ -725,7 +725,12 @@ rules behind the table are these:
   line it holds in M or MI_A, invalidates the lines as the table shows, and
   then sends one Inv-Set ack. IM_D_I handles a GetM whose data may have been
   granted before the recall: the data serves one store and goes back at once
-  with a PutM.
+  with a PutM. The agent cannot tell whether its GetM was ordered before the
+  recall or waited behind it, so it does the same in both cases. The PutM of
+  a GetM ordered after the recall finds the agent recorded as owner and is
+  written as any PutM. That of a GetM ordered before it finds the line
+  invalid and is acknowledged as stale, so the store is lost and only the set
+  loss flag marks the line.
 * An agent answers every forward, Inv and Inv-Set within the forward timeout
   (`Forward Timeout`_), and takes at least one beat in every 16 cycles in which one
   of its egress planes offers a beat (`Egress Timeout`_).
@@ -734,7 +739,9 @@ rules behind the table are these:
 * The poison flag stays with the data in the private cache and returns in
   PutM, Data and Inv-Set data.
 * An agent is reset with the block, and before its fence is released it is
-  reset with an empty cache.
+  reset with an empty cache. From that reset until ``FENCE.RELEASED`` is set
+  for it, the agent sends nothing and takes every beat offered to it on
+  ``fwd`` and ``rsp_out``, and it discards those messages.
 
 Ordering
 ========
@@ -750,7 +757,9 @@ outcome is that of running the requests one at a time in that order. The
 slice sends no message for a later operation on a line until the earlier one
 has sent its last message (its Data response, Put-Ack, DMA response, error
 response or the write of its line), so same-line operations complete in
-order.
+order. An operation has its turn on the line when every operation ordered
+ahead of it there has completed. It reads the line's state and sends its
+first message at its turn, not when it is ordered.
 
 The order can be read at the ports. For each operation, the first message
 that the home sends, to an agent or to memory, leaves the slice in
@@ -838,17 +847,32 @@ or resource.
    * - A fence and a request of the fenced agent in flight
      - the request completes normally or with an error response, as the
        fence reached the slice after or before its response was sent. A miss
-       decides at the points that `Fences`_ gives
+       decides at the points that `Fences`_ gives. A request of another agent
+       waiting behind the miss runs against the state that the miss leaves,
+       so after a fence in force before the last R beat a GetS finds V with
+       the memory data and gets a Data(E) without poison
    * - A fence and a request of another agent to a line that the fenced
        agent holds
-     - a request ordered in its slice before the fence is in force there
-       forwards to the owner and completes from the fence as from a timeout,
-       so a GetS gets a poisoned Data(S) with Sh = {r}. A request ordered
-       later finds the lost copy and runs as on V, so a GetS gets a poisoned
-       Data(E) with o = r. In the same way a PutS or PutM that leaves only
-       the fenced agent in Sh leaves the line in S before the fence and in V
-       after it. A fence is in force in every slice within four cycles of the
-       cycle in which it is set
+     - a request whose turn on the line comes before the fence is in force
+       in its slice forwards to the owner and completes from the fence as
+       from a timeout, so a GetS gets a poisoned Data(S) with Sh = {r}. A
+       request whose turn comes later finds the lost copy and runs as on V,
+       so a GetS gets a poisoned Data(E) with o = r. A request that still
+       waits behind another transaction on the line when the fence is in
+       force has its turn later. In the same way a PutS or PutM that leaves
+       only the fenced agent in Sh leaves the line in S before the fence and
+       in V after it. A fence is in force in every slice within four cycles
+       of the cycle in which it is set. The ports show a turn only by its
+       forward, which the fenced agent's egress may discard, so both outcomes
+       are correct for a request whose header was taken before the fence was
+       in force, unless a transaction ordered ahead of it on the line still
+       waited for an answer or a fill when the fence came into force
+   * - A release sweep and a request of another agent to a line that the
+       released agent holds
+     - serialized like two requests, order free. The outcome is the same in
+       either order, because the request already counts the fenced agent as
+       absent (a lost copy is poisoned with d set, a fenced sharer gets no
+       Inv)
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value
@@ -1009,13 +1033,18 @@ An agent is fenced by a forward timeout, an egress timeout or a write of
 A fence stays until software releases it through ``FENCE_RELEASE``, after the
 agent has been reset with an empty cache. The release sweep runs in every
 slice. It waits until no tracker names the agent, removes the agent from
-every sharer vector (an S line left without sharers becomes V), handles
+every sharer vector (an S line left with no sharer bit becomes V), handles
 every line still recorded as owned by the agent as a lost copy (V, d = 1,
-p = 1), and then clears the fence. Only the agents being released are
-swept. An agent that stays fenced keeps its sharer bits and owner fields, so
-a line it owns in E or M is still handled as a lost copy when next used. The
-first message that the agent sends after ``FENCE.RELEASED`` is set is
-handled as from any unfenced agent.
+p = 1), and then clears the fence. The sweep step on a line waits behind a
+live transaction of the line like a request. The fence is cleared only when,
+in addition, no request of the agent waits anywhere in the block (every
+request taken before the fence has had its response or its error response)
+and the response-plane egress queue of the agent is empty. A message meant
+for the agent before its reset therefore never reaches it after the release.
+Only the agents being released are swept. An agent that stays fenced keeps
+its sharer bits and owner fields, so a line it owns in E or M is still
+handled as a lost copy when next used. The first message that the agent
+sends after ``FENCE.RELEASED`` is set is handled as from any unfenced agent.
 
 Error Outcomes
 ==============
