@@ -102,7 +102,7 @@ set stage_rules {
   {u_data_array\..*(acc_re|pipe_now|rd_now)}   {P}
   {u_pipe_wd\.w_read}                          {P}
   {u_data_array\.|u_pipe_wd\.d2_}              {W}
-  {u_pipe_wd\.|u_out\.}                        {D2}
+  {u_pipe_wd\.|/u_out\.}                       {D2}
   {u_arb\.}                                    {A}
   {u_trk_file\.}                               {trackers}
   {u_axi_master\.}                             {AXI master}
