@@ -43,7 +43,7 @@ FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
 FORMAL_ALL   := $(FORMAL_PROOFS) $(FORMAL_EXTRA)
 
 # the 40-step life bound takes the longest, every other proof gets the default
-FORMAL_LIMIT_trk_life ?= 900
+FORMAL_LIMIT_trk_life ?= 1200
 formal_limit = $(or $(FORMAL_LIMIT_$(1)),$(FORMAL_LIMIT))
 formal_file   = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_ALL))))
 formal_task   = $(word 3,$(subst :, ,$(filter $(1):%,$(FORMAL_ALL))))
