@@ -846,8 +846,10 @@ or resource.
      - recorded in a free order, none lost from status or counters
    * - A fence and a request of the fenced agent in flight
      - the request completes normally or with an error response, as the
-       fence reached the slice after or before its response was sent. A miss
-       decides at the points that `Fences`_ gives. A request of another agent
+       fence reached the slice after or before its response was sent. A
+       request that still waits for an answer or its fill when the fence is
+       in force therefore gets an error response. A miss decides at the
+       points that `Fences`_ gives. A request of another agent
        waiting behind the miss runs against the state that the miss leaves,
        so after a fence in force before the last R beat a GetS finds V with
        the memory data and gets a Data(E) without poison

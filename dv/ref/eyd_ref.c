@@ -107,7 +107,7 @@ typedef struct {
   uint8_t  got_poison;
   uint8_t  lost;        /* the awaited owner was fenced: its copy is lost */
   uint16_t need_ack;
-  uint8_t  req_fence;   /* miss of a fenced requester: 1 fence set, 2 in force before the fill */
+  uint8_t  req_fence;   /* requester fenced: 1 fence set, 2 in force before the last answer */
   uint8_t  pad2;
   txn_t    t;
   uint8_t  buf[EYD_LINE_BYTES];
@@ -428,11 +428,16 @@ static int finish(hyp_t *h, line_t *l) {
     h->poison = a->got_poison;
   }
 
-  /* a miss whose requester was fenced before its fill ends in V */
+  /* A fenced requester is left out and gets an error response. An owner
+   * that answered a Fwd-GetS with Data keeps its copy, every other answer
+   * leaves the line in V. */
   if (a->req_fence == 2 && (t->kind == K_GETS || t->kind == K_GETM)) {
-    h->state = EYD_DIR_V;
+    int keeps = t->kind == K_GETS && a->got_data && !a->need_fill &&
+                (h->state == EYD_DIR_E || h->state == EYD_DIR_M);
+    h->sharers = keeps ? (uint16_t)(1u << h->owner) : 0;
+    h->state = keeps ? EYD_DIR_S : EYD_DIR_V;
     h->owner = 0;
-    h->sharers = 0;
+    h->gone = 0;
     if (!pool_add(h, X_ERR_RSP, r, t->tid, 0, 0, 0, NULL, t->id)) return 0;
     memset(a, 0, sizeof *a);
     return 1;
@@ -976,11 +981,11 @@ static int observe(line_t *l, const obs_t *o) {
   if (l->ignored) return 0;
   g_checks++;
 
-  /* A fill that meets a fence of its requester still on its way may end
-   * either way, so the line leaves the check. */
-  if (o->input && o->kind == EYD_MEM_R + 0x100)
+  /* An answer or fill that meets a fence of its requester still on its way
+   * may end the request either way, so the line leaves the check. */
+  if (o->input)
     for (int i = 0; i < l->nhyp; i++)
-      if (l->hyp[i].act.on && l->hyp[i].act.need_fill && l->hyp[i].act.req_fence == 1) {
+      if (l->hyp[i].act.on && l->hyp[i].act.req_fence == 1) {
         l->ignored = 1;
         return 0;
       }
@@ -1662,12 +1667,12 @@ static int agent_live(const line_t *l, int a) {
   return 0;
 }
 
-/* is the agent's one live request on the line its own miss, still waiting for the fill */
-static int miss_only(const line_t *l, int a) {
+/* is the agent's one live request on the line a GetS or GetM still waiting for answers or a fill */
+static int waiting_only(const line_t *l, int a) {
   for (int i = 0; i < l->nhyp; i++) {
     const hyp_t *h = &l->hyp[i];
     const act_t *x = &h->act;
-    if (!x->on || x->t.src != a || !x->need_fill || x->got_data) return 0;
+    if (!x->on || x->t.src != a || (x->need_fill && x->got_data)) return 0;
     if (x->t.kind != K_GETS && x->t.kind != K_GETM) return 0;
     for (int j = 0; j < h->npend; j++)
       if (h->pend[j].src == a) return 0;
@@ -1681,8 +1686,8 @@ static int miss_only(const line_t *l, int a) {
 
 /* Fencing an agent acts on every tracker waiting for it as its timeout
  * would. A request of the agent still in flight may complete normally or
- * with an error response, so its line leaves the check, unless it is a miss
- * still waiting for its fill, which ends in V once the fence is in force.
+ * with an error response, so its line leaves the check, unless it still
+ * waits for answers or a fill, which then decide once the fence is in force.
  * A request of another agent may have its turn on either side of the fence
  * until the fence is known to be in force. */
 static int apply_fence(uint16_t added) {
@@ -1692,7 +1697,7 @@ static int apply_fence(uint16_t added) {
       if (l->ignored) continue;
       for (int a = 0; a < EYD_NUM_AGENTS; a++)
         if (((added >> a) & 1) && agent_live(l, a)) {
-          if (miss_only(l, a)) missing |= (uint16_t)(1u << a);
+          if (waiting_only(l, a)) missing |= (uint16_t)(1u << a);
           else l->ignored = 1;
         }
       if (l->ignored) continue;
@@ -1713,17 +1718,22 @@ static int apply_fence(uint16_t added) {
           a->data_from = 0;
           a->lost = 1;
         }
-        if (!a->need_ack && !a->data_from && !a->need_fill)
+        if (!a->need_ack && !a->data_from && !a->need_fill) {
+          if (a->req_fence == 1) {
+            l->ignored = 1;
+            break;
+          }
           if (!finish(h, l)) return fail("model: fence completion failed on line 0x%010llx",
                                          (unsigned long long)(l->line << 6));
+        }
       }
     }
   return 0;
 }
 
 /* A request that still waits behind a live transaction of its line when the
- * fence is in force has its turn after the fence, and a fenced requester's
- * miss still waiting for its fill ends in V. */
+ * fence is in force has its turn after the fence, and a fenced requester
+ * still waiting for answers or a fill is left out when they arrive. */
 static void settle_fence(uint16_t settled) {
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {

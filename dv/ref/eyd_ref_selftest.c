@@ -577,8 +577,8 @@ static void case_fenced_owner(void) {
   expect(data_rsp(3, 9, x, 2, 0, 0), 0, "Data after the error response");
 }
 
-/* agent 2 misses on x with agent 0's GetS behind it, and is fenced before the fill */
-static void case_fenced_miss(void) {
+/* requesters fenced while their trackers wait for a fill or for answers */
+static void case_fenced_requester(void) {
   uint64_t x = 0x900340;
   int st, ow, sh, d, p;
 
@@ -609,6 +609,40 @@ static void case_fenced_miss(void) {
   expect(data_rsp(2, 1, x, 3, 0, 0x75), 1, "Data M delivered to the fenced requester");
   expect(data_rsp(0, 2, x, 1, 1, 0x75), 1, "poisoned Data S from the fence");
   expect(data_rsp(0, 2, x, 1, 1, 0x75), 0, "second response to one request");
+
+  begin("fenced_requester_of_fwd_gets_left_out");
+  req(1, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x76), 1, "fill");
+  expect(data_rsp(1, 1, x, 3, 0, 0x76), 1, "Data M to 1");
+  req(3, EYD_OP_GETS, 2, x, 0);
+  expect(fwd(1, EYD_OP_FWD_GETS, x, 5), 1, "Fwd-GetS to owner 1");
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 3), 1, "fence of the requester");
+  expect(eyd_ref_config(EYD_CFG_FENCE_SETTLED, 0, 1u << 3), 1, "fence in force");
+  expect(rsp_in(1, EYD_OP_DATA, x, 5, 1, 0x77), 1, "dirty owner data");
+  expect(data_rsp(3, 2, x, 1, 0, 0x77), 0, "Data S to the fenced requester");
+  expect(err_rsp(3, 2, x), 1, "error response to the fenced requester");
+  expect(eyd_ref_dir(x, &st, &ow, &sh, &d, &p) || st != EYD_DIR_S || sh != 1 << 1 || !d || p, 1,
+         "S shared by the old owner alone, dirty");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("fenced_requester_of_fwd_gets_owner_ack_leaves_v");
+  req(1, EYD_OP_GETS, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x78), 1, "fill");
+  expect(data_rsp(1, 1, x, 2, 0, 0x78), 1, "Data E to 1");
+  req(3, EYD_OP_GETS, 2, x, 0);
+  expect(fwd(1, EYD_OP_FWD_GETS, x, 5), 1, "Fwd-GetS to owner 1");
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 3), 1, "fence of the requester");
+  expect(eyd_ref_config(EYD_CFG_FENCE_SETTLED, 0, 1u << 3), 1, "fence in force");
+  expect(rsp_in(1, EYD_OP_INV_ACK, x, 5, 0, 0), 1, "clean owner gives up");
+  expect(data_rsp(3, 2, x, 1, 0, 0x78), 0, "Data S to the fenced requester");
+  expect(err_rsp(3, 2, x), 1, "error response to the fenced requester");
+  expect(eyd_ref_dir(x, &st, &ow, &sh, &d, &p) || st != EYD_DIR_V || d || p, 1, "V, clean");
+  req(0, EYD_OP_GETS, 3, x, 0);
+  expect(data_rsp(0, 3, x, 1, 0, 0x78), 0, "Data S from V");
+  expect(data_rsp(0, 3, x, 2, 0, 0x78), 1, "Data E from V");
+  expect(eyd_ref_final(), 1, "final");
 }
 
 int main(void) {
@@ -624,7 +658,7 @@ int main(void) {
   case_duplicate();
   case_write_error();
   case_fenced_owner();
-  case_fenced_miss();
+  case_fenced_requester();
   if (g_failures) {
     printf("TEST FAILED ref_model_selftest: %d of %d steps\n", g_failures, g_steps);
     return 1;

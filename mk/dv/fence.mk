@@ -2,4 +2,4 @@
 # fence.mk : top-level tests of the fence ordering group
 # ============================================================================
 
-DV_TESTS += gets_behind_fenced_miss
+DV_TESTS += gets_behind_fenced_miss gets_fenced_requester_owner_data
