@@ -6,6 +6,8 @@
     found = 1;
     case (name)
       "gets_behind_fenced_miss": gets_behind_fenced_miss();
+      "release_queued_request":  release_queued_request();
+      "release_queued_response": release_queued_response();
       default:                   found = 0;
     endcase
   endtask
@@ -64,5 +66,280 @@
 
     phase = "directory";
     check_dir("after the GetS behind the fenced miss", l[0], DIR_E, 0, '0, 0, 0);
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // Release helpers
+  // ==========================================================================
+
+  // Messages taken on the response plane of a reset agent. It takes and
+  // drops every beat until FENCE.RELEASED is set, so its model is detached.
+  mailbox #(eyd_tb_msg) dropped_box;
+  eyd_tb_msg            dropped       [$];
+  bit                   dropping;
+
+  task drop_for_agent(int agent_id);
+    eyd_tb_msg m;
+    dropped_box = new();
+    dropped.delete();
+    dropping = 1;
+    env.agent[agent_id].clear();
+    env.golden.fenced[agent_id] = 0;
+    env.rsp_out_mon[agent_id].out = dropped_box;
+    fork
+      while (dropping) begin
+        @(negedge env.clk_vif.clk);
+        while (dropped_box.try_get(m)) dropped.push_back(m);
+      end
+    join_none
+  endtask
+
+  task stop_dropping(int agent_id);
+    eyd_tb_msg m;
+    while (dropped_box.try_get(m)) dropped.push_back(m);
+    dropping = 0;
+    env.rsp_out_mon[agent_id].out = env.agent[agent_id].rsp_box;
+  endtask
+
+  function automatic int dropped_of(int opcode, longint unsigned line);
+    int n;
+    n = 0;
+    foreach (dropped[i])
+      if (int'(dropped[i].hdr.opcode) == opcode && (dropped[i].addr() >> 6) == line) n++;
+    return n;
+  endfunction
+
+  // Polls FENCE_RELEASE and FENCE until the release of the agent ends or the
+  // cycle limit passes. The fence must hold while the sweep runs.
+  task poll_release(int agent_id, int limit, output bit done, output longint unsigned at);
+    logic [31:0] value;
+    logic [31:0] fence;
+    longint unsigned start;
+    start = cycle;
+    done  = 0;
+    at    = 0;
+    while (!done && cycle - start < longint'(limit)) begin
+      // FENCE first, so a sweep that ends between the two reads is not a failure
+      read_reg(REG_FENCE, fence);
+      read_reg(REG_FENCE_RELEASE, value);
+      if (value[agent_id] && !fence[agent_id])
+        tb_error($sformatf("FENCE 0x%08h clears agent %0d while FENCE_RELEASE 0x%08h still runs",
+                           fence, agent_id, value));
+      if (!value[agent_id]) begin
+        done = 1;
+        at   = cycle;
+      end
+    end
+  endtask
+
+  // ERR_FENCED records of a source and line, popped from the log FIFO
+  task count_fenced_records(int source, longint unsigned line, output int n);
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] alo;
+    logic [31:0] ahi;
+    n = 0;
+    read_reg(REG_ERR_LOG_STATUS, status);
+    for (int k = 0; k < int'(status[4:0]); k++) begin
+      read_reg(REG_ERR_LOG_INFO, info);
+      read_reg(REG_ERR_LOG_ALO, alo);
+      read_reg(REG_ERR_LOG_AHI, ahi);
+      write_reg(REG_ERR_LOG_POP, 32'h1);
+      if (info[4:0] == ERR_FENCED && info[12] && int'(info[11:8]) == source &&
+          ({ahi[7:0], alo} >> 6) == line)
+        n++;
+    end
+  endtask
+
+  // ==========================================================================
+  // release_queued_request
+  // ==========================================================================
+
+  // Agent 6 owns 60 lines of slice 1 and holds the forwards that agents 2 to
+  // 5 cause, so every request tracker of the slice is busy. A GetS of agent 1
+  // waits for a tracker when agent 1 is fenced, reset and released. The
+  // release must wait until the GetS has had its ERR_FENCED response, and the
+  // reset agent must never be offered Data for it.
+  task release_queued_request();
+    longint unsigned a      [$];
+    longint unsigned x;
+    longint unsigned write_at;
+    longint unsigned done_at;
+    logic   [31:0]   value;
+    bit              done;
+    int              records;
+    bit              found;
+    dir_entry_t      entry;
+    slice_lines(1, 64'h4_0000, 61, a);
+    x = a.pop_back();
+    bring_up();
+    write_reg(REG_FWD_TIMEOUT, 32'd40000);
+    for (int s = 2; s <= 5; s++) write_reg(REG_SRC_QUOTA + 16'(4 * s), 32'd15);
+
+    phase = "agent 6 owns 60 lines";
+    foreach (a[i]) env.agent[6].store(a[i]);
+    foreach (a[i]) wait_state(6, a[i], L2_M, 4000);
+    foreach (a[i]) env.agent[6].hold_line[a[i]] = 1;
+
+    phase = "agents 2 to 5 take every request tracker";
+    foreach (a[i]) env.agent[2+i/15].store(a[i]);
+    begin
+      int waited;
+      waited = 0;
+      while (env.agent[6].held.size() < 60 && waited < 4000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (env.agent[6].held.size() != 60)
+        tb_error($sformatf("agent 6 holds %0d forwards, expected 60", env.agent[6].held.size()));
+    end
+
+    phase = "GetS of agent 1 waits for a tracker";
+    begin
+      int headers;
+      int waited;
+      headers = env.req_mon[1].messages;
+      env.agent[1].load(x);
+      waited = 0;
+      while (env.req_mon[1].messages == headers && waited < 200) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (env.req_mon[1].messages == headers) tb_error("header of the GetS of agent 1 not taken");
+    end
+    wait_cycles(50);
+
+    phase = "fence and reset of agent 1";
+    write_reg(REG_FENCE_SET, 32'h0000_0002);
+    env.golden.fence(1);
+    set_model_fences(16'h0002);
+    drop_for_agent(1);
+    wait_cycles(FenceSettleCycles + 1);
+
+    phase = "release of agent 1";
+    write_reg(REG_FENCE_RELEASE, 32'h0000_0002);
+    write_at = cycle;
+    fork
+      begin
+        wait_cycles(10000);
+        foreach (a[i]) env.agent[6].release_line(a[i]);
+      end
+    join_none
+    poll_release(1, 40000, done, done_at);
+    if (!done) tb_error("release of agent 1 still running 40000 cycles after FENCE_RELEASE");
+    tb_note($sformatf("release of agent 1 took %0d cycles", done_at - write_at));
+    foreach (dropped[i])
+      tb_note($sformatf("agent 1 dropped %s %0d cycles after FENCE_RELEASE", dropped[i].show(),
+                        dropped[i].stamp - write_at));
+    if (dropped_of(OP_ERR_RSP, x) != 1)
+      tb_error($sformatf(
+               "release ended %0d cycles after FENCE_RELEASE with %0d error responses for the GetS of agent 1 taken, expected 1",
+               done_at - write_at, dropped_of(OP_ERR_RSP, x)));
+    read_reg(REG_FENCE, value);
+    if (value[1] || !value[16+1])
+      tb_error($sformatf("FENCE 0x%08h after the release of agent 1", value));
+    stop_dropping(1);
+    set_model_fences(16'h0);
+
+    phase = "old requests of agents 2 to 5 complete";
+    for (int s = 2; s <= 5; s++) wait_idle(s, 20000);
+    wait_cycles(200);
+    if (dropped_of(OP_DATA_RSP, x) != 0)
+      tb_error($sformatf("Data for line 0x%010h offered to reset agent 1 while it dropped beats",
+                         x << 6));
+
+    phase = "error log and directory";
+    count_fenced_records(1, x, records);
+    if (records != 1)
+      tb_error($sformatf("%0d ERR_FENCED records of source 1 for line 0x%010h, expected 1",
+                         records, x << 6));
+    dir_entry_of(x, found, entry);
+    if (eyd_ref_dir_check(x << 6, int'(found), int'(entry.state), int'(entry.owner),
+                          int'(entry.sharers), int'(entry.dirty), int'(entry.poison)) != 0)
+      tb_error({"directory of the queued line: ", eyd_ref_error()});
+    if (found && entry.state != DIR_I)
+      tb_error($sformatf("line 0x%010h reads %s after the fenced GetS, expected I", x << 6,
+                         entry.state.name()));
+
+    phase = "first access after the release";
+    env.agent[1].load(x);
+    wait_state(1, x, L2_E, 3000);
+    if (env.agent[1].lines[x].poison)
+      tb_error($sformatf("Data(E) for line 0x%010h poisoned", x << 6));
+    finish(20000);
+  endtask
+
+  // ==========================================================================
+  // release_queued_response
+  // ==========================================================================
+
+  // Data(E) for a GetS of agent 1 waits at the head of its rsp_out queue
+  // with ready low while agent 1 is fenced, reset and released. The fence
+  // must hold until the agent has taken that Data.
+  task release_queued_response();
+    longint unsigned l       [$];
+    longint unsigned x;
+    longint unsigned done_at;
+    logic   [31:0]   value;
+    bit              done;
+    bit              found;
+    dir_entry_t      entry;
+    slice_lines(1, 64'h4_8000, 1, l);
+    x = l[0];
+    bring_up();
+
+    phase = "Data(E) offered to agent 1 and not taken";
+    env.rsp_rx[1].hold = 1;
+    env.agent[1].load(x);
+    begin
+      int waited;
+      waited = 0;
+      while (!env.rsp_rx[1].vif.valid && waited < 2000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (!env.rsp_rx[1].vif.valid) tb_error("no response offered to agent 1");
+    end
+
+    phase = "fence and reset of agent 1";
+    write_reg(REG_FENCE_SET, 32'h0000_0002);
+    env.golden.fence(1);
+    set_model_fences(16'h0002);
+    drop_for_agent(1);
+    wait_cycles(FenceSettleCycles + 1);
+
+    phase = "release of agent 1 with the Data still queued";
+    write_reg(REG_FENCE_RELEASE, 32'h0000_0002);
+    poll_release(1, 10000, done, done_at);
+    if (done)
+      tb_error($sformatf("release of agent 1 ended at cycle %0d with Data(E) for 0x%010h queued",
+                         done_at, x << 6));
+
+    phase = "agent 1 takes and drops the Data";
+    env.rsp_rx[1].hold = 0;
+    if (!done) poll_release(1, 4000, done, done_at);
+    if (!done) tb_error("release of agent 1 still running after its queue drained");
+    read_reg(REG_FENCE, value);
+    if (value[1] || !value[16+1])
+      tb_error($sformatf("FENCE 0x%08h after the release of agent 1", value));
+    stop_dropping(1);
+    if (dropped_of(OP_DATA_RSP, x) != 1)
+      tb_error($sformatf("agent 1 took %0d Data responses for 0x%010h while reset, expected 1",
+                         dropped_of(OP_DATA_RSP, x), x << 6));
+    set_model_fences(16'h0);
+
+    phase = "directory after the sweep";
+    check_dir("lost E copy of agent 1", x, DIR_V, 0, '0, 1, 1);
+
+    phase = "first access after the release";
+    env.agent[1].load(x);
+    wait_state(1, x, L2_E, 3000);
+    if (!env.agent[1].lines[x].poison)
+      tb_error($sformatf("Data(E) for line 0x%010h after the lost copy not poisoned", x << 6));
+    dir_entry_of(x, found, entry);
+    if (!found || entry.state != DIR_E || entry.owner != 4'd1)
+      tb_error($sformatf("line 0x%010h reads %s owner %0d, expected E owner 1", x << 6,
+                         found ? entry.state.name() : "absent", entry.owner));
     finish(5000);
   endtask

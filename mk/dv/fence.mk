@@ -3,3 +3,4 @@
 # ============================================================================
 
 DV_TESTS += gets_behind_fenced_miss
+DV_TESTS += release_queued_request release_queued_response
