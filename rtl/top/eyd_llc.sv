@@ -105,7 +105,7 @@ module eyd_llc
 
   logic       [    NumSlices-1:0]                mnt_valid;
   logic       [    NumSlices-1:0]                mnt_ready;
-  maint_op_e                                     mnt_op             [NumSlices];
+  maint_op_e                                     mnt_op             [  NumSlices];
   logic       [    NumSlices-1:0]                mnt_all;
   logic       [    NumSlices-1:0][LineAddrW-1:0] mnt_start;
   logic       [    NumSlices-1:0][LineAddrW-1:0] mnt_end;
@@ -114,7 +114,7 @@ module eyd_llc
   logic       [    NumSlices-1:0]                mnt_done;
   logic       [    NumSlices-1:0]                dir_valid;
   logic       [    NumSlices-1:0][     WayW-1:0] dir_way;
-  dir_entry_t                                    dir_entry          [NumSlices];
+  dir_entry_t                                    dir_entry          [  NumSlices];
   logic       [    NumSlices-1:0][    RripW-1:0] dir_rrip;
   logic       [    NumSlices-1:0][NumAgents-1:0] fence_req;
   logic       [    NumSlices-1:0]                sweep_busy;
@@ -139,11 +139,11 @@ module eyd_llc
 
   logic       [    NumErrSrc-1:0]                ev_valid;
   logic       [    NumErrSrc-1:0]                ev_ready;
-  err_event_t                                    ev                 [NumErrSrc];
+  err_event_t                                    ev                 [  NumErrSrc];
   logic       [    NumErrSrc-1:0]                ev_lost;
-  logic       [ NumErrPulse-1:0]                 ev_fire;
+  logic       [  NumErrPulse-1:0]                ev_fire;
   err_class_e                                    ev_fire_cls        [NumErrPulse];
-  err_inc_t                                      ev_inc             [NumSlices];
+  err_inc_t                                      ev_inc             [  NumSlices];
 
   eyd_regs #(
       .Sets(Sets)
@@ -245,23 +245,23 @@ module eyd_llc
   // Ingress
   // ==========================================================================
 
-  logic     [  NumAgents-1:0] req_msg_valid;
-  logic     [  NumAgents-1:0] req_msg_ready;
-  msg_t                       req_msg       [  NumAgents];
-  logic     [  NumAgents-1:0] req_msg_dup;
-  logic     [  NumAgents-1:0] rsp_msg_valid;
-  logic     [  NumAgents-1:0] rsp_msg_ready;
-  msg_t                       rsp_msg       [  NumAgents];
-  logic     [  NumAgents-1:0] ersp_valid;
-  logic     [  NumAgents-1:0] ersp_ready;
-  out_msg_t                   ersp          [  NumAgents];
-  logic     [NumDmaPorts-1:0] dma_in_valid;
-  logic     [NumDmaPorts-1:0] dma_in_ready;
-  dma_in_t                    dma_in        [NumDmaPorts];
+  logic     [  NumAgents-1:0]                    req_msg_valid;
+  logic     [  NumAgents-1:0]                    req_msg_ready;
+  msg_t                                          req_msg       [  NumAgents];
+  logic     [  NumAgents-1:0]                    req_msg_dup;
+  logic     [  NumAgents-1:0]                    rsp_msg_valid;
+  logic     [  NumAgents-1:0]                    rsp_msg_ready;
+  msg_t                                          rsp_msg       [  NumAgents];
+  logic     [  NumAgents-1:0]                    ersp_valid;
+  logic     [  NumAgents-1:0]                    ersp_ready;
+  out_msg_t                                      ersp          [  NumAgents];
+  logic     [NumDmaPorts-1:0]                    dma_in_valid;
+  logic     [NumDmaPorts-1:0]                    dma_in_ready;
+  dma_in_t                                       dma_in        [NumDmaPorts];
 
   // closing messages toward each agent, held in and taken by its egress
-  close_t [NumAgents-1:0][ NumHeldClose-1:0] held_close;
-  close_t [NumAgents-1:0][NumTakenClose-1:0] taken_close;
+  close_t   [  NumAgents-1:0][ NumHeldClose-1:0] held_close;
+  close_t   [  NumAgents-1:0][NumTakenClose-1:0] taken_close;
 
   for (genvar a = 0; a < NumAgents; a++) begin : g_agent_in
     logic     unused_dma_valid;
@@ -274,27 +274,27 @@ module eyd_llc
         .Plane(PLANE_REQ),
         .Port (a)
     ) u_req_in (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (req_valid[a]),
-        .in_ready  (req_ready[a]),
-        .in_data   (req_data[a]),
-        .in_parity (req_parity[a]),
-        .in_last   (req_last[a]),
-        .cfg       (cfg),
-        .hold      (ports_hold),
-        .close_held (held_close[a]),
-        .close_taken(taken_close[a]),
-        .msg_valid (req_msg_valid[a]),
-        .msg_ready (req_msg_ready[a]),
-        .msg       (req_msg[a]),
-        .msg_dup   (req_msg_dup[a]),
-        .dma_valid (unused_dma_valid),
-        .dma_ready (1'b0),
-        .dma       (unused_dma),
-        .ersp_valid(ersp_valid[a]),
-        .ersp_ready(ersp_ready[a]),
-        .ersp      (ersp[a]),
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (req_valid[a]),
+        .in_ready    (req_ready[a]),
+        .in_data     (req_data[a]),
+        .in_parity   (req_parity[a]),
+        .in_last     (req_last[a]),
+        .cfg         (cfg),
+        .hold        (ports_hold),
+        .close_held  (held_close[a]),
+        .close_taken (taken_close[a]),
+        .msg_valid   (req_msg_valid[a]),
+        .msg_ready   (req_msg_ready[a]),
+        .msg         (req_msg[a]),
+        .msg_dup     (req_msg_dup[a]),
+        .dma_valid   (unused_dma_valid),
+        .dma_ready   (1'b0),
+        .dma         (unused_dma),
+        .ersp_valid  (ersp_valid[a]),
+        .ersp_ready  (ersp_ready[a]),
+        .ersp        (ersp[a]),
         .err_valid   (ev_valid[EvReqIn+a]),
         .err_ready   (ev_ready[EvReqIn+a]),
         .err_ev      (ev[EvReqIn+a]),
@@ -310,27 +310,27 @@ module eyd_llc
         .Plane(PLANE_RSP),
         .Port (a)
     ) u_rsp_in (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (rsp_in_valid[a]),
-        .in_ready  (rsp_in_ready[a]),
-        .in_data   (rsp_in_data[a]),
-        .in_parity (rsp_in_parity[a]),
-        .in_last   (rsp_in_last[a]),
-        .cfg       (cfg),
-        .hold      (ports_hold),
-        .close_held ('0),
-        .close_taken('0),
-        .msg_valid (rsp_msg_valid[a]),
-        .msg_ready (rsp_msg_ready[a]),
-        .msg       (rsp_msg[a]),
-        .msg_dup   (unused_rsp_dup),
-        .dma_valid (unused_rsp_dma_valid),
-        .dma_ready (1'b0),
-        .dma       (unused_rsp_dma),
-        .ersp_valid(unused_rsp_ersp_valid),
-        .ersp_ready(1'b0),
-        .ersp      (unused_rsp_ersp),
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (rsp_in_valid[a]),
+        .in_ready    (rsp_in_ready[a]),
+        .in_data     (rsp_in_data[a]),
+        .in_parity   (rsp_in_parity[a]),
+        .in_last     (rsp_in_last[a]),
+        .cfg         (cfg),
+        .hold        (ports_hold),
+        .close_held  ('0),
+        .close_taken ('0),
+        .msg_valid   (rsp_msg_valid[a]),
+        .msg_ready   (rsp_msg_ready[a]),
+        .msg         (rsp_msg[a]),
+        .msg_dup     (unused_rsp_dup),
+        .dma_valid   (unused_rsp_dma_valid),
+        .dma_ready   (1'b0),
+        .dma         (unused_rsp_dma),
+        .ersp_valid  (unused_rsp_ersp_valid),
+        .ersp_ready  (1'b0),
+        .ersp        (unused_rsp_ersp),
         .err_valid   (ev_valid[EvRspIn+a]),
         .err_ready   (ev_ready[EvRspIn+a]),
         .err_ev      (ev[EvRspIn+a]),
@@ -351,27 +351,27 @@ module eyd_llc
         .Plane(PLANE_DMA),
         .Port (p)
     ) u_dma_in (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (dma_req_valid[p]),
-        .in_ready  (dma_req_ready[p]),
-        .in_data   (dma_req_data[p]),
-        .in_parity (dma_req_parity[p]),
-        .in_last   (dma_req_last[p]),
-        .cfg       (cfg),
-        .hold      (ports_hold),
-        .close_held ('0),
-        .close_taken('0),
-        .msg_valid (unused_msg_valid),
-        .msg_ready (1'b0),
-        .msg       (unused_msg),
-        .msg_dup   (unused_msg_dup),
-        .dma_valid (dma_in_valid[p]),
-        .dma_ready (dma_in_ready[p]),
-        .dma       (dma_in[p]),
-        .ersp_valid(unused_ersp_valid),
-        .ersp_ready(1'b0),
-        .ersp      (unused_ersp),
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (dma_req_valid[p]),
+        .in_ready    (dma_req_ready[p]),
+        .in_data     (dma_req_data[p]),
+        .in_parity   (dma_req_parity[p]),
+        .in_last     (dma_req_last[p]),
+        .cfg         (cfg),
+        .hold        (ports_hold),
+        .close_held  ('0),
+        .close_taken ('0),
+        .msg_valid   (unused_msg_valid),
+        .msg_ready   (1'b0),
+        .msg         (unused_msg),
+        .msg_dup     (unused_msg_dup),
+        .dma_valid   (dma_in_valid[p]),
+        .dma_ready   (dma_in_ready[p]),
+        .dma         (dma_in[p]),
+        .ersp_valid  (unused_ersp_valid),
+        .ersp_ready  (1'b0),
+        .ersp        (unused_ersp),
         .err_valid   (ev_valid[EvDmaIn+p]),
         .err_ready   (ev_ready[EvDmaIn+p]),
         .err_ev      (ev[EvDmaIn+p]),
@@ -387,21 +387,24 @@ module eyd_llc
 
   logic          [NumDmaPorts-1:0]                line_valid;
   logic          [NumDmaPorts-1:0]                line_ready;
-  dma_line_t                                      line_msg            [NumDmaPorts];
+  dma_line_t                                      line_msg             [NumDmaPorts];
   logic          [NumDmaPorts-1:0][NumSlices-1:0] port_rsp_valid;
   logic          [NumDmaPorts-1:0][NumSlices-1:0] port_rsp_ready;
   logic          [NumDmaPorts-1:0]                dma_out_valid;
   logic          [NumDmaPorts-1:0]                dma_out_ready;
-  out_msg_t                                       dma_out_msg         [NumDmaPorts];
+  out_msg_t                                       dma_out_msg          [NumDmaPorts];
 
   logic          [  NumSlices-1:0]                slice_dma_rsp_valid;
   logic          [  NumSlices-1:0]                slice_dma_rsp_ready;
-  dma_line_rsp_t                                  slice_dma_rsp_msg   [  NumSlices];
+  dma_line_rsp_t                                  slice_dma_rsp_msg    [  NumSlices];
+  logic          [  NumSlices-1:0]                queued_dma_rsp_valid;
+  logic          [  NumSlices-1:0]                queued_dma_rsp_ready;
+  dma_line_rsp_t                                  queued_dma_rsp_msg   [  NumSlices];
 
   for (genvar p = 0; p < NumDmaPorts; p++) begin : g_dma_port
     always_comb begin
       for (int unsigned s = 0; s < NumSlices; s++) begin
-        port_rsp_valid[p][s] = slice_dma_rsp_valid[s] && (slice_dma_rsp_msg[s].port == 2'(p));
+        port_rsp_valid[p][s] = queued_dma_rsp_valid[s] && (queued_dma_rsp_msg[s].port == 2'(p));
       end
     end
 
@@ -418,7 +421,7 @@ module eyd_llc
         .line_msg  (line_msg[p]),
         .rsp_valid (port_rsp_valid[p]),
         .rsp_ready (port_rsp_ready[p]),
-        .rsp_msg   (slice_dma_rsp_msg),
+        .rsp_msg   (queued_dma_rsp_msg),
         .out_valid (dma_out_valid[p]),
         .out_ready (dma_out_ready[p]),
         .out_msg   (dma_out_msg[p])
@@ -427,7 +430,7 @@ module eyd_llc
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      slice_dma_rsp_ready[s] = port_rsp_ready[slice_dma_rsp_msg[s].port][s];
+      queued_dma_rsp_ready[s] = port_rsp_ready[queued_dma_rsp_msg[s].port][s];
     end
   end
 
@@ -477,12 +480,15 @@ module eyd_llc
   // Slices
   // ==========================================================================
 
-  logic [NumSlices-1:0] slice_fwd_valid;
-  logic [NumSlices-1:0] slice_fwd_ready;
-  fwd_t                 slice_fwd_msg   [NumSlices];
-  logic [NumSlices-1:0] slice_rsp_valid;
-  logic [NumSlices-1:0] slice_rsp_ready;
-  rsp_t                 slice_rsp_msg   [NumSlices];
+  logic       [NumSlices-1:0] slice_err_valid;
+  logic       [NumSlices-1:0] slice_err_ready;
+  err_event_t                 slice_err_ev    [NumSlices];
+  logic       [NumSlices-1:0] slice_fwd_valid;
+  logic       [NumSlices-1:0] slice_fwd_ready;
+  fwd_t                       slice_fwd_msg   [NumSlices];
+  logic       [NumSlices-1:0] slice_rsp_valid;
+  logic       [NumSlices-1:0] slice_rsp_ready;
+  rsp_t                       slice_rsp_msg   [NumSlices];
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     eyd_slice #(
@@ -561,9 +567,9 @@ module eyd_llc
         .wb_live      (wb_live[s]),
         .reads_live   (reads_live[s]),
         .scrub_count  (scrub_count[s]),
-        .err_valid    (ev_valid[EvSlice+s]),
-        .err_ready    (ev_ready[EvSlice+s]),
-        .err_ev       (ev[EvSlice+s]),
+        .err_valid    (slice_err_valid[s]),
+        .err_ready    (slice_err_ready[s]),
+        .err_ev       (slice_err_ev[s]),
         .err_count    (ev_inc[s]),
         .err_lost     (ev_lost[EvSlice+s])
     );
@@ -578,48 +584,65 @@ module eyd_llc
   err_event_t                   out_err_ev    [2*NumAgents];
   logic       [2*NumAgents-1:0] out_err_fire;
   logic       [2*NumAgents-1:0] out_err_lost;
+  err_event_t                   queued_err_ev [  NumSlices];
 
   eyd_outbound u_outbound (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg),
-      .slice_fwd_valid(slice_fwd_valid),
-      .slice_fwd_ready(slice_fwd_ready),
-      .slice_fwd_msg  (slice_fwd_msg),
-      .slice_rsp_valid(slice_rsp_valid),
-      .slice_rsp_ready(slice_rsp_ready),
-      .slice_rsp_msg  (slice_rsp_msg),
-      .ersp_valid     (ersp_valid),
-      .ersp_ready     (ersp_ready),
-      .ersp           (ersp),
-      .dma_out_valid  (dma_out_valid),
-      .dma_out_ready  (dma_out_ready),
-      .dma_out_msg    (dma_out_msg),
-      .fwd_valid      (fwd_valid),
-      .fwd_ready      (fwd_ready),
-      .fwd_data       (fwd_data),
-      .fwd_parity     (fwd_parity),
-      .fwd_last       (fwd_last),
-      .rsp_out_valid  (rsp_out_valid),
-      .rsp_out_ready  (rsp_out_ready),
-      .rsp_out_data   (rsp_out_data),
-      .rsp_out_parity (rsp_out_parity),
-      .rsp_out_last   (rsp_out_last),
-      .dma_rsp_valid  (dma_rsp_valid),
-      .dma_rsp_ready  (dma_rsp_ready),
-      .dma_rsp_data   (dma_rsp_data),
-      .dma_rsp_parity (dma_rsp_parity),
-      .dma_rsp_last   (dma_rsp_last),
-      .held_close     (held_close),
-      .taken_close    (taken_close),
-      .slice_close    (slice_close),
-      .drain_fence    (drain_fence),
-      .err_valid      (out_err_valid),
-      .err_ready      (out_err_ready),
-      .err_ev         (out_err_ev),
-      .err_fire       (out_err_fire),
-      .err_lost       (out_err_lost)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .slice_fwd_valid     (slice_fwd_valid),
+      .slice_fwd_ready     (slice_fwd_ready),
+      .slice_fwd_msg       (slice_fwd_msg),
+      .slice_rsp_valid     (slice_rsp_valid),
+      .slice_rsp_ready     (slice_rsp_ready),
+      .slice_rsp_msg       (slice_rsp_msg),
+      .slice_dma_rsp_valid (slice_dma_rsp_valid),
+      .slice_dma_rsp_ready (slice_dma_rsp_ready),
+      .slice_dma_rsp_msg   (slice_dma_rsp_msg),
+      .queued_dma_rsp_valid(queued_dma_rsp_valid),
+      .queued_dma_rsp_ready(queued_dma_rsp_ready),
+      .queued_dma_rsp_msg  (queued_dma_rsp_msg),
+      .slice_err_valid     (slice_err_valid),
+      .slice_err_ready     (slice_err_ready),
+      .slice_err_ev        (slice_err_ev),
+      .queued_err_valid    (ev_valid[EvSlice+:NumSlices]),
+      .queued_err_ready    (ev_ready[EvSlice+:NumSlices]),
+      .queued_err_ev       (queued_err_ev),
+      .ersp_valid          (ersp_valid),
+      .ersp_ready          (ersp_ready),
+      .ersp                (ersp),
+      .dma_out_valid       (dma_out_valid),
+      .dma_out_ready       (dma_out_ready),
+      .dma_out_msg         (dma_out_msg),
+      .fwd_valid           (fwd_valid),
+      .fwd_ready           (fwd_ready),
+      .fwd_data            (fwd_data),
+      .fwd_parity          (fwd_parity),
+      .fwd_last            (fwd_last),
+      .rsp_out_valid       (rsp_out_valid),
+      .rsp_out_ready       (rsp_out_ready),
+      .rsp_out_data        (rsp_out_data),
+      .rsp_out_parity      (rsp_out_parity),
+      .rsp_out_last        (rsp_out_last),
+      .dma_rsp_valid       (dma_rsp_valid),
+      .dma_rsp_ready       (dma_rsp_ready),
+      .dma_rsp_data        (dma_rsp_data),
+      .dma_rsp_parity      (dma_rsp_parity),
+      .dma_rsp_last        (dma_rsp_last),
+      .held_close          (held_close),
+      .taken_close         (taken_close),
+      .slice_close         (slice_close),
+      .drain_fence         (drain_fence),
+      .err_valid           (out_err_valid),
+      .err_ready           (out_err_ready),
+      .err_ev              (out_err_ev),
+      .err_fire            (out_err_fire),
+      .err_lost            (out_err_lost)
   );
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice_err
+    assign ev[EvSlice+s] = queued_err_ev[s];
+  end
 
   // egress timeouts, forward plane then response plane per agent
   for (genvar i = 0; i < 2 * NumAgents; i++) begin : g_out_err

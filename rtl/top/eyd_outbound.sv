@@ -23,6 +23,21 @@ module eyd_outbound
     output logic [NumSlices-1:0] slice_rsp_ready,
     input  rsp_t                 slice_rsp_msg  [NumSlices],
 
+    // DMA responses and error records from the slices, and the same after
+    // the boundary queues
+    input  logic          [NumSlices-1:0] slice_dma_rsp_valid,
+    output logic          [NumSlices-1:0] slice_dma_rsp_ready,
+    input  dma_line_rsp_t                 slice_dma_rsp_msg   [NumSlices],
+    output logic          [NumSlices-1:0] queued_dma_rsp_valid,
+    input  logic          [NumSlices-1:0] queued_dma_rsp_ready,
+    output dma_line_rsp_t                 queued_dma_rsp_msg  [NumSlices],
+    input  logic          [NumSlices-1:0] slice_err_valid,
+    output logic          [NumSlices-1:0] slice_err_ready,
+    input  err_event_t                    slice_err_ev        [NumSlices],
+    output logic          [NumSlices-1:0] queued_err_valid,
+    input  logic          [NumSlices-1:0] queued_err_ready,
+    output err_event_t                    queued_err_ev       [NumSlices],
+
     // error responses from the request ingress
     input  logic     [NumAgents-1:0] ersp_valid,
     output logic     [NumAgents-1:0] ersp_ready,
@@ -71,6 +86,144 @@ module eyd_outbound
 );
 
   // ==========================================================================
+  // Slice boundary
+  // ==========================================================================
+
+  // Every message leaving a slice is taken into a queue first, so that no
+  // top logic lies between a slice output and a slice input. A closing
+  // message counts as taken when it leaves the slice and as held while it
+  // waits here or in an egress queue.
+  localparam int unsigned FwdW = $bits(fwd_t);
+  localparam int unsigned RspW = $bits(rsp_t);
+  localparam int unsigned NumQueueClose = 2 * BoundaryDepth;
+
+  logic   [NumSlices-1:0]                    queued_fwd_valid;
+  logic   [NumSlices-1:0]                    queued_fwd_ready;
+  fwd_t                                      queued_fwd_msg   [NumSlices];
+  logic   [NumSlices-1:0]                    queued_rsp_valid;
+  logic   [NumSlices-1:0]                    queued_rsp_ready;
+  rsp_t                                      queued_rsp_msg   [NumSlices];
+  close_t [NumSlices-1:0][NumQueueClose-1:0] queue_close;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // only the opcode and the duplicate flag decide
+  function automatic logic rsp_closes(rsp_t r);
+    return (r.opcode == OP_DATA_RSP) || ((r.opcode == OP_ERR_RSP) && !r.dup_err);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_boundary
+    logic [          BoundaryDepth-1:0]           fwd_slot_valid;
+    logic [          BoundaryDepth-1:0][FwdW-1:0] fwd_slot_data;
+    logic [          BoundaryDepth-1:0]           rsp_slot_valid;
+    logic [          BoundaryDepth-1:0][RspW-1:0] rsp_slot_data;
+    // verilator lint_off UNUSEDSIGNAL
+    // the queue counts are not used
+    logic [$clog2(BoundaryDepth+1)-1:0]           fwd_count;
+    logic [$clog2(BoundaryDepth+1)-1:0]           rsp_count;
+    logic [$clog2(BoundaryDepth+1)-1:0]           dma_rsp_count;
+    logic [$clog2(BoundaryDepth+1)-1:0]           err_count;
+    // verilator lint_on UNUSEDSIGNAL
+
+    eyd_fifo_peek #(
+        .Width(FwdW),
+        .Depth(BoundaryDepth)
+    ) u_fwd_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (slice_fwd_valid[s]),
+        .in_ready  (slice_fwd_ready[s]),
+        .in_data   (slice_fwd_msg[s]),
+        .out_valid (queued_fwd_valid[s]),
+        .out_ready (queued_fwd_ready[s]),
+        .out_data  (queued_fwd_msg[s]),
+        .count     (fwd_count),
+        .slot_valid(fwd_slot_valid),
+        .slot_data (fwd_slot_data),
+        .slot_set  ('0)
+    );
+
+    eyd_fifo_peek #(
+        .Width(RspW),
+        .Depth(BoundaryDepth)
+    ) u_rsp_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (slice_rsp_valid[s]),
+        .in_ready  (slice_rsp_ready[s]),
+        .in_data   (slice_rsp_msg[s]),
+        .out_valid (queued_rsp_valid[s]),
+        .out_ready (queued_rsp_ready[s]),
+        .out_data  (queued_rsp_msg[s]),
+        .count     (rsp_count),
+        .slot_valid(rsp_slot_valid),
+        .slot_data (rsp_slot_data),
+        .slot_set  ('0)
+    );
+
+    eyd_fifo #(
+        .Width($bits(dma_line_rsp_t)),
+        .Depth(BoundaryDepth)
+    ) u_dma_rsp_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (slice_dma_rsp_valid[s]),
+        .in_ready (slice_dma_rsp_ready[s]),
+        .in_data  (slice_dma_rsp_msg[s]),
+        .out_valid(queued_dma_rsp_valid[s]),
+        .out_ready(queued_dma_rsp_ready[s]),
+        .out_data (queued_dma_rsp_msg[s]),
+        .count    (dma_rsp_count)
+    );
+
+    eyd_fifo #(
+        .Width($bits(err_event_t)),
+        .Depth(BoundaryDepth)
+    ) u_err_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (slice_err_valid[s]),
+        .in_ready (slice_err_ready[s]),
+        .in_data  (slice_err_ev[s]),
+        .out_valid(queued_err_valid[s]),
+        .out_ready(queued_err_ready[s]),
+        .out_data (queued_err_ev[s]),
+        .count    (err_count)
+    );
+
+    // closing messages waiting here
+    always_comb begin
+      for (int i = 0; i < BoundaryDepth; i++) begin
+        rsp_t r;
+        // verilator lint_off UNUSEDSIGNAL
+        // a Put-Ack names its agent and line only
+        fwd_t f;
+        // verilator lint_on UNUSEDSIGNAL
+        r = rsp_t'(rsp_slot_data[i]);
+        f = fwd_t'(fwd_slot_data[i]);
+        queue_close[s][i].valid = rsp_slot_valid[i] && rsp_closes(r);
+        queue_close[s][i].agent = r.dest;
+        queue_close[s][i].line = r.addr[AddrW-1:LineOffW];
+        queue_close[s][BoundaryDepth+i].valid = fwd_slot_valid[i] && (f.opcode == OP_PUT_ACK);
+        queue_close[s][BoundaryDepth+i].agent = agent_of_mask(f.dest);
+        queue_close[s][BoundaryDepth+i].line = f.addr[AddrW-1:LineOffW];
+      end
+    end
+
+    // closing messages leaving the slice, one Put-Ack destination
+    always_comb begin
+      slice_close[s][0].valid = slice_rsp_valid[s] && slice_rsp_ready[s] &&
+          rsp_closes(slice_rsp_msg[s]);
+      slice_close[s][0].agent = slice_rsp_msg[s].dest;
+      slice_close[s][0].line = slice_rsp_msg[s].addr[AddrW-1:LineOffW];
+      slice_close[s][1].valid = slice_fwd_valid[s] && slice_fwd_ready[s] &&
+          (slice_fwd_msg[s].opcode == OP_PUT_ACK);
+      slice_close[s][1].agent = agent_of_mask(slice_fwd_msg[s].dest);
+      slice_close[s][1].line = slice_fwd_msg[s].addr[AddrW-1:LineOffW];
+    end
+  end
+
+  // ==========================================================================
   // Forward multicast
   // ==========================================================================
 
@@ -81,35 +234,12 @@ module eyd_outbound
     eyd_fwd_fanout u_fanout (
         .clk      (clk),
         .rst_n    (rst_n),
-        .fwd_valid(slice_fwd_valid[s]),
-        .fwd_ready(slice_fwd_ready[s]),
-        .fwd_msg  (slice_fwd_msg[s]),
+        .fwd_valid(queued_fwd_valid[s]),
+        .fwd_ready(queued_fwd_ready[s]),
+        .fwd_msg  (queued_fwd_msg[s]),
         .out_valid(fan_valid[s]),
         .out_ready(fan_ready[s])
     );
-  end
-
-  // ==========================================================================
-  // Closing messages leaving the slices
-  // ==========================================================================
-
-  // These are the same handshakes that the egress reports as taken, seen
-  // from the slice side for the crossbar. A Put-Ack has one destination.
-  for (genvar s = 0; s < NumSlices; s++) begin : g_close
-    logic [NumAgents-1:0] ack_taken;
-
-    assign ack_taken = fan_valid[s] & fan_ready[s];
-
-    always_comb begin
-      slice_close[s][0].valid = slice_rsp_valid[s] && slice_rsp_ready[s] &&
-          ((slice_rsp_msg[s].opcode == OP_DATA_RSP) ||
-           ((slice_rsp_msg[s].opcode == OP_ERR_RSP) && !slice_rsp_msg[s].dup_err));
-      slice_close[s][0].agent = slice_rsp_msg[s].dest;
-      slice_close[s][0].line = slice_rsp_msg[s].addr[AddrW-1:LineOffW];
-      slice_close[s][1].valid = (ack_taken != '0) && (slice_fwd_msg[s].opcode == OP_PUT_ACK);
-      slice_close[s][1].agent = agent_of_mask(ack_taken);
-      slice_close[s][1].line = slice_fwd_msg[s].addr[AddrW-1:LineOffW];
-    end
   end
 
   // ==========================================================================
@@ -121,21 +251,31 @@ module eyd_outbound
   logic [NumAgents-1:0][NumSlices-1:0] rsp_out_ready_of;
 
   for (genvar a = 0; a < NumAgents; a++) begin : g_agent_out
-    logic     [NumSlices-1:0] fwd_in_valid;
-    logic     [NumSlices-1:0] fwd_in_ready;
-    out_msg_t                 fwd_in_msg      [NumSlices];
-    logic     [    RspIn-1:0] rsp_in_valid_of;
-    logic     [    RspIn-1:0] rsp_in_ready_of;
-    out_msg_t                 rsp_in_msg      [    RspIn];
-    logic                     fwd_drain;
-    logic                     rsp_drain;
+    logic     [  NumSlices-1:0] fwd_in_valid;
+    logic     [  NumSlices-1:0] fwd_in_ready;
+    out_msg_t                   fwd_in_msg      [NumSlices];
+    logic     [      RspIn-1:0] rsp_in_valid_of;
+    logic     [      RspIn-1:0] rsp_in_ready_of;
+    out_msg_t                   rsp_in_msg      [    RspIn];
+    logic                       fwd_drain;
+    logic                       rsp_drain;
+    close_t   [EgressDepth-1:0] fwd_held;
+    close_t   [EgressDepth-1:0] rsp_held;
+    // verilator lint_off UNUSEDSIGNAL
+    // a closing message counts as taken when it leaves its slice
+    close_t                     fwd_taken;
+    close_t                     rsp_taken;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign held_close[a]  = {queue_close, fwd_held, rsp_held};
+    assign taken_close[a] = slice_close;
 
     always_comb begin
       for (int unsigned s = 0; s < NumSlices; s++) begin
         fwd_in_valid[s]        = fan_valid[s][a];
-        fwd_in_msg[s]          = out_of_fwd(slice_fwd_msg[s]);
-        rsp_in_valid_of[s]     = slice_rsp_valid[s] && (slice_rsp_msg[s].dest == AgentW'(a));
-        rsp_in_msg[s]          = out_of_rsp(slice_rsp_msg[s]);
+        fwd_in_msg[s]          = out_of_fwd(queued_fwd_msg[s]);
+        rsp_in_valid_of[s]     = queued_rsp_valid[s] && (queued_rsp_msg[s].dest == AgentW'(a));
+        rsp_in_msg[s]          = out_of_rsp(queued_rsp_msg[s]);
         fan_ready[s][a]        = fwd_in_ready[s];
         rsp_out_ready_of[a][s] = rsp_in_ready_of[s];
       end
@@ -160,8 +300,8 @@ module eyd_outbound
         .out_data   (fwd_data[a]),
         .out_parity (fwd_parity[a]),
         .out_last   (fwd_last[a]),
-        .held_close (held_close[a][2*EgressDepth-1:EgressDepth]),
-        .taken_close(taken_close[a][1]),
+        .held_close (fwd_held),
+        .taken_close(fwd_taken),
         .timeout    (cfg.egress_timeout),
         .fenced     (cfg.fence[a]),
         .drain_fence(fwd_drain),
@@ -188,8 +328,8 @@ module eyd_outbound
         .out_data   (rsp_out_data[a]),
         .out_parity (rsp_out_parity[a]),
         .out_last   (rsp_out_last[a]),
-        .held_close (held_close[a][EgressDepth-1:0]),
-        .taken_close(taken_close[a][0]),
+        .held_close (rsp_held),
+        .taken_close(rsp_taken),
         .timeout    (cfg.egress_timeout),
         .fenced     (cfg.fence[a]),
         .drain_fence(rsp_drain),
@@ -205,7 +345,7 @@ module eyd_outbound
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlices; s++) begin
-      slice_rsp_ready[s] = rsp_out_ready_of[slice_rsp_msg[s].dest][s];
+      queued_rsp_ready[s] = rsp_out_ready_of[queued_rsp_msg[s].dest][s];
     end
   end
 

@@ -113,8 +113,17 @@ module eyd_regs
     end
   end
 
+  // The sweep flags come late from the slices, so the port hold takes them
+  // a cycle later. They only fall after reset, and the flop is set in reset.
+  logic sweeping_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sweeping_q <= 1'b1;
+    else sweeping_q <= (sweep_busy != '0);
+  end
+
   assign pready     = rst_n && ready_q;
-  assign ports_hold = !rst_n || !ready_q || (sweep_busy != '0);
+  assign ports_hold = !rst_n || !ready_q || sweeping_q;
 
   // ==========================================================================
   // Register state

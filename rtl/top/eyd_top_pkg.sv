@@ -25,10 +25,12 @@ package eyd_top_pkg;
 
   localparam int unsigned BeatIdxW = 8;
 
-  // messages per egress queue, and closing messages seen by one ingress
+  // messages per egress queue and per slice boundary queue, and closing
+  // messages seen by one ingress
   localparam int unsigned EgressDepth = 2;
-  localparam int unsigned NumHeldClose = 2 * EgressDepth;
-  localparam int unsigned NumTakenClose = 2;
+  localparam int unsigned BoundaryDepth = 2;
+  localparam int unsigned NumHeldClose = 2 * EgressDepth + 2 * NumSlices * BoundaryDepth;
+  localparam int unsigned NumTakenClose = 2 * NumSlices;
 
   // ==========================================================================
   // Outbound message, one header and an optional line

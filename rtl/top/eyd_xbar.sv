@@ -77,7 +77,6 @@ module eyd_xbar
 
     logic [NumAgents-1:0] req_cand;
     logic [   AgentW-1:0] req_src_q;
-    logic                 req_leaving;
     msg_t                 req_pick;
     logic                 pick_dup;
     logic                 pick_closed;
@@ -85,13 +84,14 @@ module eyd_xbar
 
     // A source whose request leaves this cycle is skipped, so that the
     // quota flag of the slice already counts it when its next one is picked.
+    // The skip does not wait for the slice's ready, which comes late,
+    // because a request that stays in the register loads nothing new.
     // A marked duplicate takes no tracker, so it passes a full quota.
-    assign req_leaving = slice_req_valid[s] && slice_req_ready[s];
-
     always_comb begin
       for (int unsigned i = 0; i < NumAgents; i++) begin
         req_cand[i] = req_valid[i] && (req_slice[i] == SliceW'(s)) &&
-            (!slice_src_full[s][i] || req_dup[i]) && !(req_leaving && req_src_q == AgentW'(i));
+            (!slice_src_full[s][i] || req_dup[i]) &&
+            !(slice_req_valid[s] && req_src_q == AgentW'(i));
       end
     end
 
