@@ -177,7 +177,9 @@ Pipeline Model
 ``dv/murphi/eyd_pipeline.m`` is a cycle-by-cycle model of the slice pipeline
 for one set of two ways. The stages are A, T1, T2, P, W, D2 and O. An op reads
 the tag array as it enters T1, P decides on its copy of the set and updates
-the trackers, and W writes the whole set back. Every tag write in W is merged
+the trackers, and W writes the whole set back. The data array write of a
+merge is applied as the op enters W, because the array makes its access in
+the first cycle of W also when W then stalls. Every tag write in W is merged
 into each op in T1, T2 and P, that is into each op that read the set before
 the write landed, however long it has been stalled. Backpressure at O stalls
 the whole pipe for any number of cycles.
