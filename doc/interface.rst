@@ -846,8 +846,10 @@ or resource.
      - recorded in a free order, none lost from status or counters
    * - A fence and a request of the fenced agent in flight
      - the request completes normally or with an error response, as the
-       fence reached the slice after or before its response was sent. A miss
-       decides at the points that `Fences`_ gives. A request of another agent
+       fence reached the slice after or before its response was sent. A
+       request that still waits for an answer or its fill when the fence is
+       in force therefore gets an error response. A miss decides at the
+       points that `Fences`_ gives. A request of another agent
        waiting behind the miss runs against the state that the miss leaves,
        so after a fence in force before the last R beat a GetS finds V with
        the memory data and gets a Data(E) without poison
@@ -1184,7 +1186,11 @@ The line of an unreadable way may have been dirty in the LLC, and its data is
 lost. Every set recall therefore sets the loss flag of its set and logs
 ERR_SET_LOSS with the unreadable ways. While the flag is set, every memory
 fill for a line of that set is poisoned (`Memory Data`_). Software clears the
-flag with the LOSS_CLEAR maintenance command.
+flag with the LOSS_CLEAR maintenance command. A LOSS_CLEAR tells the block
+that memory holds the data software wants for every line of the set, so fills
+after it are clean even where a store was lost in the recall (for example the
+store of an IM_D_I agent whose PutM was acknowledged as stale). Software must
+therefore rewrite or discard the lines of the set before it clears the flag.
 
 Lost-Line Table
 ---------------
