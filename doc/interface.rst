@@ -1041,8 +1041,11 @@ p = 1), and then clears the fence. The sweep step on a line waits behind a
 live transaction of the line like a request. The fence is cleared only when,
 in addition, no request of the agent waits anywhere in the block (every
 request taken before the fence has had its response or its error response)
-and the response-plane egress queue of the agent is empty. A message meant
-for the agent before its reset therefore never reaches it after the release.
+and the response-plane egress queue of the agent is empty. The block also
+waits until the forward-plane egress queue of the agent is empty, and counts a
+request as waiting from the cycle its header is taken, including a partly
+received PutM. A message meant for the agent before its reset therefore never
+reaches it after the release.
 Only the agents being released are swept. An agent that stays fenced keeps
 its sharer bits and owner fields, so a line it owns in E or M is still
 handled as a lost copy when next used. The first message that the agent

@@ -279,7 +279,8 @@ or by a write to FENCE_SET. A fence stays until its release sweep finishes.
 While the sweep for an agent runs, the agent stays fenced. The sweep runs in
 all four slices, waits in each until no tracker names the agent, removes the
 agent from every sharer vector, handles every line it still owns as a lost
-copy (poisoned and dirty), and then clears the fence.
+copy (poisoned and dirty), and then clears the fence once no request of the
+agent waits in the block and its egress queues are empty.
 Software must reset the agent with an empty cache before it writes
 FENCE_RELEASE.
 

@@ -271,14 +271,15 @@
     phase = "release of agent 1";
     write_reg(REG_FENCE_RELEASE, 32'h0000_0002);
     write_at = cycle;
+    // answered 30,000 cycles after the release rather than the case's 10,000
     fork
       begin
-        wait_cycles(10000);
+        wait_cycles(30000);
         foreach (a[i]) env.agent[6].release_line(a[i]);
       end
     join_none
-    poll_release(1, 40000, done, done_at);
-    if (!done) tb_error("release of agent 1 still running 40000 cycles after FENCE_RELEASE");
+    poll_release(1, 60000, done, done_at);
+    if (!done) tb_error("release of agent 1 still running 60000 cycles after FENCE_RELEASE");
     tb_note($sformatf("release of agent 1 took %0d cycles", done_at - write_at));
     foreach (dropped[i])
       tb_note($sformatf("agent 1 dropped %s %0d cycles after FENCE_RELEASE", dropped[i].show(),

@@ -14,7 +14,8 @@ module eyd_regs_chk
     input logic                 pslverr,
     input logic [NumAgents-1:0] fence_q,
     input logic [NumAgents-1:0] rel_run_q,
-    input logic                 rel_active_q
+    input logic                 rel_active_q,
+    input logic [NumAgents-1:0] agent_busy
 );
 
   a_pready_reset :
@@ -29,6 +30,13 @@ module eyd_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    rel_active_q |-> (rel_run_q & ~fence_q) == '0);
 
+  // a fence never clears while a request or message of its agent is left
+  for (genvar a = 0; a < NumAgents; a++) begin : g_agent
+    a_release_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fence_q[a] && agent_busy[a] |=> fence_q[a]);
+  end
+
 endmodule
 
 bind eyd_regs eyd_regs_chk u_regs_chk (
@@ -41,5 +49,6 @@ bind eyd_regs eyd_regs_chk u_regs_chk (
     .pslverr     (pslverr),
     .fence_q     (fence_q),
     .rel_run_q   (rel_run_q),
-    .rel_active_q(rel_active_q)
+    .rel_active_q(rel_active_q),
+    .agent_busy  (agent_busy)
 );

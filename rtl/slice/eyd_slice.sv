@@ -85,6 +85,7 @@ module eyd_slice
   output dir_entry_t                     dir_entry,
   output logic          [     RripW-1:0] dir_rrip,
   output logic          [ NumAgents-1:0] fence_req,
+  output logic          [ NumAgents-1:0] agent_busy,
   output logic                           sweep_busy,
   output logic          [        TrkW:0] trk_live,
   output logic          [       WbIdW:0] wb_live,
@@ -237,6 +238,26 @@ module eyd_slice
   assign close_view[1]   = ack_close_of(w_valid, w_ctl);
   assign close_view[3:2] = d2_close;
   assign close_view[7:4] = out_close;
+
+  // ==========================================================================
+  // Requests held per agent
+  // ==========================================================================
+
+  // A tracker that names the agent or a closing message toward it keeps the
+  // agent busy, which holds the release of its fence.
+  logic [NumAgents-1:0] busy_now;
+
+  always_comb begin
+    busy_now = u_trk_if.names_agent;
+    for (int k = 0; k < NumSliceClose; k++) begin
+      if (close_view[k].valid) busy_now[close_view[k].agent] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) agent_busy <= '0;
+    else agent_busy <= busy_now;
+  end
 
   localparam int unsigned NumErrSrc = 7;
 

@@ -30,6 +30,9 @@ module eyd_egress
     output close_t [EgressDepth-1:0] held_close,
     output close_t                   taken_close,
 
+    // a message still waits, for the release of a fence
+    output logic queued,
+
     // drain rule
     input  logic [TimeoutW-1:0] timeout,
     input  logic                fenced,
@@ -116,6 +119,8 @@ module eyd_egress
       .slot_data (slot_msg),
       .slot_set  ('0)
   );
+
+  assign queued = head_valid;
 
   // ==========================================================================
   // Closing messages

@@ -52,6 +52,9 @@ module eyd_ingress
     input  logic     ersp_ready,
     output out_msg_t ersp,
 
+    // a request of the agent is held here, for the release of a fence
+    output logic req_held,
+
     // error record, count pulse and lost record
     output logic       err_valid,
     input  logic       err_ready,
@@ -485,6 +488,8 @@ module eyd_ingress
   end
 
   assign space    = push_ready && !ersp_valid;
+
+  assign req_held = (Plane == PLANE_REQ) && ((beat_q != '0) || msg_valid || ersp_valid);
   assign in_ready = rst_n && !hold && space;
 
 endmodule

@@ -102,6 +102,7 @@ module eyd_llc
   cfg_t                                          cfg;
   logic                                          ports_hold;
   logic       [    NumAgents-1:0]                drain_fence;
+  logic       [    NumAgents-1:0]                agent_busy;
 
   logic       [    NumSlices-1:0]                mnt_valid;
   logic       [    NumSlices-1:0]                mnt_ready;
@@ -183,6 +184,7 @@ module eyd_llc
       .reads_live        (reads_live),
       .scrub_count       (scrub_count),
       .drain_fence       (drain_fence),
+      .agent_busy        (agent_busy),
       .err_status_clear  (err_status_clear),
       .err_count_clear   (err_count_clear),
       .err_first_clear   (err_first_clear),
@@ -258,6 +260,10 @@ module eyd_llc
   logic     [NumDmaPorts-1:0]                    dma_in_valid;
   logic     [NumDmaPorts-1:0]                    dma_in_ready;
   dma_in_t                                       dma_in        [NumDmaPorts];
+  logic     [  NumAgents-1:0]                    req_held;
+  logic     [  NumAgents-1:0]                    xbar_held;
+  logic     [  NumAgents-1:0]                    agent_queued;
+  logic     [  NumSlices-1:0][      NumAgents-1:0] slice_busy;
 
   // closing messages toward each agent, held in and taken by its egress
   close_t   [  NumAgents-1:0][ NumHeldClose-1:0] held_close;
@@ -269,6 +275,7 @@ module eyd_llc
     logic     unused_rsp_ersp_valid;
     out_msg_t unused_rsp_ersp;
     logic     unused_rsp_dup;
+    logic     unused_rsp_held;
 
     eyd_ingress #(
         .Plane(PLANE_REQ),
@@ -295,6 +302,7 @@ module eyd_llc
         .ersp_valid  (ersp_valid[a]),
         .ersp_ready  (ersp_ready[a]),
         .ersp        (ersp[a]),
+        .req_held    (req_held[a]),
         .err_valid   (ev_valid[EvReqIn+a]),
         .err_ready   (ev_ready[EvReqIn+a]),
         .err_ev      (ev[EvReqIn+a]),
@@ -331,6 +339,7 @@ module eyd_llc
         .ersp_valid  (unused_rsp_ersp_valid),
         .ersp_ready  (1'b0),
         .ersp        (unused_rsp_ersp),
+        .req_held    (unused_rsp_held),
         .err_valid   (ev_valid[EvRspIn+a]),
         .err_ready   (ev_ready[EvRspIn+a]),
         .err_ev      (ev[EvRspIn+a]),
@@ -346,6 +355,7 @@ module eyd_llc
     logic     unused_msg_dup;
     logic     unused_ersp_valid;
     out_msg_t unused_ersp;
+    logic     unused_held;
 
     eyd_ingress #(
         .Plane(PLANE_DMA),
@@ -372,6 +382,7 @@ module eyd_llc
         .ersp_valid  (unused_ersp_valid),
         .ersp_ready  (1'b0),
         .ersp        (unused_ersp),
+        .req_held    (unused_held),
         .err_valid   (ev_valid[EvDmaIn+p]),
         .err_ready   (ev_ready[EvDmaIn+p]),
         .err_ev      (ev[EvDmaIn+p]),
@@ -473,7 +484,8 @@ module eyd_llc
       .slice_rsp_msg  (slice_rsp_in_msg),
       .slice_dma_valid(slice_dma_valid),
       .slice_dma_ready(slice_dma_ready),
-      .slice_dma_msg  (slice_dma_msg)
+      .slice_dma_msg  (slice_dma_msg),
+      .agent_held     (xbar_held)
   );
 
   // ==========================================================================
@@ -562,6 +574,7 @@ module eyd_llc
         .dir_entry    (dir_entry[s]),
         .dir_rrip     (dir_rrip[s]),
         .fence_req    (fence_req[s]),
+        .agent_busy   (slice_busy[s]),
         .sweep_busy   (sweep_busy[s]),
         .trk_live     (trk_live[s]),
         .wb_live      (wb_live[s]),
@@ -633,6 +646,7 @@ module eyd_llc
       .taken_close         (taken_close),
       .slice_close         (slice_close),
       .drain_fence         (drain_fence),
+      .agent_queued        (agent_queued),
       .err_valid           (out_err_valid),
       .err_ready           (out_err_ready),
       .err_ev              (out_err_ev),
@@ -652,6 +666,31 @@ module eyd_llc
     assign ev_fire[EvFwdOut+i]     = out_err_fire[i];
     assign ev_fire_cls[EvFwdOut+i] = ERR_EGRESS_TIMEOUT;
     assign ev_lost[EvFwdOut+i]     = out_err_lost[i];
+  end
+
+  // ==========================================================================
+  // Requests and messages held per agent
+  // ==========================================================================
+
+  // The slices register their part once, so the ingress, crossbar and egress
+  // parts take two stages too. Every part then shows one and the same cycle,
+  // and a message moving between two of them is never missed.
+  logic [NumAgents-1:0] top_held_q;
+  logic [NumAgents-1:0] slice_busy_any;
+
+  always_comb begin
+    slice_busy_any = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) slice_busy_any |= slice_busy[s];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      top_held_q <= '0;
+      agent_busy <= '0;
+    end else begin
+      top_held_q <= req_held | xbar_held | agent_queued;
+      agent_busy <= top_held_q | slice_busy_any;
+    end
   end
 
 endmodule

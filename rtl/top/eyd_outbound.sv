@@ -77,6 +77,9 @@ module eyd_outbound
     // drain fences
     output logic [NumAgents-1:0] drain_fence,
 
+    // messages still queued toward each agent
+    output logic [NumAgents-1:0] agent_queued,
+
     // egress timeout records, forward plane then response plane per agent
     output logic       [2*NumAgents-1:0] err_valid,
     input  logic       [2*NumAgents-1:0] err_ready,
@@ -259,6 +262,8 @@ module eyd_outbound
     out_msg_t                   rsp_in_msg      [    RspIn];
     logic                       fwd_drain;
     logic                       rsp_drain;
+    logic                       fwd_queued;
+    logic                       rsp_queued;
     close_t   [EgressDepth-1:0] fwd_held;
     close_t   [EgressDepth-1:0] rsp_held;
     // verilator lint_off UNUSEDSIGNAL
@@ -302,6 +307,7 @@ module eyd_outbound
         .out_last   (fwd_last[a]),
         .held_close (fwd_held),
         .taken_close(fwd_taken),
+        .queued     (fwd_queued),
         .timeout    (cfg.egress_timeout),
         .fenced     (cfg.fence[a]),
         .drain_fence(fwd_drain),
@@ -330,6 +336,7 @@ module eyd_outbound
         .out_last   (rsp_out_last[a]),
         .held_close (rsp_held),
         .taken_close(rsp_taken),
+        .queued     (rsp_queued),
         .timeout    (cfg.egress_timeout),
         .fenced     (cfg.fence[a]),
         .drain_fence(rsp_drain),
@@ -340,7 +347,8 @@ module eyd_outbound
         .err_lost   (err_lost[NumAgents+a])
     );
 
-    assign drain_fence[a] = fwd_drain || rsp_drain;
+    assign drain_fence[a]  = fwd_drain || rsp_drain;
+    assign agent_queued[a] = fwd_queued || rsp_queued;
   end
 
   always_comb begin
@@ -362,6 +370,7 @@ module eyd_outbound
     logic                         unused_err_lost;
     close_t     [EgressDepth-1:0] unused_held_close;
     close_t                       unused_taken_close;
+    logic                         unused_queued;
 
     assign in_msg[0] = dma_out_msg[p];
 
@@ -383,6 +392,7 @@ module eyd_outbound
         .out_last   (dma_rsp_last[p]),
         .held_close (unused_held_close),
         .taken_close(unused_taken_close),
+        .queued     (unused_queued),
         .timeout    (cfg.egress_timeout),
         .fenced     (1'b0),
         .drain_fence(unused_drain),

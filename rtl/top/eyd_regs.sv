@@ -54,6 +54,9 @@ module eyd_regs
     // egress drain fences
     input logic [NumAgents-1:0] drain_fence,
 
+    // agents with a request or message still in the block
+    input logic [NumAgents-1:0] agent_busy,
+
     // error aggregator
     output logic       [NumErrClasses-1:0]       err_status_clear,
     output logic       [NumErrClasses-1:0]       err_count_clear,
@@ -435,7 +438,9 @@ module eyd_regs
   end
 
   assign rel_start  = !rel_active_q && (rel_req_q != '0);
-  assign rel_finish = rel_active_q && (rel_slice_done_q == '1);
+  // A release also waits until no request or message of its agents is left,
+  // so nothing sent before the agent's reset reaches it afterwards.
+  assign rel_finish = rel_active_q && (rel_slice_done_q == '1) && ((agent_busy & rel_run_q) == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

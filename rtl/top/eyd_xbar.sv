@@ -35,7 +35,10 @@ module eyd_xbar
     output msg_t                                      slice_rsp_msg  [NumSlices],
     output logic      [NumSlices-1:0]                 slice_dma_valid,
     input  logic      [NumSlices-1:0]                 slice_dma_ready,
-    output dma_line_t                                 slice_dma_msg  [NumSlices]
+    output dma_line_t                                 slice_dma_msg  [NumSlices],
+
+    // agents with a request in a slice register
+    output logic [NumAgents-1:0] agent_held
 );
 
   // ==========================================================================
@@ -68,6 +71,13 @@ module eyd_xbar
   logic [NumSlices-1:0][  NumAgents-1:0] rsp_grant;
   logic [NumSlices-1:0][NumDmaPorts-1:0] dma_grant;
   logic [NumSlices-1:0]                  dma_load;
+
+  logic [NumSlices-1:0][NumAgents-1:0] slice_held;
+
+  always_comb begin
+    agent_held = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) agent_held |= slice_held[s];
+  end
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
 
@@ -149,6 +159,8 @@ module eyd_xbar
         req_src_q        <= req_pick.source[AgentW-1:0];
       end
     end
+
+    assign slice_held[s] = slice_req_valid[s] ? (NumAgents'(1) << req_src_q) : '0;
 
     // ========================================================================
     // Responses, one per cycle and never held

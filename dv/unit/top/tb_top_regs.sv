@@ -68,6 +68,7 @@ module tb_top_regs;
   logic       [    NumSlices-1:0][       TrkW:0] reads_live;
   logic       [    NumSlices-1:0][         31:0] scrub_count;
   logic       [    NumAgents-1:0]                drain_fence;
+  logic       [    NumAgents-1:0]                agent_busy;
 
   logic       [NumErrClasses-1:0]                st_clear;
   logic       [NumErrClasses-1:0]                cnt_clear;
@@ -128,6 +129,7 @@ module tb_top_regs;
       .reads_live        (reads_live),
       .scrub_count       (scrub_count),
       .drain_fence       (drain_fence),
+      .agent_busy        (agent_busy),
       .err_status_clear  (st_clear),
       .err_count_clear   (cnt_clear),
       .err_first_clear   (first_clear),
@@ -431,9 +433,16 @@ module tb_top_regs;
 
     // agent 1 is not fenced, so its bit is ignored
     for (int s = 0; s < 4; s++) cmds[s].delete();
+    agent_busy = 12'h100;
     wr(REG_FENCE_RELEASE, 32'h0000_0103, 1'b0, "FENCE_RELEASE");
     rd(REG_FENCE_RELEASE, 32'h0000_0101, "FENCE_RELEASE busy");
     repeat (80) @(negedge clk);
+
+    // the sweeps are done, and agent 8 still holds a request
+    rd(REG_FENCE_RELEASE, 32'h0000_0101, "FENCE_RELEASE while agent 8 busy");
+    rd(REG_FENCE, 32'h0000_0905, "FENCE while agent 8 busy");
+    agent_busy = '0;
+    repeat (4) @(negedge clk);
     for (int s = 0; s < 4; s++) begin
       if (cmds[s].size() != 1 || cmds[s][0].op != MNT_RELEASE || cmds[s][0].agents != 12'h101) begin
         fail($sformatf("slice %0d: release command", s));
@@ -796,6 +805,7 @@ module tb_top_regs;
     for (int i = 0; i < NumInc; i++) inc[i] = '0;
     fence_req   = '0;
     drain_fence = '0;
+    agent_busy  = '0;
     sweep_busy  = '1;
     for (int s = 0; s < 4; s++) begin
       busy_left[s]   = 0;
