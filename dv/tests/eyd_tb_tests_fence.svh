@@ -212,6 +212,10 @@
   // waits for a tracker when agent 1 is fenced, reset and released. The
   // release must wait until the GetS has had its ERR_FENCED response, and the
   // reset agent must never be offered Data for it.
+  // Note that this case also passes on the design without the busy vector.
+  // There the sweep of slice 1 made no progress while the GetS waited for a
+  // tracker, and the release ended about 5,700 cycles after the forwards were
+  // answered, with 10,000 and with 30,000 cycles of hold alike.
   task release_queued_request();
     longint unsigned a      [$];
     longint unsigned x;
