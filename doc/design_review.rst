@@ -11,13 +11,15 @@ The microarchitecture was reviewed before design work by reviewers who had
 only the requirements and the plan. Each finding below was shown with a
 concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
-for them, and rows DR-24 and DR-25 two faults that the pipeline model found
-in the plan. The specification that results is
+for them, rows DR-24 and DR-25 two faults that the pipeline model found
+in the plan, and row DR-26 a fault of the release rule that the protocol
+model found. The specification that results is
 ``doc/interface.rst``, and the microarchitecture is ``doc/architecture.rst``.
 
-The last column names the test or run meant to cover each case. A name marked
-"not yet written" does not exist in the tree yet. Whether a named test passes
-is reported by ``make test`` and is not restated here.
+The last column names the tests and runs that cover each case. Every named
+test is registered in ``make test`` and passes there. A run outside CI is
+named by its make target, and its result is given in the README. Where a
+named test cannot show the fault of its row, the row says so.
 
 Review Table
 ============
@@ -144,7 +146,8 @@ The following table lists the findings.
      - P only decides. Encode and array writes move to W, which the bypass
        covers. A younger op learns at P from the tracker file whether a
        victim tracker now heads its line (see DR-24).
-     - synthesis (``make synth``, no result obtained yet)
+     - ``make synth-2048`` (stage P meets 333 MHz at WC with 414.3 ps of
+       slack, commit 531825c)
    * - DR-13
      - A data array write sourced from a buffer read in the same stage has
        no data at the write edge, so every buffer-sourced write hides a
@@ -152,8 +155,8 @@ The following table lists the findings.
      - high
      - The line buffer is read in P. The merge write follows two slots
        behind its read.
-     - synthesis (``make synth``, no result obtained yet), pipeline model
-       (``make model``)
+     - ``make synth-2048`` (stages P and W meet 333 MHz at WC, commit
+       531825c), pipeline model (``make model``)
    * - DR-14
      - A PutM in stage A and an owner Data response in the same cycle both
        need the one write port of the line buffer.
@@ -280,6 +283,21 @@ The following table lists the findings.
      - pipeline model (``make model``), ``trk_unit`` (lookup on a retiring
        victim), ``slice_victim_stale_park`` (assertion
        ``a_park_head_linked``), ``model_victim_stale_park``
+   * - DR-26
+     - Found by the protocol model. Agent 1 is fenced while its Data(E)
+       waits at the head of its rsp_out queue, or while one of its requests
+       still waits in the block. Software resets the agent and releases it.
+       The sweep ends, the fence clears, and the reset agent takes the old
+       Data(E), or the old request is served as a new one, with no request
+       of the agent live.
+     - high
+     - The release finishes only when every sweep is done and no request of
+       a released agent waits in an ingress queue, a crossbar register, a
+       tracker or a closing message, and its egress queues are empty.
+     - protocol model (``make model``, run ``protocol_drain`` without the
+       wait must fail), ``release_queued_response``,
+       ``release_queued_request`` (passes without the wait too, so it does
+       not show the fault), assertion ``a_release_idle``
 
 Loss Flag Test
 ==============
