@@ -348,11 +348,12 @@ description in ``dv/tests/cases/``.
        store, and the PutM that returns it finds the line in I and is
        acknowledged as stale. With ``LossClearOn`` the model then fails on
        "memory is current when the line is absent".
-     - Open. While the set loss flag is set every fill of the line is
-       poisoned, so no read returns the old data. The interface specification
-       now states the outcome of this PutM, but not when software may clear
-       the flag, and once it has, a read returns memory data without the
-       store and without poison.
+     - While the set loss flag is set every fill of the line is poisoned, so
+       no read returns the old data. The interface specification states the
+       outcome of this PutM and that a LOSS_CLEAR declares the memory data
+       of the set good, so software rewrites or discards the lines of the
+       set before it clears the flag. The run with ``LossClearOn`` clears
+       it without doing so, and its failure is the specified outcome.
      - ``model_setrecall_imdi_store.txt``
 
 Decisions
