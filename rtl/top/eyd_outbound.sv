@@ -107,6 +107,7 @@ module eyd_outbound
   logic   [NumSlices-1:0]                    queued_rsp_ready;
   rsp_t                                      queued_rsp_msg   [NumSlices];
   close_t [NumSlices-1:0][NumQueueClose-1:0] queue_close;
+  logic   [NumSlices-1:0][    NumAgents-1:0] boundary_agents;
 
   // verilator lint_off UNUSEDSIGNAL
   // only the opcode and the duplicate flag decide
@@ -194,8 +195,10 @@ module eyd_outbound
         .count    (err_count)
     );
 
-    // closing messages waiting here
+    // closing messages waiting here, and the agents they are for, which
+    // hold the release of a fence
     always_comb begin
+      boundary_agents[s] = '0;
       for (int i = 0; i < BoundaryDepth; i++) begin
         rsp_t r;
         // verilator lint_off UNUSEDSIGNAL
@@ -210,6 +213,8 @@ module eyd_outbound
         queue_close[s][BoundaryDepth+i].valid = fwd_slot_valid[i] && (f.opcode == OP_PUT_ACK);
         queue_close[s][BoundaryDepth+i].agent = agent_of_mask(f.dest);
         queue_close[s][BoundaryDepth+i].line = f.addr[AddrW-1:LineOffW];
+        if (rsp_slot_valid[i]) boundary_agents[s][r.dest] = 1'b1;
+        if (fwd_slot_valid[i]) boundary_agents[s] |= f.dest;
       end
     end
 
@@ -252,6 +257,12 @@ module eyd_outbound
   localparam int unsigned RspIn = NumSlices + 1;
 
   logic [NumAgents-1:0][NumSlices-1:0] rsp_out_ready_of;
+  logic [NumAgents-1:0]                boundary_waiting;
+
+  always_comb begin
+    boundary_waiting = '0;
+    for (int s = 0; s < NumSlices; s++) boundary_waiting |= boundary_agents[s];
+  end
 
   for (genvar a = 0; a < NumAgents; a++) begin : g_agent_out
     logic     [  NumSlices-1:0] fwd_in_valid;
@@ -348,7 +359,7 @@ module eyd_outbound
     );
 
     assign drain_fence[a]  = fwd_drain || rsp_drain;
-    assign agent_queued[a] = fwd_queued || rsp_queued;
+    assign agent_queued[a] = fwd_queued || rsp_queued || boundary_waiting[a];
   end
 
   always_comb begin
