@@ -105,9 +105,9 @@ and `rogue_agents_s2` to `_s5`. Single runs:
 | `make formal-unbounded` | unbounded tracker order proof (outside CI) |
 | `make run-mutants` | the mutants of the enabled units and the fix removals |
 | `make test-plan` | every test with the build it needs |
-| `make synth` | synthesis of one slice on ASAP7 (outside CI) |
+| `make synth` | `synth-256`, `synth-2048` (one slice) and `synth-top` (top-level logic, slices as black boxes) on ASAP7 (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
-| `make pnr` | layout of one slice unit by unit on ASAP7 (outside CI) |
+| `make pnr` | layout of one Sets=256 slice block by block on ASAP7 (outside CI) |
 | `make gls` | the netlist of `make synth-256` in Icarus from an unknown start, with one slice test (outside CI) |
 
 A top-level test run with `EYD_REF_TRACE=file` in its environment writes
@@ -116,189 +116,33 @@ compiled with `dv/ref/eyd_ref.c`, replays such a trace without the
 simulator, which helps to decide whether a model mismatch comes from the
 model, for example by rebuilding the replay with another `MAX_HYP`.
 
-### Run time of `make test`
+### Run time
 
-Every testbench binary is built once per run, and its tests start when it is
-ready. The Verilator runtime objects (`verilated.o` with its DPI, thread and
-timing parts) are compiled once into `build/vlrt` by `mk/vl_make` and copied
-into each model folder, where every build used to compile them again. Models
-built with coverage take them from `build/vlrt-cov`, compiled with coverage.
-`mk/verilate` runs Verilator into a sibling folder and keeps each output whose
-text did not change, so a rebuild after a source edit compiles only the C++
-files that the edit touched. A mutant copy starts from the tree's own build
-folder of its test binary, which `make run-mutants` builds first, so the
-mutant compiles only the files its one-line fault changes. The whole-block
-testbench, `top_llc` and the tracker bench are verilated with
+Every testbench binary is built once per run, and its tests start as soon as
+it is ready. The Verilator runtime objects are compiled once per run
+(`mk/vl_make`), `mk/verilate` keeps every Verilator output whose text did not
+change so that a rebuild compiles only the C++ that an edit touched, and a
+mutant copy starts from the tree's own build of its test binary. The
+whole-block testbench, `top_llc` and the tracker bench are verilated with
 `--unroll-count 16`, because the 64-tracker loops of `eyd_trk_chk` otherwise
-unroll into most of their C++. The whole-block testbench build starts first,
-because its tests make the longest chain, followed by the mutants with their
-binaries, the elaboration check and lint. The summary of `dv/run_tests`
-gives the wall and CPU seconds (user and system, from GNU `time`) of every
-build and test, and their CPU total.
-
-The following table lists the steps of one run before these changes, made
-with `make test JOBS=4` on 8 cores that other builds shared
-(load average about 28). Wall times are several times those of an idle
-machine, so the CPU seconds are the figures to compare. The run was stopped
-after 44 of its 116 tests, when the tests of `dv-build` had begun.
-
-| Step | Wall (s) | CPU (s) |
-| --- | ---: | ---: |
-| `mutants`, 30 rows, each a full build of its test binary | 7,344 | 3,972 |
-| `dv-build`, whole-block testbench | 5,904 | 827 |
-| `top_llc` testbench build | 5,553 | 780 |
-| `elab_yosys`, four builds | 2,783 | 436 |
-| Slice testbench build | 636 | 150 |
-| `proto_table` testbench build | 877 | 134 |
-| `top_ingress` testbench build | 366 | 115 |
-| `mem_axi` testbench build | 761 | 98 |
-| `lint_verilator`, four builds | 380 | 68 |
-| `mesi_random` at seeds 2, 3, 5 and 7, each | 34 to 96 | 4 to 10 |
-
-The next table compares the steps that the changes touch. Each was measured
-alone on the same shared machine, with the command given.
-
-| Step | Before, CPU (s) | After, CPU (s) | Command |
-| --- | ---: | ---: | --- |
-| Verilator runtime objects, per build | 17 | 0, and 17 once per run | `c++ -Os` of the three runtime files |
-| Whole-block testbench build | 827 | 425 | verilator with `DV_VFLAGS`, `make -j3` of the model |
-| `top_llc` testbench build | 780 | 330 | `dv/run_tests -j 3 trk_unit top_llc top_llc_traffic` |
-| `top_llc` C++ size | 221 MB | 61 MB | verilator with the `top_llc` flags |
-| Tracker bench build | 229 | 55 | `dv/run_tests -j 3 trk_unit top_llc top_llc_traffic` |
-| `trk_unit` run, seed 1 | 5.5 | 15 | as above |
-| `mesi_random` run, seed 3 | 12.1 | 10.3 | `Vtb_eyd_llc +TEST=mesi_random +SEED=3` |
-| `rogue_agents` run, seed 1 | 7.8 | 8.7 | as above |
-| `part_way_masks` run, seed 1 | 10.6 | 13.1 | as above |
-| `model_bypass_stall` run, seed 1 | 10.3 | 10.5 | as above |
-| Mutant m04 of `trk_unit`, build | 229 | 28 | `mk/verilate` and make in a copy of the tree's tracker build |
-| Mutant m20 of `proto_maint`, build and run | 46 | 5 | `dv/run_tests mutants` with only `eyd_maint.sv` enabled |
-| Mutant m02 of `slice_smoke`, build and run | 150 for the build | 27 | `dv/mutants/run m02` after `dv/run_tests slice_smoke` |
-
-The four top-level runs in the table and `trk_unit` at seeds 1 and 7 gave
-the same result lines with and without `--unroll-count 16` (`trk_unit` then
-failed at seed 7 either way, and it passes at seed 7 on the tree as
-landed, `make test TEST=trk_unit SEED=7`). With these changes,
-`bash .ci/run` on a clean clone with an empty HOME, on 8 otherwise idle
-cores, took 498 s wall and 3,428 CPU-seconds for 126 tests (123 passed, 0
-failed, and the three listed known failures). Its longest steps were
-`elab_yosys` (247 s wall, 536 s CPU), the whole-block testbench build (344 s
-wall, 407 s CPU) with its tests behind it, and `mutants` (231 s wall, 874 s
-CPU). The last whole runs before the changes took 985 s wall (`bash .ci/run`
-on 8 cores) and, earlier, 19.7 minutes wall and 137 CPU-minutes.
-
-With the `coverage`, `formal` and `formal_sva` tests and the duplicate,
-DMA and containment tests added since, `bash .ci/run` on a clean clone of
-d57758e with an empty HOME took 755 s wall and 4,662 CPU-seconds for 143
-tests (143 passed, 0 failed, no known failures), on 8 cores that one layout
-run on 2 cores shared for its first nine minutes. Its longest steps were
-the whole-block testbench build (594 s wall, 615 s CPU), `elab_yosys` (364
-s wall, 633 s CPU) and `mutants` (257 s wall, 1,058 s CPU).
+unroll into most of their C++. The summary of `dv/run_tests` gives the wall
+and CPU seconds of every build and test.
 
 ### Coverage
 
-Every simulation build is verilated with `--coverage-line --coverage-user`
-and `dv/cov/coverage.vlt`, which switches the points off in the testbenches,
-their models and the bound checkers. Only the RTL under `rtl/`, outside
-`rtl/check`, is counted. Verilator places a line point on each statement
-block (a process, a case item, an `if` arm) and a branch point on each arm
-of an `if` and a `?:`. Each test run writes `build/cov/data/TEST-SEED.dat`,
-and `dv/run_tests` clears that folder at the start of a run. The test
-`coverage` starts after every other test of the run. It drops the instance
-path from each point, so that a source line counts once over all instances,
-parameter sets and testbenches, removes the excluded lines and merges the
-runs with `verilator_coverage`. It passes with 90% or more of the line points
-and of the branch points and with every `cover property` of `rtl/check` hit.
-
-```
-make coverage
-```
-
-runs every test that simulates RTL and then `coverage`. The report in
-`build/cov/report` holds the figures per RTL file (`files.txt`), the merged
-data and the sources annotated by `verilator_coverage` (`annotate/`, with
-unhit lines marked `%000000`).
-
-The following table gives the result of the `coverage` test in the last
-clean-clone run of `bash .ci/run` (commit d57758e, 134 runs). The line and
-branch figures without the exclusions were 96.0% (703/732) and 97.5%
-(1,162/1,192) in an earlier run of commit 1b40099 and were not taken again.
-
-| Measure | Goal | Covered |
-| --- | ---: | ---: |
-| Line points | 90% | 99.3% (717/722) |
-| Branch points | 90% | 98.6% (1,177/1,194) |
-| Cover points | all | 31 of 31 |
-| Lowest file, `eyd_proto_mnt.sv` | none | line 90.9%, branch 88.6% |
-
-`dv/cov/exclusions.tsv` lists every excluded range with its reason. A row
-finds its range by the text of its first line, and the test fails when
-that text is not found exactly once. The rows cover three constant
-functions that only elaboration calls (`secded_check_w`, `make_masks`,
-`make_positions`), the case arms of three functions that end in `return`,
-which Verilator 5.052 never counts (a small function driven through every
-arm shows 0 on each), the default arms of three state registers that are
-only written with named states, and the row select of a RAM tiled from more
-than one row of macros, which no simulation build contains. Code in a
-generate branch that no build elaborates has no points and is not counted.
-A run stopped by an assertion or `$fatal` writes no data.
-
-The cover points are the requirements' corner cases and the cells of the
-transient-state table, in `rtl/check/eyd_pipe_p_cov.sv` (stage P) and
-`rtl/check/eyd_pipe_wd_cov.sv` (stage D2), and five points of the arbiter,
-slice and tag pipeline checkers. The following table lists them with their
-hits in that run.
-
-| Cover point | Case | Hits |
-| --- | --- | ---: |
-| `c_putm_crossed_fwd_getm` | PutM that waited behind a Fwd-GetM finds a new owner | 55 |
-| `c_evict_m_recall` | inclusive eviction of an M line recalls it | 1,427 |
-| `c_putm_after_eviction` | PutM that waited behind its line's recall misses | 8 |
-| `c_miss_set_all_transient` | miss to a set whose 16 ways are busy or transient | 7 |
-| `c_masked_dma_write_to_m` | byte-masked coherent DMA write to an M line | 27 |
-| `c_masked_dma_write_owner_data` | owner data merged under the DMA mask | 27 |
-| `c_dirty_victim_double_error` | double-bit error on a dirty victim | 1 |
-| `c_read_hit_double_error` | double-bit error on a read hit | 2 |
-| `c_set_double_error` | request to a set with a double-bit tag error | 2 |
-| `c_sd_owner_data`, `c_sd_timeout` | SD: owner Data, timeout | 10,927, 15 |
-| `c_sd_owner_ack` | SD: owner Inv-Ack | 1 |
-| `c_md_owner_data`, `c_md_owner_ack`, `c_md_timeout` | MD: each answer | 7,444, 284, 9 |
-| `c_sma_acks`, `c_sma_timeout` | SMA: all acks, timeout | 7,863, 23 |
-| `c_sia_acks` | SIA: all acks | 408 |
-| `c_sia_timeout` | SIA: timeout | 2 |
-| `c_eid_mid_owner_data` | EID or MID: owner Data | 482 |
-| `c_eid_mid_owner_ack`, `c_eid_mid_timeout` | EID or MID: owner Inv-Ack, timeout | 2, 3 |
-| `c_victim_recall_owner_data`, `c_victim_recall_silent_owner` | victim recall answered with dirty Data, or not at all | 1,414, 2 |
-| `c_put_stale` | Put from a sender that no longer owns the line | 224 |
-| `c_request_fenced_owner` | request to a line whose owner is fenced | 2 |
-| `c_merge`, `c_err_lost`, `c_out_stall`, `c_bypass_w`, `c_stalled_p` | points of the arbiter, slice and tag pipeline checkers | 592, 96, 758, 9,570, 81 |
-
-The uncovered RTL that matters most is in `eyd_proto_mnt.sv`: a
-maintenance step that finds its line transient, the retry of a step without
-a tracker, and a set recall of a set that holds no copies. The other gaps
-are a programmed forward timeout of 0 (`eyd_trk_file.sv`), the merge gap
-of the arbiter's anti-starvation counter (`eyd_arb.sv`), the fill
-starvation limit of the data array, the poison patches of a way whose
-merge read or line buffer check found poison after its set left stage P
-(`eyd_pipe_p.sv`) and a coherent DMA read whose recalled owner sent clean
-poisoned Data (`eyd_proto_cpl.sv`).
-
-Instrumenting costs little in build time and some in run time. The
-whole-block testbench build took 574 CPU-seconds without coverage and 588
-with it (`make dv-build JOBS=2`, one after the other, load average about
-20). Six back-to-back pairs of top-level runs (`part_way_masks`,
-`model_bypass_stall` and `mesi_random`, seeds 1, 1 and 3) took 4% to 52%
-more CPU with coverage, 25% on average, on the same loaded machine. The
-first `make coverage JOBS=2` (tree of commit b837cfd) took 2,985 s wall and
-2,494 CPU-seconds with the whole-block testbench already built, and the
-merge and check 11 CPU-seconds. On this tree the 79 whole-block tests took
-281 s wall and 445 CPU-seconds with 2 job slots. `make test` with coverage was not run. From the figures above
-it is expected near 3,700 CPU-seconds on an idle machine (3,428 before,
-with a quarter more for every simulation run and the mutants' runs), about
-31 minutes on 2 cores kept busy and inside the 120-minute limit.
-
-The tools are those of this machine kind: Verilator 5.052, slang 11, Yosys
-0.69 with `read_slang`, SymbiYosys, rumur (Debian package) and
-OpenROAD-flow-scripts with the ASAP7 platform.
+Every simulation build counts Verilator line and branch points of the RTL
+under `rtl/` (the checkers in `rtl/check` and the testbenches are switched
+off by `dv/cov/coverage.vlt`) and the cover points of the bound cover
+modules. The test `coverage` runs after every other test, drops the instance
+path so that a source line counts once over all instances and builds, removes
+the ranges listed with their reasons in `dv/cov/exclusions.tsv` and merges the
+runs. It passes with 90% or more of the line and branch points and every
+`cover property` of `rtl/check` hit. The cover points are the requirements'
+corner cases and the cells of the transient-state table
+(`rtl/check/eyd_pipe_p_cov.sv`, `rtl/check/eyd_pipe_wd_cov.sv`) and five
+points of the arbiter, slice and tag pipeline checkers. `make coverage`
+writes the report to `build/cov/report` (`files.txt` per RTL file, and
+annotated sources with unhit lines marked `%000000`).
 
 ## Features
 
@@ -320,6 +164,7 @@ model.
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
 | Duplicate requests, decided by the header cycle against the last beat of the live request's final message (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
+| Fence release, which waits until no request of a released agent waits in the block and its egress queues are empty | built | `release_queued_response`, `release_queued_request`, `dr04_fence_release_first_access`, `fence_release_keeps_other_fenced`, assertion `a_release_idle` |
 | Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
 | Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
@@ -330,140 +175,88 @@ model.
 
 Each figure below names the make target that measured it, with SEED=1 and
 256 sets per slice unless stated. Targets are the requirements' figures.
+Synthesis figures are of the mapped netlist at the slow corner (WC), before
+placement, wires or clock tree. `syn/README.rst` gives the synthesis and
+layout results per unit, `dv/formal/README.rst` the proofs,
+`dv/mutants/README.rst` the mutant table and `doc/protocol_model.rst` the
+model runs.
 
 | Measurement | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unloaded GetS hit, header to first data beat at the ports | 12 cycles | 10 cycles | `make test TEST=perf_hit_latency` |
-| Unloaded GetS hit inside one slice, stage A to O | 7 cycles (slice share) | 7 cycles | `make test TEST=slice_smoke` |
-| Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.957 | `make test TEST=perf_hit_throughput` |
+| Unloaded GetS hit, header to first data beat at the ports | 12 cycles | 11 cycles | `make test TEST=perf_hit_latency` |
+| Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.955 | `make test TEST=perf_hit_throughput` |
 | Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
-| Two rogue agents, longest conforming request | 4,000 cycles | 1,047 cycles | `make test TEST=rogue_agents SEED=3` |
-| Slice timing at 333 MHz, ASAP7 slow corner, Sets=256, as mapped (commit 430b625) | no negative slack | WNS +71.2 ps, 0 failing ends, 363,750 std cells, 45,387.4 um2, 89 macros | `make synth-256` |
-| Slice timing at 333 MHz, ASAP7 slow corner, Sets=2048, as mapped (commit a15d153) | no negative slack | WNS -1,600.2 ps, 2,880 failing ends, 411,808 std cells, 50,029.9 um2, 509 macros | `make synth-2048` |
-| Layout of the data array at 333 MHz, ASAP7, Sets=256 (commit 66abd87) | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: setup WNS -796.9 ps, hold WNS -855.1 ps, not routed | `make pnr-data_array` |
-| Layout of the AXI master with fill output at 333 MHz, ASAP7, Sets=256 (commit 66abd87), clock at the port | every net routed, no DRC violation, no negative slack at WC and BC | stopped in cts: no setup violation, hold WNS -132.1 ps after repair, not routed | `make pnr-axi_master` |
-| Layout of the AXI master with fill output at 333 MHz, ASAP7, Sets=256 (commit 66abd87), port budgets from a flip-flop clock pin | every net routed, no DRC violation, no negative slack at WC and BC | not finished: passed cts (159 hold buffers) and global routing without overflow, setup WNS +1,037.0 ps and hold WNS +7.5 ps in the flow's global-route metrics, stopped in detailed routing; no routed-net, DRC or final WC/BC figures | `make pnr-axi_master` |
-| Protocol model, 3 agents, 2 lines | finishes in 5 min | passes, 811,424 states | `make model` |
-| Pipeline model, stages A to O | finishes in 5 min | passes, 1,874,623 states | `make model` |
-| Whole-cache flush of an idle block, four slices at once, command write to DONE | none stated | 5,712 cycles | `make test TEST=maint_all_cycles` |
-| Whole-cache invalidate of an idle block, as above | none stated | 5,766 cycles | `make test TEST=maint_all_cycles` |
-| Whole-cache flush at 2,048 sets, as above (full-size testbench, outside CI) | none stated | 45,135 cycles | `make test TEST=maint_all_cycles_full` |
-| Whole-cache invalidate at 2,048 sets, as above (outside CI) | none stated | 45,189 cycles | `make test TEST=maint_all_cycles_full` |
-| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.3% | `make coverage` |
-| RTL branch points, with the exclusions | 90% | 98.6% | `make coverage` |
-| Cover points of `rtl/check` hit | all 31 | 31 | `make coverage` |
-| Tests `formal` and `formal_sva` from an empty `build/formal`, 2 job slots, load average about 20 | none stated | 175 s wall, 170 CPU-seconds, every proof passes | `dv/run_tests -j 2 formal formal_sva` |
-| `make test` on 8 cores, clean clone, empty HOME, with coverage, formal and mutants (commit d57758e) | about 30 minutes | 755 s (12.6 minutes) wall, 4,662 CPU-seconds | `bash .ci/run` |
+| Two rogue agents, longest conforming request | 4,000 cycles | 1,036 cycles | `make test TEST=rogue_agents SEED=3` |
+| Slice at 333 MHz, WC, Sets=2048 (commit 531825c) | no negative slack | WNS +176.6 ps, 0 failing ends of 76,105, 420,982 std cells, 51,200.4 um2, 509 macros | `make synth-2048` |
+| Slice at 333 MHz, WC, Sets=256 (commit 4cdb5f1, before the data array change) | no negative slack | WNS +202.2 ps, 0 failing ends, 365,931 std cells, 89 macros | `make synth-256` |
+| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | not measured: the runs were stopped in ABC mapping | `make synth-top` |
+| Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | no block finished (see known issues) | `make pnr` |
+| Netlist of `make synth-256` from X in Icarus (commit 4cdb5f1) | leaves reset with known outputs, test passes | passes | `make gls` |
+| Generic gates per slice at Sets=256, hierarchy kept (commit 847543c) | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` |
+| Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` |
+| Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 to 240 s on a loaded machine | `make model` |
+| Tracker completion bound, two agents (6-tracker package copy) | proved | 40-step BMC of the 32-cycle life bound passes | `make formal` |
+| Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes, its cover reaches the meeting in step 16 | `make formal` |
+| Random tests `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on fresh seeds 2001 to 2200 (commit c30f5d5) | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` |
+| Mutants in CI | 30, at most 2 waived | 30 rows: 28 killed, 2 waived with equivalence proofs; 3 fix removals killed | `make test` (test `mutants`) |
+| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.5% (753/757) | `make coverage` |
+| RTL branch points, with the exclusions | 90% | 98.6% (1,181/1,198) | `make coverage` |
+| Cover points of `rtl/check` hit | all | 31 of 31 | `make coverage` |
+| `make test` on 8 cores, clean clone, empty HOME (commit c30f5d5) | about 30 minutes | 1,665 s (27.8 minutes) wall, 6,074 CPU-seconds, 147 passed, 0 failed, while layout, synthesis and seed runs shared the machine (load average about 17) | `bash .ci/run` |
 
 ## Known issues
 
-Every line is a test that fails, a target not yet met or a feature not yet
-built. Failing tests are also listed in `dv/known_failures.txt`.
+Every line is a test that fails, a target not met, a check not run or a
+feature not built. `dv/known_failures.txt` is empty.
 
-- Mutants: every enabled row is killed or waived (`dv/mutants/README.rst`).
-  The fault of DR-25 costs one replay and loses nothing at the slice ports.
-  `slice_victim_stale_park` replays an op right behind the completion of
-  the victim of its line, and with the fix removed the slice checker's
-  assertion `a_park_head_linked` fails on it (row r03), as does the victim
-  lookup check of `trk_unit` (row r02). The fault of DR-24 leaves the data
-  at the ports right and is caught only by the slice bench's check at stage
-  P. m16 and m18 are waived as equivalent, each with a formal proof
-  (`dv/mutants/eqy/run ID`, Yosys equivalence passes). The proof of m18
-  replaces the RAM wrappers of the AXI master with shells whose read data
-  both builds share.
-  `eyd_xbar.sv` is not an enabled unit, because its test needs a top-level
-  build in each copy. m13 was run by hand and is killed by `mesi_random`.
-- The slice misses 333 MHz at the slow corner at Sets=2048 (`make
-  synth-2048`, commit a15d153, WNS -1,600.2 ps, 2,880 failing ends). Every
-  failing end is in stage W, whose worst path ends at a data array macro's
-  write enable, because one bank enable, write enable and address drive
-  the 120 macros of a bank (`syn/README.rst`
-  section 7.2, group 6). The tag and RRIP address fanout of the earlier
-  run (-5,219.9 ps, commit 195b9a7) is fixed by per-row address registers,
-  and at Sets=256 `make synth-256` of commit 430b625 meets timing with
-  71.2 ps of slack. The read holds of the tag pipeline and data array
-  (commit a0fb7aa) were not synthesized at Sets=256. The line
-  buffer, the tracker payload and the AXI read line addresses sit in macros;
-  `make area` counts 1,104,564 unoptimized generic gates and 38,725
-  flip-flops in a Sets=256 slice, down from 1,238,644 and 79,457 (see `syn/README.rst`).
-- `make pnr` does not pass. It lays out the Sets=256 slice unit by unit
-  (`syn/README.rst` section 8). The first runs took the clock at the `clk`
-  port with no latency, so an input path with little logic to a register
-  (50 ps minimum delay) missed hold by about the block's clock insertion
-  delay, hold repair reached its maximum buffer count and both units
-  stopped in the flow's cts step. The data array (`make pnr-data_array`,
-  commit 66abd87, clock at the RAM macros about 936 ps after the port)
-  also missed setup at its outputs (WNS -796.9 ps after repair) and was
-  not run again. The port budgets are now measured from the clock at a
-  flip-flop of the block, which follows the insertion delay at each
-  corner (section 8.2.1). With them the AXI master
-  (`make pnr-axi_master`, commit 66abd87) passes cts with 159 hold
-  buffers and global routing without overflow, and the flow's metrics
-  after global routing show no negative setup or hold slack, but its
-  detailed routing did not finish in the time, so there is no routed-net
-  count, DRC count or final slack and the target has not passed. The tracker
-  file (84,730 cells of its own) and the writeback buffer (41,405) are
-  over the 40,000 cells of one layout and need reduced sizes, which are
-  not built. The other units were not laid out.
-- `make test` on 2 cores is not measured on an idle machine. `bash .ci/run`
-  on a clean clone of 9babf62 (before coverage and formal joined CI), held
-  to 2 cores with `taskset` while other builds kept the 8-core machine at a
-  load average of 20 to 30, took 129 minutes wall and 4,493 CPU-seconds,
-  past the 120-minute limit. Those two cores were shared, so the figure is
-  an upper bound; from its CPU time a run on 2 idle cores would take about
-  40 minutes, and the coverage and formal tests added since then raise the
-  CPU time (see the measured results). A mutant that runs into its 1,500 s
-  wall-clock limit (build and run) counts as not killed, so a heavily loaded
-  machine can fail the `mutants` test on time alone, as rows m04, m05 and
-  m11 did once before the mutant copies started from the tree's builds.
-- Inv-Set data beyond 16 lines in one recall, which only a misbehaving agent
-  sends, is dropped with ERR_UNEXPECTED, and a misbehaving agent can write
-  any line of the recalled set this way.
-- When an agent is fenced while one of its own requests is in flight, the
-  reference model stops checking the outcome on that line, because either
-  outcome is allowed, and checks only that the request gets at most one
-  response. In the egress timeout tests the testbench learns of the fence
-  from the first error response to the fenced agent. In
-  `egress_timeout_programmed` and `dr22_slow_drain` at seed 1 every error
-  response answered such a request, so only that count is checked for them.
-  At the end of a test the model accepts a missing error response to a
-  fenced agent, because its egress may drop one that finds the queue full.
-- A GetS to a line whose owner is being fenced is accepted with either
-  outcome of the specification (poisoned Data(S) or Data(E)) if it arrived
-  before the testbench took the fence as in force, that is eight cycles
-  after the testbench set the fence or saw it in FENCE.FENCED or in an error
-  response. A GetS that waited behind
-  another transaction on the line is thereby also allowed Data(S), although
-  the block orders it after the fence.
-- Error counters are exact, but log records are not all kept: each source
-  holds one record at a time, so a source with a second event before its
-  first record has left loses the second record (with the log overflow bit
-  set) even while the log has room.
-- `make gls` fails on the ASAP7 netlist of `make synth-256` (commit
-  66abd87). The netlist leaves reset with every control output known, but
-  in the eviction step x from the unreset per-tracker flags of the AXI
-  master's fill dispatch reaches `rsp_valid` and `dma_rsp_valid`
-  (`syn/README.rst` section 9.1). The generic netlist of `make gls-netlist`
-  passes. Commit 395f643 resets those flags, but no netlist of it or of a
-  later commit has been synthesized and simulated, so `make gls` has not
-  been run on the current RTL.
-- The tracker proofs of `make formal` read a copy of the package with 8
-  trackers, because the tracker count is a package constant. In CI the
-  tracker file's same-line order and naming are a bounded check of 10 steps
-  (with victims and unlimited requests), and its wake and completion bounds
-  (`chain_bound`, `cmpl_bound`, `rsp_bound`, `life_bound`) are checked only
-  by the Verilator run `formal_sva`, because they cannot fail within 10
-  steps. The unbounded
-  order proof (`make formal-unbounded`, two requests without victims,
-  79 s on the final tree) is outside CI, because its run time ranged from
-  30 s to over 600 s (no result) between netlists that differ only in logic
-  it does not use. The FIFO is proved
-  at depths 2 to 4 only, and the protocol table under the pipeline
-  assumptions listed in `dv/formal/README.rst`.
-- The protocol model with two lines runs without DMA; IM_D_I, Inv-Set, flush
-  and release are not modelled (see `doc/protocol_model.rst`).
-- `maint_all_cycles_full` builds a second testbench binary with 2,048 sets
-  (`build/dv/obj_full`) and is not run by CI.
-- Both streaming figures are exactly 0.500 lines per cycle; what bounds them
-  was not analysed.
+- `make pnr` does not pass. No block reached the report step, so
+  `syn/pnr/pnr_check.py` has judged none (`syn/README.rst` section 8.5).
+  The tag pipeline stopped in cts and stages W/D2 in pin placement, and
+  neither was run again with the lower utilization now set for them. The
+  AXI master, the arbiter block and the tracker file were stopped in
+  detailed routing or cts. Stage P, the outputs with the error merge, the
+  writeback buffer and the data array (with its new bank controls) were not
+  run.
+- The slice has not been synthesized since the tracker file and writeback
+  buffer changes, the boundary queues and the release wait (`make
+  synth-256` and `make synth-2048` of the current tree were stopped in ABC
+  mapping). Sets=256 was last synthesized before the data array change.
+- The top-level logic has no timing result (`make synth-top` was stopped in
+  ABC mapping). Paths that start at a slice output and pass through the
+  crossbar arbiter (`src_full`) or the duplicate marks have 600 ps of logic
+  and are most at risk (`syn/README.rst` section 11.4).
+- `make gls` has passed only on the netlist of commit 4cdb5f1, before the
+  data array change.
+- The tracker completion bound is proved by a 40-step BMC only on a 6-tracker
+  package copy with short waits and at most three requests
+  (`dv/formal/README.rst`). With 64 trackers and unlimited requests a
+  Verilator run saw lives of 32 to 33 cycles. The per-step bounds
+  (`chain_bound`, `cmpl_bound`, `rsp_bound`) are checked only by the
+  Verilator run `formal_sva`, and the unbounded same-line order proof
+  (`make formal-unbounded`, no victims) stays outside CI because its run
+  time is not predictable.
+- `release_queued_request` passes with and without the release wait of the
+  fence, because its request gets its tracker before the sweep ends. No
+  test yet shows a release that must wait for a request held in an ingress
+  queue or a crossbar register.
+- The release wait does not count a duplicate request's error response on
+  its way through a slice, because it takes no tracker. Such an
+  ERR_DUPLICATE can reach an agent after its fence was released.
+- A request plane left in the middle of a message (for example an agent reset
+  during a PutM) keeps its agent busy, so the release of its fence never
+  finishes.
+- The reference model checks one outcome for a request of a fenced agent
+  only when the request still waited for answers or its fill as the
+  testbench took the fence as in force (eight cycles after it was set or
+  seen). In other in-flight cases it checks only that the request gets at
+  most one response, and a GetS of another agent taken before the fence was
+  in force, with nothing ahead of it on the line, may get either outcome of
+  the specification. At the end of a test the model accepts a missing error
+  response to a fenced agent, because its egress may drop one that finds
+  the queue full.
+- The protocol model never runs fence release together with DMA or with
+  three requests (cut to fit five minutes), and `protocol_1line` takes
+  about 208 s of its 300 s. `make model` as a whole takes about 18 minutes
+  on a loaded machine.
+- `make test` on 2 cores is not measured.
