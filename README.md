@@ -189,7 +189,7 @@ model runs.
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,036 cycles | `make test TEST=rogue_agents SEED=3` |
 | Slice at 333 MHz, WC, Sets=2048 (commit 531825c) | no negative slack | WNS +176.6 ps, 0 failing ends of 76,105, 420,982 std cells, 51,200.4 um2, 509 macros | `make synth-2048` |
-| Slice at 333 MHz, WC, Sets=256 (commit 4cdb5f1, before the data array change) | no negative slack | WNS +202.2 ps, 0 failing ends, 365,931 std cells, 89 macros | `make synth-256` |
+| Slice at 333 MHz, WC, Sets=256 (commit 4838d9e, before the release wait) | no negative slack | WNS +172.7 ps, TNS 0, 0 failing ends of 48,815, 366,913 std cells, 46,509.1 um2, 89 macros | `make synth-256` |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | not measured: the runs were stopped in ABC mapping | `make synth-top` |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | no block finished (see known issues) | `make pnr` |
 | Netlist of `make synth-256` from X in Icarus (commit 4cdb5f1) | leaves reset with known outputs, test passes | passes | `make gls` |
@@ -218,10 +218,10 @@ feature not built. `dv/known_failures.txt` is empty.
   detailed routing or cts. Stage P, the outputs with the error merge, the
   writeback buffer and the data array (with its new bank controls) were not
   run.
-- The slice has not been synthesized since the tracker file and writeback
-  buffer changes, the boundary queues and the release wait (`make
-  synth-256` and `make synth-2048` of the current tree were stopped in ABC
-  mapping). Sets=256 was last synthesized before the data array change.
+- The slice at Sets=2048 has not been synthesized since the tracker file
+  split and decode changes (the run of commit 4838d9e was stopped in ABC
+  mapping), and no synthesis includes the slice's output for the release
+  wait (one registered bit per agent).
 - The top-level logic has no timing result (`make synth-top` was stopped in
   ABC mapping). Paths that start at a slice output and pass through the
   crossbar arbiter (`src_full`) or the duplicate marks have 600 ps of logic
