@@ -49,12 +49,20 @@ export GDS_ALLOW_EMPTY    = fake.*
 # its utilization is lowered until the pins fit (PPL-0024 at 40 %). The
 # tag pipeline's 30 macros left no free site near a clock buffer of the cts
 # step at 40 % (DPL-0036). The data array is packed tighter to shorten the
-# clock tree to its macros.
+# clock tree to its macros. The first detailed routes of the AXI master
+# and of the arbiter block left thousands of M2 end-of-line and spacing
+# violations between closely packed cells, so both get a larger core and
+# every block but the data array (packed at 50 %) a lower placement
+# density than the platform's 0.60.
 UTILIZATION_tag_pipe      = 30
+UTILIZATION_arb_maint     = 30
+UTILIZATION_axi_master    = 30
 UTILIZATION_pipe_p        = 14
 UTILIZATION_pipe_wd       = 14
 UTILIZATION_out_err       = 15
 UTILIZATION_data_array    = 50
 
 export CORE_UTILIZATION   = $(or $(UTILIZATION_$(PNR_UNIT)),40)
-export PLACE_DENSITY      = 0.60
+DENSITY_data_array        = 0.60
+
+export PLACE_DENSITY      = $(or $(DENSITY_$(PNR_UNIT)),0.45)
