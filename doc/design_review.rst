@@ -17,9 +17,10 @@ model found. The specification that results is
 ``doc/interface.rst``, and the microarchitecture is ``doc/architecture.rst``.
 
 The last column names the tests and runs that cover each case. Every named
-test is registered in ``make test`` and passes there. A run outside CI is
-named by its make target, and its result is given in the README. Where a
-named test cannot show the fault of its row, the row says so.
+test is registered in ``make test`` (``make test-plan`` lists them) and
+passes there. A run outside CI is named by its make target, and its result
+is given in the README. Where a named test cannot show the fault of its row,
+or no test covers the case, the row says so.
 
 Review Table
 ============
@@ -137,7 +138,9 @@ The following table lists the findings.
        entries sustain only 0.19 lines per cycle.
      - high
      - 48 writeback entries per slice.
-     - ``perf_stream_warm`` with dirty victims
+     - no test. ``perf_stream_warm`` streams loads, so its private caches
+       give back clean lines and no victim is dirty. ``mem_wb`` runs 1,400
+       writebacks through the writeback buffer but measures no rate
    * - DR-12
      - Stage P holding the bypass, victim choice, entry update and SECDED
        encode is about 23 gate levels (3.35 ns), and splitting it breaks

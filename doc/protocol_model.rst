@@ -64,9 +64,8 @@ queued for it. A released agent then takes part as any other, and it may go
 silent again while the silence limit allows it.
 
 The constants ``WaitRequests`` and ``WaitResponses`` set to false let the
-sweep end while a request of the agent or a response for it is still queued,
-which is the release rule as the interface specification stated it before
-this model.
+sweep end while a request of the agent or a response for it is still queued.
+The demonstration run ``protocol_drain`` sets both and must fail.
 
 Set Recall
 ----------
@@ -221,10 +220,7 @@ Deadlock                           stuck detection, only a quiet pipe with no
 
 Two constants select variants that must fail. ``BypassMode`` 1 replaces the
 whole-set bypass by one that keeps the set writes of the last three cycles,
-counted in clock cycles. That is enough for an unstalled pipe by its timing.
-A run of an earlier revision of the model with stalls disabled found no
-failure in 1.55 million states before it reached its time limit, and it is
-not part of ``make model``.
+counted in clock cycles, which is enough for an unstalled pipe.
 ``HeadCheck`` 1 parks an op only on the victim tags that reach it through the
 bypass, instead of on a live victim tracker of its line.
 
@@ -238,8 +234,9 @@ four (``MODEL_THREADS``). It runs outside CI. A run that reaches
 the limit or ends without a state count fails. A demonstration passes only
 when its verifier reports the expected failure.
 
-The runs of ``make model`` and their results are listed in the following
-table. The times were measured on the shared build machine while other jobs
+The runs of ``make model`` and their results at commit 8a45efa are listed
+in the following table. The models and ``mk/murphi.mk`` have not changed
+since. The times were measured on the shared build machine while other jobs
 kept it loaded, and they vary with that load.
 
 =================== ========================================== =========== ========== ========
@@ -274,9 +271,8 @@ failure found can differ, and the run also accepts the other failures listed
 in ``mk/murphi.mk``. Generating and compiling each verifier takes another one
 to five minutes on the loaded machine, which the limit does not cover. The
 whole of ``make model`` took 18 minutes 30 seconds there.
-``protocol_2line_3req`` and ``protocol_1line`` keep four threads, because on
-one thread ``protocol_2line_3req`` took 382 seconds in a run by hand on the
-loaded machine.
+``protocol_2line_3req`` and ``protocol_1line`` run on four threads, because
+``protocol_2line_3req`` does not stay within the limit on one.
 
 Findings
 ========
@@ -387,17 +383,17 @@ them.
 * The release sweep step on a line waits behind a live transaction of the
   line, like a request. Requests of other agents and sweep steps meet on a
   line in either order with the same outcome. The interface specification
-  now states this at its meeting points.
+  states this at its meeting points.
 * An S line that the sweep leaves with no sharer bit becomes V. An S line
   whose only remaining bits belong to agents that stay fenced stays S, as it
   would without the sweep.
 * The sweep clears the fence only when no request of the agent waits in the
   block and its response-plane egress queue is empty, and the reset agent
-  sends nothing and takes every beat offered to it until then. These are the
-  rules added to the interface specification after the findings above.
+  sends nothing and takes every beat offered to it until then. The interface
+  specification states both rules (Fences, Agent Obligations).
 * An agent reaches IM_D_I also with a GetM that waits behind the recall,
   because it cannot tell the two cases apart. The PutM that follows the store
-  is then written as from the owner. The interface specification now states
+  is then written as from the owner. The interface specification states
   both outcomes of that PutM.
 * The model's agent answers a deferred forward before it takes an Inv-Set.
   The recall waits for every earlier transaction of the set, so no forward of
@@ -415,21 +411,14 @@ minutes on the build machine, so each run is cut down as listed below.
 
 * ``protocol_2line``, the run with fence release, allows two GetS or GetM in
   all, over both lines and every agent, and leaves out DMA. Puts, silent
-  drops, stores, evictions and releases are not limited. With three requests
-  and one silent agent, release did not finish in five minutes on one thread
-  (stopped at 2.69 million states after 506 seconds, 220,000 still queued).
+  drops, stores, evictions and releases are not limited. Release with a third
+  request or with DMA does not finish within five minutes, so
   ``protocol_2line_3req`` keeps three requests without release, and
   ``protocol_1line`` covers DMA without a request limit on one line, also
-  without release. With release, that run was stopped at 3.57 million states
-  after 308 seconds on one thread, 342,000 still queued. A release sweep
-  therefore never meets a DMA operation in the model.
+  without release. A release sweep therefore never meets a DMA operation or
+  a third request in the model, and DMA is modelled on one line only.
 * ``protocol_setrecall`` has no release, and no run has a set recall together
-  with DMA. The recall added to ``protocol_2line`` passed in a run by hand
-  (2,462,664 states in 258 seconds on one thread), which is too close to the
-  limit on the loaded machine to be part of ``make model``.
-* A run with two lines, three requests, one DMA operation and liveness did
-  not finish in five minutes on two threads (4.07 million states explored by
-  then).
+  with release or DMA.
 * The pipeline model allows four new requests, of which at most one is a DMA
   write.
 * At most two agents go silent in ``protocol_2line`` and one in the other
