@@ -207,8 +207,8 @@ model runs.
 
 ## Known issues
 
-Every line is a test that fails, a target not met, a check not run or a
-feature not built. `dv/known_failures.txt` is empty.
+Every line below is a test that fails, a target not met or a feature not
+built, with its reason. `dv/known_failures.txt` is empty.
 
 - `make pnr` does not pass. No block reached the report step, so
   `syn/pnr/pnr_check.py` has judged none (`syn/README.rst` section 8.5).
@@ -228,35 +228,44 @@ feature not built. `dv/known_failures.txt` is empty.
   and are most at risk (`syn/README.rst` section 11.4).
 - `make gls` has passed only on the netlist of commit 4cdb5f1, before the
   data array change.
-- The tracker completion bound is proved by a 40-step BMC only on a 6-tracker
-  package copy with short waits and at most three requests
-  (`dv/formal/README.rst`). With 64 trackers and unlimited requests a
-  Verilator run saw lives of 32 to 33 cycles. The per-step bounds
-  (`chain_bound`, `cmpl_bound`, `rsp_bound`) are checked only by the
-  Verilator run `formal_sva`, and the unbounded same-line order proof
-  (`make formal-unbounded`, no victims) stays outside CI because its run
-  time is not predictable.
-- `release_queued_request` passes with and without the release wait of the
-  fence, because its request gets its tracker before the sweep ends. No
-  test yet shows a release that must wait for a request held in an ingress
-  queue or a crossbar register.
-- The release wait does not count a duplicate request's error response on
-  its way through a slice, because it takes no tracker. Such an
-  ERR_DUPLICATE can reach an agent after its fence was released.
-- A request plane left in the middle of a message (for example an agent reset
-  during a PutM) keeps its agent busy, so the release of its fence never
-  finishes.
-- The reference model checks one outcome for a request of a fenced agent
-  only when the request still waited for answers or its fill as the
-  testbench took the fence as in force (eight cycles after it was set or
-  seen). In other in-flight cases it checks only that the request gets at
-  most one response, and a GetS of another agent taken before the fence was
-  in force, with nothing ahead of it on the line, may get either outcome of
-  the specification. At the end of a test the model accepts a missing error
-  response to a fenced agent, because its egress may drop one that finds
-  the queue full.
-- The protocol model never runs fence release together with DMA or with
-  three requests (cut to fit five minutes), and `protocol_1line` takes
-  about 208 s of its 300 s. `make model` as a whole takes about 18 minutes
-  on a loaded machine.
+- A duplicate request's error response can reach an agent after its fence
+  was released, because the release wait does not count an ERR_DUPLICATE
+  response on its way through a slice (it takes no tracker).
+- The release of a fence never finishes for an agent reset in the middle of
+  a request-plane message (for example during a PutM), because the partly
+  received message keeps the agent counted as busy.
 - `make test` on 2 cores is not measured.
+
+### Limits of the checks
+
+- The tracker completion bound of 32 cycles is proved only by a 40-step
+  BMC on a 6-tracker package copy with short waits and at most three
+  requests, because deeper or unbounded runs do not finish in the test's
+  time. With 64 trackers, the same waits and unlimited requests, a Verilator
+  run by hand saw lives of 32 to 33 cycles. The per-step bounds
+  (`chain_bound`, `cmpl_bound`, `rsp_bound`) and the bound with the default
+  waits are checked only by the Verilator run `formal_sva`
+  (`dv/formal/README.rst`).
+- The unbounded same-line order proof (`make formal-unbounded`, two
+  requests, no victims) runs outside CI, because its run time is not
+  predictable. The order proof in CI is a 20-step BMC.
+- The reference model checks the outcome of a fenced agent's request in
+  flight only when the request still waited for answers or its fill as the
+  testbench took the fence as in force (eight cycles after it was set or
+  seen). In other cases it checks only that the request gets at most one
+  response, because the ports do not show whether the fence reached the
+  slice before or after the response was sent.
+- No test shows a fence release that must wait for a request held in an
+  ingress queue or a crossbar register. `release_queued_request` passes with
+  and without that wait, because its request gets its tracker before the
+  sweep ends.
+- No test streams dirty victims, so the writeback budget of 48 entries per
+  slice (review finding DR-11) is not measured.
+- The protocol model never runs fence release together with DMA, a third
+  request or a set recall, because those runs exceed or come close to the
+  five-minute limit of a model run (`doc/protocol_model.rst`).
+- The tag and RRIP arrays and the multi-row data array in their macro form
+  have run only in testbenches built by hand, which are not make targets
+  (`syn/README.rst` section 4).
+- The carved synthesis netlist is compared with the flat elaboration
+  structurally only, without a formal equivalence check.
