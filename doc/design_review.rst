@@ -67,7 +67,7 @@ The following table lists the findings.
      - high
      - A merge write takes three slots: the read, an empty slot, the write.
      - ``proto_table`` (merge-write cells),
-       ``dr03_masked_write_one_way_partition``, ``slice_dma_mask``,
+       ``dr03_masked_write_one_way_partition``, ``slice_dma_evict``,
        pipeline model (``make model``)
    * - DR-04
      - Agent 9 is fenced while it holds X in S. Core 0 takes X in M and
