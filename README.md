@@ -269,3 +269,5 @@ built, with its reason. `dv/known_failures.txt` is empty.
   (`syn/README.rst` section 4).
 - The carved synthesis netlist is compared with the flat elaboration
   structurally only, without a formal equivalence check.
+- Each layout block is timed alone against port budgets, and the assembled
+  slice has no timing run (`syn/README.rst` section 8.4).
