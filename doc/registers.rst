@@ -142,6 +142,10 @@ ignore writes without an error.
 Identification and Status
 =========================
 
+The slice status fields of STATUS, SCRUB_STATUS, SCRUB_COUNT and SLICE_STATUS
+are read from registers that follow the slices, so a read returns the state
+of the cycle before its access phase.
+
 ID (0x0000)
 -----------
 

@@ -129,6 +129,34 @@ module eyd_regs
   assign ports_hold = !rst_n || !ready_q || sweeping_q;
 
   // ==========================================================================
+  // Slice status copies
+  // ==========================================================================
+
+  // Reads take the slice status from registers, one cycle old, because the
+  // slice outputs leave too little of the cycle for the read mux.
+  logic [NumSlices-1:0]           sweep_q;
+  logic [NumSlices-1:0][  TrkW:0] trk_live_q;
+  logic [NumSlices-1:0][ WbIdW:0] wb_live_q;
+  logic [NumSlices-1:0][  TrkW:0] reads_live_q;
+  logic [NumSlices-1:0][    31:0] scrub_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_q       <= '1;
+      trk_live_q    <= '0;
+      wb_live_q     <= '0;
+      reads_live_q  <= '0;
+      scrub_count_q <= '0;
+    end else begin
+      sweep_q       <= sweep_busy;
+      trk_live_q    <= trk_live;
+      wb_live_q     <= wb_live;
+      reads_live_q  <= reads_live;
+      scrub_count_q <= scrub_count;
+    end
+  end
+
+  // ==========================================================================
   // Register state
   // ==========================================================================
 
@@ -207,7 +235,7 @@ module eyd_regs
   logic [NumSlices-1:0] run_q;
   logic [          3:0] irq_status;
 
-  assign scrub_running = scrub_enable_q ? ~sweep_busy : '0;
+  assign scrub_running = scrub_enable_q ? ~sweep_q : '0;
 
   always_comb begin
     mapped    = 1'b1;
@@ -226,7 +254,7 @@ module eyd_regs
       rdata   = 32'(src_quota_q[index4]);
       refused = (pwdata[TrkW:0] == '0) || (pwdata[TrkW:0] > (TrkW + 1)'(MaxQuota));
     end else if (in_range(paddr, RegScrubCount, NumSlices)) begin
-      rdata     = scrub_count[index4[1:0]];
+      rdata     = scrub_count_q[index4[1:0]];
       read_only = 1'b1;
     end else if (in_range(paddr, REG_DIR_READ_DATA, 2 * NumWays)) begin
       rdata     = dir_data_q[index5[4:1]][index5[0]];
@@ -235,10 +263,10 @@ module eyd_regs
       rdata = (index5 < 5'(NumErrClasses)) ? err_count[index5] : '0;
     end else if (in_range(paddr, REG_SLICE_STATUS, NumSlices)) begin
       rdata[25]    = run_q[index4[1:0]];
-      rdata[24]    = sweep_busy[index4[1:0]];
-      rdata[22:16] = reads_live[index4[1:0]];
-      rdata[14:8]  = wb_live[index4[1:0]];
-      rdata[6:0]   = trk_live[index4[1:0]];
+      rdata[24]    = sweep_q[index4[1:0]];
+      rdata[22:16] = reads_live_q[index4[1:0]];
+      rdata[14:8]  = wb_live_q[index4[1:0]];
+      rdata[6:0]   = trk_live_q[index4[1:0]];
       read_only    = 1'b1;
     end else begin
       case (paddr)
@@ -251,7 +279,7 @@ module eyd_regs
           read_only = 1'b1;
         end
         REG_STATUS: begin
-          rdata     = {27'd0, (sweep_busy == '0), sweep_busy};
+          rdata     = {27'd0, (sweep_q == '0), sweep_q};
           read_only = 1'b1;
         end
         REG_FWD_TIMEOUT: begin
