@@ -97,6 +97,8 @@ module eyd_err_agg
   // through the registered pulses and counts, three cycles after it enters.
   localparam int unsigned SumW = $clog2(NumPulse + NumInc * ((1 << ErrIncW) - 1) + 1);
   localparam int unsigned CountW = 32;
+  localparam int unsigned TreeLevels = $clog2(NumPulse + NumInc);
+  localparam int unsigned TreeN = 1 << TreeLevels;
 
   logic       [     NumPulse-1:0]           fire_q;
   err_class_e [     NumPulse-1:0]           fire_cls_q;
@@ -119,18 +121,23 @@ module eyd_err_agg
     end
   end
 
+  // The pulses and counts of a class are added in a balanced tree, because a
+  // chain of one add per source does not fit the cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sum_q <= '0;
     end else begin
       for (int c = 0; c < NumErrClasses; c++) begin
-        logic [SumW-1:0] sum;
-        sum = '0;
+        logic [TreeN-1:0][SumW-1:0] node;
+        node = '0;
         for (int i = 0; i < NumPulse; i++) begin
-          if (fire_q[i] && (32'(fire_cls_q[i]) == c)) sum += 1'b1;
+          node[i] = SumW'(fire_q[i] && (32'(fire_cls_q[i]) == c));
         end
-        for (int i = 0; i < NumInc; i++) sum += SumW'(inc_q[i][c]);
-        sum_q[c] <= sum;
+        for (int i = 0; i < NumInc; i++) node[NumPulse+i] = SumW'(inc_q[i][c]);
+        for (int l = 0; l < TreeLevels; l++) begin
+          for (int i = 0; i < (TreeN >> (l + 1)); i++) node[i] = node[2*i] + node[2*i+1];
+        end
+        sum_q[c] <= node[0];
       end
     end
   end
