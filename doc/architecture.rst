@@ -160,7 +160,7 @@ A request of an agent is a duplicate when its header is taken while a
 request of the same agent to the same line is live, up to the cycle in which
 the last beat of its final message (Data, Put-Ack or an error response other
 than ERR_DUPLICATE) is taken. The check follows that message rather than the
-request, in three parts that meet without a gap.
+request, in parts that meet without a gap.
 
 * While the final message is still in the slice, stage A compares a new
   request with every requester tracker and with eight registers that can
@@ -168,13 +168,19 @@ request, in three parts that meet without a gap.
   (one response and one Put-Ack each) and the two entries of each of the
   response and forward output queues. A fill response keeps its tracker
   until the output takes it, so the tracker covers it.
-* In the cycle in which the slice output hands a final message to the egress
-  queue of its agent, every request of that agent and line that waits
-  upstream is marked: in the ingress header register, in the two ingress
-  queue entries and in the crossbar register of the slice. The mark is a
-  bit beside the message (``msg_dup``, ``req_dup``), so the message itself
-  stays unchanged while it waits. A marked request is issued in stage A as an
-  error response with ERR_DUPLICATE, without a tracker and past a full quota.
+* In the cycle after the slice output hands a final message to its
+  boundary queue, every request of that agent and line that waits upstream
+  is marked: in the ingress header register, in the two ingress queue
+  entries and in the crossbar register of the slice. The compares read a
+  register that holds the final messages taken in the previous cycle,
+  because the slice outputs arrive too late in the cycle for them. A request
+  that leaves the crossbar register in that cycle gets the mark on
+  ``req_dup`` directly. The mark is a bit beside the message (``msg_dup``,
+  ``req_dup``), so the message itself stays unchanged while it waits. A
+  marked request is issued in stage A as an error response with
+  ERR_DUPLICATE, without a tracker and past a full quota.
+* A header taken while the final message waits in a boundary queue is
+  compared with its entries and marked.
 * A header taken while the final message waits in the egress queue of the
   agent (two entries per plane, the head included while its beats are
   taken) is compared with those entries and marked.
@@ -329,10 +335,12 @@ a destination mask and replicates them into each agent's queue, splits
 messages into beats with parity, and keeps the leaky drain counter that
 fences an agent that stops draining. The DMA ports split bursts into line
 operations with byte masks, issue the writes of a stream one line at a time
-after the previous one has completed, issue the reads of a stream back to
-back, and return read data in order through a 16-line reorder buffer per
-port. A port issues a line read only after it has reserved space for its
-data. The register block holds the configuration (``cfg_t``), the fence
+after the previous one has completed, issue the reads of a stream without
+waiting for earlier ones, and return read data in order through a 16-line
+reorder buffer per port. A port issues a line read only after it has reserved
+space for its data. A port loads its line register only when it is empty,
+because the crossbar's ready comes late from the slice, so it issues at most
+one line every second cycle, the rate of its two-beat lines. The register block holds the configuration (``cfg_t``), the fence
 vector, the error log and the interrupt, and drives each slice's maintenance
 port.
 

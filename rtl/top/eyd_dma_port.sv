@@ -328,7 +328,10 @@ module eyd_dma_port
       .gnt    (pick)
   );
 
-  assign issue_load = !line_valid || line_ready;
+  // The crossbar's ready comes late from the slice, so a line is issued
+  // only into an empty register. At most one line every second cycle leaves
+  // the port, which is the rate of its two-beat lines.
+  assign issue_load = !line_valid;
   assign read_go    = issue_load && pick[0];
 
   always_comb begin
@@ -359,6 +362,8 @@ module eyd_dma_port
       line_valid <= 1'b0;
     end else if (issue_load) begin
       line_valid <= read_go || (write_go != '0);
+    end else if (line_ready) begin
+      line_valid <= 1'b0;
     end
   end
 

@@ -411,9 +411,10 @@ module eyd_ingress
     // ========================================================================
 
     // A request is a duplicate when its header meets a closing message for
-    // the same line in the egress queue or leaving a slice toward this
-    // agent. A request that already waits here is marked by a closing
-    // message taken later, until it leaves for the crossbar.
+    // the same line toward this agent, held in a boundary or egress queue or
+    // taken from a slice in the cycle before. A request that already waits
+    // here is marked by a closing message taken later, until it leaves for
+    // the crossbar.
     function automatic logic any_closes(close_t [NumTakenClose-1:0] taken,
                                         logic [LineAddrW-1:0] line);
       logic hit;

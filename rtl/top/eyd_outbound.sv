@@ -94,8 +94,8 @@ module eyd_outbound
 
   // Every message leaving a slice is taken into a queue first, so that no
   // top logic lies between a slice output and a slice input. A closing
-  // message counts as taken when it leaves the slice and as held while it
-  // waits here or in an egress queue.
+  // message counts as held while it waits here or in an egress queue, and
+  // as taken in the cycle after it leaves the slice.
   localparam int unsigned FwdW = $bits(fwd_t);
   localparam int unsigned RspW = $bits(rsp_t);
   localparam int unsigned NumQueueClose = 2 * BoundaryDepth;
@@ -219,15 +219,26 @@ module eyd_outbound
     end
 
     // closing messages leaving the slice, one Put-Ack destination
+    close_t [1:0] close_now;
+
     always_comb begin
-      slice_close[s][0].valid = slice_rsp_valid[s] && slice_rsp_ready[s] &&
+      close_now[0].valid = slice_rsp_valid[s] && slice_rsp_ready[s] &&
           rsp_closes(slice_rsp_msg[s]);
-      slice_close[s][0].agent = slice_rsp_msg[s].dest;
-      slice_close[s][0].line = slice_rsp_msg[s].addr[AddrW-1:LineOffW];
-      slice_close[s][1].valid = slice_fwd_valid[s] && slice_fwd_ready[s] &&
+      close_now[0].agent = slice_rsp_msg[s].dest;
+      close_now[0].line  = slice_rsp_msg[s].addr[AddrW-1:LineOffW];
+      close_now[1].valid = slice_fwd_valid[s] && slice_fwd_ready[s] &&
           (slice_fwd_msg[s].opcode == OP_PUT_ACK);
-      slice_close[s][1].agent = agent_of_mask(slice_fwd_msg[s].dest);
-      slice_close[s][1].line = slice_fwd_msg[s].addr[AddrW-1:LineOffW];
+      close_now[1].agent = agent_of_mask(slice_fwd_msg[s].dest);
+      close_now[1].line  = slice_fwd_msg[s].addr[AddrW-1:LineOffW];
+    end
+
+    // The slice outputs come too late in the cycle for the duplicate
+    // compares, so these see a closing message one cycle after it leaves.
+    // The crossbar marks a request that leaves its register in that cycle
+    // at once.
+    always_ff @(posedge clk) begin
+      if (!rst_n) slice_close[s] <= '0;
+      else slice_close[s] <= close_now;
     end
   end
 

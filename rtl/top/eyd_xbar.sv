@@ -91,17 +91,31 @@ module eyd_xbar
     logic                 pick_dup;
     logic                 pick_closed;
     logic                 held_closed;
+    logic                 dup_q;
+    logic [NumAgents-1:0] full_q;
+    logic [NumAgents-1:0] held_q;
 
-    // A source whose request leaves this cycle is skipped, so that the
-    // quota flag of the slice already counts it when its next one is picked.
-    // The skip does not wait for the slice's ready, which comes late,
-    // because a request that stays in the register loads nothing new.
-    // A marked duplicate takes no tracker, so it passes a full quota.
+    // The quota flags come late from the slice, so the arbiter reads them
+    // one cycle old. A source is skipped while its request is in the
+    // register and for one cycle after, so that the registered flag already
+    // counts that request when its next one is picked. The skip does not
+    // wait for the slice's ready, because a request that stays in the
+    // register loads nothing new. A marked duplicate takes no tracker, so it
+    // passes a full quota.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        full_q <= '0;
+        held_q <= '0;
+      end else begin
+        full_q <= slice_src_full[s][NumAgents-1:0];
+        held_q <= slice_held[s];
+      end
+    end
+
     always_comb begin
       for (int unsigned i = 0; i < NumAgents; i++) begin
         req_cand[i] = req_valid[i] && (req_slice[i] == SliceW'(s)) &&
-            (!slice_src_full[s][i] || req_dup[i]) &&
-            !(slice_req_valid[s] && req_src_q == AgentW'(i));
+            (!full_q[i] || req_dup[i]) && !slice_held[s][i] && !held_q[i];
       end
     end
 
@@ -133,9 +147,10 @@ module eyd_xbar
       else if (req_load[s]) slice_req_valid[s] <= (req_cand != '0);
     end
 
-    // A closing message leaving the slice marks the request of its agent
-    // and line that moves into the register or waits in it. The mark rides
-    // beside the message, which stays unchanged until taken.
+    // A closing message, seen in the cycle after it leaves the slice, marks
+    // the request of its agent and line that moves into the register or
+    // waits in it. The mark rides beside the message, which stays unchanged
+    // until taken, and a request that leaves in that cycle carries it at once.
     assign pick_closed = closes_line(
         slice_close[s][0], req_pick.source, line_of(req_pick.addr)
     ) || closes_line(
@@ -148,10 +163,12 @@ module eyd_xbar
     );
 
     always_ff @(posedge clk) begin
-      if (!rst_n) slice_req_dup[s] <= 1'b0;
-      else if (req_load[s]) slice_req_dup[s] <= (req_cand != '0) && (pick_dup || pick_closed);
-      else if (held_closed) slice_req_dup[s] <= 1'b1;
+      if (!rst_n) dup_q <= 1'b0;
+      else if (req_load[s]) dup_q <= (req_cand != '0) && (pick_dup || pick_closed);
+      else if (held_closed) dup_q <= 1'b1;
     end
+
+    assign slice_req_dup[s] = dup_q || (slice_req_valid[s] && held_closed);
 
     always_ff @(posedge clk) begin
       if (req_load[s] && req_cand != '0) begin

@@ -242,6 +242,11 @@ module tb_top_xbar;
   int        dup_closed = 0;
   int        dup_at_quota = 0;
 
+  // the crossbar reads the quota flags one cycle old and skips a source for
+  // one cycle after its request was in the slice register
+  logic      [NumSlices-1:0][NumSources-1:0] full_before = '0;
+  logic      [NumSlices-1:0][ NumAgents-1:0] held_before = '0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       logic [NumSlices-1:0] rsp_taken;
@@ -292,6 +297,8 @@ module tb_top_xbar;
           end else begin
             if (slice_req_msg[s] != exp_req[src][s][0])
               fail($sformatf("slice %0d: request from agent %0d out of order or altered", s, src));
+            // a closing message in the cycle of the take marks it at once
+            if (closed_now(s, src, slice_req_msg[s].addr[39:6])) exp_req_dup[src][s][0] = 1'b1;
             if (slice_req_dup[s] != exp_req_dup[src][s][0])
               fail($sformatf("slice %0d: request from agent %0d with duplicate mark %0d, expected %0d",
                              s, src, slice_req_dup[s], exp_req_dup[src][s][0]));
@@ -355,10 +362,10 @@ module tb_top_xbar;
         if (!req_valid[i]) continue;
         if (req_ready[i]) begin
           req_bypass[i] = 0;
-        end else if (slice_src_full[s][i] ||
+        end else if (full_before[s][i] || held_before[s][i] ||
                      (leaving[s] && int'(slice_req_msg[s].source) == i)) begin
           // a skipped source may be passed again by everyone
-          if (slice_src_full[s][i]) full_blocks++;
+          if (full_before[s][i]) full_blocks++;
           req_bypass[i] = 0;
         end else if (req_granted[s]) begin
           req_bypass[i]++;
@@ -389,6 +396,13 @@ module tb_top_xbar;
           dma_bypass[p]++;
           if (dma_bypass[p] > worst_dma_bypass) worst_dma_bypass = dma_bypass[p];
         end
+      end
+
+      for (int s = 0; s < NumSlices; s++) begin
+        full_before[s] = slice_src_full[s];
+        held_before[s] = '0;
+        if (slice_req_valid[s] && int'(slice_req_msg[s].source) < NumAgents)
+          held_before[s][slice_req_msg[s].source] = 1'b1;
       end
 
       // retire held requests at random
