@@ -5,36 +5,36 @@
 module eyd_tag_pipe_chk
   import eyd_pkg::*;
 #(
-  parameter int unsigned Sets = SetsFull
+    parameter int unsigned Sets = SetsFull
 ) (
-  input logic                                     clk,
-  input logic                                     rst_n,
-  input logic                                     pipe_adv,
-  input logic                                     sweep_busy,
-  // array writes as they land
-  input logic                                     tag_we,
-  input logic                                     rrip_we,
-  input logic       [$clog2(Sets)-1:0]            wr_addr,
-  input dir_entry_t [     NumWays-1:0]            wr_entries,
-  input logic       [ NumWays*RripW:0]            wr_rrip_row,
-  // stage P copy
-  input logic                                     p_valid,
-  input op_t                                      p_op,
-  input logic       [        SetW-1:0]            p_set,
-  input dir_entry_t [     NumWays-1:0]            p_entries,
-  input logic       [     NumWays-1:0][RripW-1:0] p_rrip,
-  input logic                                     p_loss,
-  input logic                                     p_tag_double,
-  // stage W, written when it leaves
-  input logic                                     w_valid,
-  input logic                                     w_tag_write,
-  input logic                                     w_rrip_write,
-  input logic       [        SetW-1:0]            w_set,
-  input dir_entry_t [     NumWays-1:0]            w_entries,
-  input logic       [     NumWays-1:0][RripW-1:0] w_rrip,
-  input logic                                     w_loss,
-  input logic                                     w_lb_poison,
-  input logic       [        WayW-1:0]            w_way
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     pipe_adv,
+    input logic                                     sweep_busy,
+    // array writes as they land
+    input logic                                     tag_we,
+    input logic                                     rrip_we,
+    input logic       [$clog2(Sets)-1:0]            wr_addr,
+    input dir_entry_t [     NumWays-1:0]            wr_entries,
+    input logic       [ NumWays*RripW:0]            wr_rrip_row,
+    // stage P copy
+    input logic                                     p_valid,
+    input op_t                                      p_op,
+    input logic       [        SetW-1:0]            p_set,
+    input dir_entry_t [     NumWays-1:0]            p_entries,
+    input logic       [     NumWays-1:0][RripW-1:0] p_rrip,
+    input logic                                     p_loss,
+    input logic                                     p_tag_double,
+    // stage W, written when it leaves
+    input logic                                     w_valid,
+    input logic                                     w_tag_write,
+    input logic                                     w_rrip_write,
+    input logic       [        SetW-1:0]            w_set,
+    input dir_entry_t [     NumWays-1:0]            w_entries,
+    input logic       [     NumWays-1:0][RripW-1:0] w_rrip,
+    input logic                                     w_loss,
+    input logic                                     w_lb_poison,
+    input logic       [        WayW-1:0]            w_way
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
@@ -112,31 +112,31 @@ module eyd_tag_pipe_chk
 endmodule
 
 bind eyd_slice eyd_tag_pipe_chk #(
-  .Sets(Sets)
+    .Sets(Sets)
 ) u_tag_pipe_chk (
-  .clk         (clk),
-  .rst_n       (rst_n),
-  .pipe_adv    (pipe_adv),
-  .sweep_busy  (sweep_busy),
-  .tag_we      (u_tag_pipe.tag_we),
-  .rrip_we     (u_tag_pipe.rrip_we),
-  .wr_addr     (sweep_busy ? u_tag_pipe.sweep_set : w_set[$clog2(Sets)-1:0]),
-  .wr_entries  (u_tag_pipe.enc_entries),
-  .wr_rrip_row (u_tag_pipe.rrip_wdata),
-  .p_valid     (p_valid),
-  .p_op        (p_op),
-  .p_set       (p_set),
-  .p_entries   (p_entries),
-  .p_rrip      (p_rrip),
-  .p_loss      (p_loss),
-  .p_tag_double(p_tag_double),
-  .w_valid     (w_valid),
-  .w_tag_write (w_tag_write),
-  .w_rrip_write(w_rrip_write),
-  .w_set       (w_set),
-  .w_entries   (w_entries),
-  .w_rrip      (w_rrip),
-  .w_loss      (w_loss),
-  .w_lb_poison (w_lb_poison),
-  .w_way       (w_ctl.way)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pipe_adv    (pipe_adv),
+    .sweep_busy  (sweep_busy),
+    .tag_we      (u_tag_pipe.tag_we),
+    .rrip_we     (u_tag_pipe.rrip_we),
+    .wr_addr     (sweep_busy ? u_tag_pipe.sweep_set : w_set[$clog2(Sets)-1:0]),
+    .wr_entries  (u_tag_pipe.enc_entries),
+    .wr_rrip_row (u_tag_pipe.rrip_wdata),
+    .p_valid     (p_valid),
+    .p_op        (p_op),
+    .p_set       (p_set),
+    .p_entries   (p_entries),
+    .p_rrip      (p_rrip),
+    .p_loss      (p_loss),
+    .p_tag_double(p_tag_double),
+    .w_valid     (w_valid),
+    .w_tag_write (w_tag_write),
+    .w_rrip_write(w_rrip_write),
+    .w_set       (w_set),
+    .w_entries   (w_entries),
+    .w_rrip      (w_rrip),
+    .w_loss      (w_loss),
+    .w_lb_poison (w_lb_poison),
+    .w_way       (w_ctl.way)
 );

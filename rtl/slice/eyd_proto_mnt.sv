@@ -176,7 +176,7 @@ module eyd_proto_mnt
 
     end else if (completion && (op.maint_op == MNT_SET_RECALL)) begin
       out.set_invalidate = 1'b1;
-      out.wb_unreserve   = 1'b1;
+      out.wb_unreserve = 1'b1;
       out = with_retire(out, op.trk_valid);
 
       // ------------------------------------------------------------------------

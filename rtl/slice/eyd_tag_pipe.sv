@@ -5,52 +5,52 @@
 module eyd_tag_pipe
   import eyd_pkg::*;
 #(
-  parameter int unsigned Sets = SetsFull
+    parameter int unsigned Sets = SetsFull
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic pipe_adv,
-  output logic sweep_busy,
+    input  logic pipe_adv,
+    output logic sweep_busy,
 
-  // op from stage A
-  input logic a_valid,
-  input op_t  a_op,
+    // op from stage A
+    input logic a_valid,
+    input op_t  a_op,
 
-  // busy ways of live trackers, looked up in T1
-  output logic [   SetW-1:0] busy_set,
-  input  logic [NumWays-1:0] busy_ways,
+    // busy ways of live trackers, looked up in T1
+    output logic [   SetW-1:0] busy_set,
+    input  logic [NumWays-1:0] busy_ways,
 
-  // set produced by the op leaving P
-  input logic                                  prod_valid,
-  input logic       [     SetW-1:0]            prod_set,
-  input logic                                  prod_tag_write,
-  input dir_entry_t [  NumWays-1:0]            prod_entries,
-  input logic                                  prod_rrip_write,
-  input logic       [  NumWays-1:0][RripW-1:0] prod_rrip,
-  input logic                                  prod_loss,
-  input logic       [  NumWays-1:0]            prod_busy,
+    // set produced by the op leaving P
+    input logic                                prod_valid,
+    input logic       [   SetW-1:0]            prod_set,
+    input logic                                prod_tag_write,
+    input dir_entry_t [NumWays-1:0]            prod_entries,
+    input logic                                prod_rrip_write,
+    input logic       [NumWays-1:0][RripW-1:0] prod_rrip,
+    input logic                                prod_loss,
+    input logic       [NumWays-1:0]            prod_busy,
 
-  // array write from W
-  input logic                                w_tag_we,
-  input logic                                w_rrip_we,
-  input logic       [   SetW-1:0]            w_set,
-  input dir_entry_t [NumWays-1:0]            w_entries,
-  input logic       [NumWays-1:0][RripW-1:0] w_rrip,
-  input logic                                w_loss,
+    // array write from W
+    input logic                                w_tag_we,
+    input logic                                w_rrip_we,
+    input logic       [   SetW-1:0]            w_set,
+    input dir_entry_t [NumWays-1:0]            w_entries,
+    input logic       [NumWays-1:0][RripW-1:0] w_rrip,
+    input logic                                w_loss,
 
-  // stage P register
-  output logic                                p_valid,
-  output op_t                                 p_op,
-  output logic       [   SetW-1:0]            p_set,
-  output dir_entry_t [NumWays-1:0]            p_entries,
-  output logic       [NumWays-1:0][RripW-1:0] p_rrip,
-  output logic                                p_loss,
-  output logic       [NumWays-1:0]            p_busy,
-  output logic                                p_tag_single,
-  output logic                                p_tag_double,
-  output logic       [NumWays-1:0]            p_tag_double_ways,
-  output logic       [       15:0]            p_tag_syndrome
+    // stage P register
+    output logic                                p_valid,
+    output op_t                                 p_op,
+    output logic       [   SetW-1:0]            p_set,
+    output dir_entry_t [NumWays-1:0]            p_entries,
+    output logic       [NumWays-1:0][RripW-1:0] p_rrip,
+    output logic                                p_loss,
+    output logic       [NumWays-1:0]            p_busy,
+    output logic                                p_tag_single,
+    output logic                                p_tag_double,
+    output logic       [NumWays-1:0]            p_tag_double_ways,
+    output logic       [       15:0]            p_tag_syndrome
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
@@ -110,18 +110,18 @@ module eyd_tag_pipe
 
   for (genvar w = 0; w < NumWays; w++) begin : g_enc
     eyd_secded_enc #(
-      .DataW (DirEntryW),
-      .CheckW(DirCheckW)
+        .DataW (DirEntryW),
+        .CheckW(DirCheckW)
     ) u_enc (
-      .data_i (enc_entries[w]),
-      .check_o(enc_check[w])
+        .data_i (enc_entries[w]),
+        .check_o(enc_check[w])
     );
     assign tag_wdata[w*DirCodeW+:DirCodeW] = {enc_check[w], enc_entries[w]};
   end
 
-  assign rrip_wdata = sweep_busy ? {1'b0, {NumWays{RripW'(RripMax)}}} : {w_loss, w_rrip};
-  assign tag_we     = sweep_busy || w_tag_we;
-  assign rrip_we    = sweep_busy || w_rrip_we;
+  assign rrip_wdata   = sweep_busy ? {1'b0, {NumWays{RripW'(RripMax)}}} : {w_loss, w_rrip};
+  assign tag_we       = sweep_busy || w_tag_we;
+  assign rrip_we      = sweep_busy || w_rrip_we;
 
   // The RAMs register their addresses per macro row, so both are given one
   // cycle ahead. The read address is the next t1_set, and the write address
@@ -137,31 +137,31 @@ module eyd_tag_pipe
   end
 
   eyd_ram_1r1w #(
-    .Width    (TagRowW),
-    .Depth    (Sets),
-    .AddrEarly(1'b1)
+      .Width    (TagRowW),
+      .Depth    (Sets),
+      .AddrEarly(1'b1)
   ) u_tag_ram (
-    .clk  (clk),
-    .re   (pipe_adv),
-    .raddr(rd_addr_next),
-    .rdata(tag_rdata),
-    .we   (tag_we),
-    .waddr(wr_addr_next),
-    .wdata(tag_wdata)
+      .clk  (clk),
+      .re   (pipe_adv),
+      .raddr(rd_addr_next),
+      .rdata(tag_rdata),
+      .we   (tag_we),
+      .waddr(wr_addr_next),
+      .wdata(tag_wdata)
   );
 
   eyd_ram_1r1w #(
-    .Width    (RripRowW),
-    .Depth    (Sets),
-    .AddrEarly(1'b1)
+      .Width    (RripRowW),
+      .Depth    (Sets),
+      .AddrEarly(1'b1)
   ) u_rrip_ram (
-    .clk  (clk),
-    .re   (pipe_adv),
-    .raddr(rd_addr_next),
-    .rdata(rrip_rdata),
-    .we   (rrip_we),
-    .waddr(wr_addr_next),
-    .wdata(rrip_wdata)
+      .clk  (clk),
+      .re   (pipe_adv),
+      .raddr(rd_addr_next),
+      .rdata(rrip_rdata),
+      .we   (rrip_we),
+      .waddr(wr_addr_next),
+      .wdata(rrip_wdata)
   );
 
   // ==========================================================================
@@ -183,8 +183,8 @@ module eyd_tag_pipe
 
   always_ff @(posedge clk) begin
     if (pipe_adv) begin
-      t1_op        <= a_op;
-      t1_set       <= a_set;
+      t1_op  <= a_op;
+      t1_set <= a_set;
     end
   end
 
@@ -220,8 +220,8 @@ module eyd_tag_pipe
 
   always_ff @(posedge clk) begin
     if (pipe_adv) begin
-      t2_op <= t1_op;
-      t2_set <= t1_set;
+      t2_op   <= t1_op;
+      t2_set  <= t1_set;
       t2_busy <= busy_ways | (t1_prod_hit ? prod_busy : '0);
 
       if (t1_prod_hit && prod_tag_write) begin
@@ -278,15 +278,15 @@ module eyd_tag_pipe
 
   for (genvar w = 0; w < NumWays; w++) begin : g_dec
     eyd_secded_dec #(
-      .DataW (DirEntryW),
-      .CheckW(DirCheckW)
+        .DataW (DirEntryW),
+        .CheckW(DirCheckW)
     ) u_dec (
-      .data_i    (tag_row[w*DirCodeW+:DirEntryW]),
-      .check_i   (tag_row[w*DirCodeW+DirEntryW+:DirCheckW]),
-      .data_o    (dec_entries[w]),
-      .syndrome_o(dec_syndrome[w]),
-      .single_o  (dec_single[w]),
-      .double_o  (dec_double[w])
+        .data_i    (tag_row[w*DirCodeW+:DirEntryW]),
+        .check_i   (tag_row[w*DirCodeW+DirEntryW+:DirCheckW]),
+        .data_o    (dec_entries[w]),
+        .syndrome_o(dec_syndrome[w]),
+        .single_o  (dec_single[w]),
+        .double_o  (dec_double[w])
     );
   end
 

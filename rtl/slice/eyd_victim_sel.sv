@@ -5,13 +5,13 @@
 module eyd_victim_sel
   import eyd_pkg::*;
 (
-  input  dir_entry_t [NumWays-1:0]            entries,
-  input  logic       [NumWays-1:0][RripW-1:0] rrip,
-  input  logic       [NumWays-1:0]            busy,
-  input  logic       [NumWays-1:0]            way_mask,
-  output logic                                found,
-  output logic       [   WayW-1:0]            way,
-  output logic       [NumWays-1:0][RripW-1:0] rrip_aged
+    input  dir_entry_t [NumWays-1:0]            entries,
+    input  logic       [NumWays-1:0][RripW-1:0] rrip,
+    input  logic       [NumWays-1:0]            busy,
+    input  logic       [NumWays-1:0]            way_mask,
+    output logic                                found,
+    output logic       [   WayW-1:0]            way,
+    output logic       [NumWays-1:0][RripW-1:0] rrip_aged
 );
 
   function automatic logic is_transient(dir_state_e state);
