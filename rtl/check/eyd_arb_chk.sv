@@ -4,33 +4,37 @@
 
 module eyd_arb_chk
   import eyd_pkg::*;
-(
-  input logic       clk,
-  input logic       rst_n,
-  input logic       pipe_adv,
-  input logic       sweep_busy,
-  input logic [4:0] grant,
-  input logic       a_valid,
-  input op_t        a_op,
-  input logic       req_valid,
-  input logic       req_ready,
-  input logic       req_dup,
-  input logic       closed_dup,
-  input logic       dma_valid,
-  input logic       dma_ready,
-  input logic       wake_valid,
-  input logic       wake_ready,
-  input op_t        wake_op,
-  input logic       fill_valid,
-  input logic       fill_ready,
-  input op_t        fill_op,
-  input logic       mnt_valid,
-  input logic       mnt_ready,
-  input op_t        mnt_op,
-  input logic       alloc_valid,
-  input logic       alloc_ready,
-  input logic       alloc_chained,
-  input logic       alloc_duplicate
+#(
+    parameter int unsigned NumClasses = 5
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       pipe_adv,
+    input logic                       sweep_busy,
+    input logic      [NumClasses-1:0] grant,
+    input logic                       a_valid,
+    input op_t                        a_op,
+    input logic                       req_valid,
+    input logic                       req_ready,
+    input msg_t                       req_msg,
+    input logic                       req_dup,
+    input logic                       closed_dup,
+    input logic                       dma_valid,
+    input logic                       dma_ready,
+    input dma_line_t                  dma_msg,
+    input logic                       wake_valid,
+    input logic                       wake_ready,
+    input op_t                        wake_op,
+    input logic                       fill_valid,
+    input logic                       fill_ready,
+    input op_t                        fill_op,
+    input logic                       mnt_valid,
+    input logic                       mnt_ready,
+    input op_t                        mnt_op,
+    input logic                       alloc_valid,
+    input logic                       alloc_ready,
+    input logic                       alloc_chained,
+    input logic                       alloc_duplicate
 );
 
   default clocking cb @(posedge clk);
@@ -84,6 +88,11 @@ module eyd_arb_chk
   // Source handshakes
   // ==========================================================================
 
+  // the duplicate mark of a waiting request may still rise, so it is not held
+  a_req_hold :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req_msg));
+  a_dma_hold :
+  assert property (dma_valid && !dma_ready |=> dma_valid && $stable(dma_msg));
   a_wake_hold :
   assert property (wake_valid && !wake_ready |=> wake_valid && $stable(wake_op));
   a_fill_hold :
@@ -134,31 +143,35 @@ module eyd_arb_chk
 
 endmodule
 
-bind eyd_arb eyd_arb_chk u_arb_chk (
-  .clk            (clk),
-  .rst_n          (rst_n),
-  .pipe_adv       (pipe_adv),
-  .sweep_busy     (sweep_busy),
-  .grant          (grant),
-  .a_valid        (a_valid),
-  .a_op           (a_op),
-  .req_valid      (req_valid),
-  .req_ready      (req_ready),
-  .req_dup        (req_dup),
-  .closed_dup     (closed_dup),
-  .dma_valid      (dma_valid),
-  .dma_ready      (dma_ready),
-  .wake_valid     (trk.wake_valid),
-  .wake_ready     (trk.wake_ready),
-  .wake_op        (trk.wake_op),
-  .fill_valid     (mem.op_valid),
-  .fill_ready     (mem.op_ready),
-  .fill_op        (mem.op),
-  .mnt_valid      (mnt.valid),
-  .mnt_ready      (mnt.ready),
-  .mnt_op         (mnt.msg),
-  .alloc_valid    (trk.alloc_valid),
-  .alloc_ready    (trk.alloc_ready),
-  .alloc_chained  (trk.alloc_chained),
-  .alloc_duplicate(trk.alloc_duplicate)
+bind eyd_arb eyd_arb_chk #(
+    .NumClasses(NumClasses)
+) u_arb_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pipe_adv       (pipe_adv),
+    .sweep_busy     (sweep_busy),
+    .grant          (grant),
+    .a_valid        (a_valid),
+    .a_op           (a_op),
+    .req_valid      (req_valid),
+    .req_ready      (req_ready),
+    .req_msg        (req_msg),
+    .req_dup        (req_dup),
+    .closed_dup     (closed_dup),
+    .dma_valid      (dma_valid),
+    .dma_ready      (dma_ready),
+    .dma_msg        (dma_msg),
+    .wake_valid     (trk.wake_valid),
+    .wake_ready     (trk.wake_ready),
+    .wake_op        (trk.wake_op),
+    .fill_valid     (mem.op_valid),
+    .fill_ready     (mem.op_ready),
+    .fill_op        (mem.op),
+    .mnt_valid      (mnt.valid),
+    .mnt_ready      (mnt.ready),
+    .mnt_op         (mnt.msg),
+    .alloc_valid    (trk.alloc_valid),
+    .alloc_ready    (trk.alloc_ready),
+    .alloc_chained  (trk.alloc_chained),
+    .alloc_duplicate(trk.alloc_duplicate)
 );

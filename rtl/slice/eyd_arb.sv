@@ -5,33 +5,33 @@
 module eyd_arb
   import eyd_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic pipe_adv,
-  input logic sweep_busy,
-  input logic fill_starved,
+    input logic pipe_adv,
+    input logic sweep_busy,
+    input logic fill_starved,
 
-  input  logic req_valid,
-  output logic req_ready,
-  /* verilator lint_off UNUSEDSIGNAL */  // dirty and grant carry nothing on the request plane
-  input  msg_t req_msg,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic req_dup,
+    input  logic req_valid,
+    output logic req_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // dirty and grant carry nothing on the request plane
+    input  msg_t req_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic req_dup,
 
-  // closing messages still in the slice, for the duplicate check
-  input close_t [NumSliceClose-1:0] close_view,
+    // closing messages still in the slice, for the duplicate check
+    input close_t [NumSliceClose-1:0] close_view,
 
-  input  logic      dma_valid,
-  output logic      dma_ready,
-  input  dma_line_t dma_msg,
+    input  logic      dma_valid,
+    output logic      dma_ready,
+    input  dma_line_t dma_msg,
 
-  eyd_trk_if.arb trk,
-  eyd_mem_if.arb mem,
-  eyd_chan_if.rx mnt,
+    eyd_trk_if.arb trk,
+    eyd_mem_if.arb mem,
+    eyd_chan_if.rx mnt,
 
-  output logic a_valid,
-  output op_t  a_op
+    output logic a_valid,
+    output op_t  a_op
 );
 
   // ==========================================================================
@@ -183,7 +183,7 @@ module eyd_arb
     end
   end
 
-  assign closed_dup = grant[ClsReq] && !req_dup && req_closed;
+  assign closed_dup         = grant[ClsReq] && !req_dup && req_closed;
 
   assign trk.alloc_valid    = alloc_grant && !closed_dup;
   assign trk.alloc_reserved = grant[ClsMaint];
