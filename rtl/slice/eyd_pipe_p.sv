@@ -6,81 +6,81 @@ module eyd_pipe_p
   import eyd_pkg::*;
   import eyd_pipe_pkg::*;
 #(
-  parameter int unsigned              Sets    = SetsFull,
-  parameter logic        [SliceW-1:0] SliceId = '0
+    parameter int unsigned              Sets    = SetsFull,
+    parameter logic        [SliceW-1:0] SliceId = '0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                                  pipe_adv,
-  input logic [NumPartitions-1:0][NumWays-1:0] way_mask,
-  input logic [    NumAgents-1:0]              fence,
+    input logic                                  pipe_adv,
+    input logic [NumPartitions-1:0][NumWays-1:0] way_mask,
+    input logic [    NumAgents-1:0]              fence,
 
-  // stage P register
-  input logic                                p_valid,
-  input op_t                                 p_op,
-  input logic       [   SetW-1:0]            p_set,
-  input dir_entry_t [NumWays-1:0]            p_entries,
-  input logic       [NumWays-1:0][RripW-1:0] p_rrip,
-  input logic                                p_loss,
-  input logic       [NumWays-1:0]            p_busy,
-  input logic                                p_tag_single,
-  input logic                                p_tag_double,
-  input logic       [NumWays-1:0]            p_tag_double_ways,
-  input logic       [       15:0]            p_tag_syndrome,
+    // stage P register
+    input logic                                p_valid,
+    input op_t                                 p_op,
+    input logic       [   SetW-1:0]            p_set,
+    input dir_entry_t [NumWays-1:0]            p_entries,
+    input logic       [NumWays-1:0][RripW-1:0] p_rrip,
+    input logic                                p_loss,
+    input logic       [NumWays-1:0]            p_busy,
+    input logic                                p_tag_single,
+    input logic                                p_tag_double,
+    input logic       [NumWays-1:0]            p_tag_double_ways,
+    input logic       [       15:0]            p_tag_syndrome,
 
-  // poison found by the merge read, now in D2, and by the line buffer
-  // check of the array write in W
-  input logic merge_read_poison,
-  input logic w_lb_poison,
+    // poison found by the merge read, now in D2, and by the line buffer
+    // check of the array write in W
+    input logic merge_read_poison,
+    input logic w_lb_poison,
 
-  // set produced for the bypass
-  output logic                                  prod_valid,
-  output logic       [     SetW-1:0]            prod_set,
-  output logic                                  prod_tag_write,
-  output dir_entry_t [  NumWays-1:0]            prod_entries,
-  output logic                                  prod_rrip_write,
-  output logic       [  NumWays-1:0][RripW-1:0] prod_rrip,
-  output logic                                  prod_loss,
-  output logic       [  NumWays-1:0]            prod_busy,
+    // set produced for the bypass
+    output logic                                prod_valid,
+    output logic       [   SetW-1:0]            prod_set,
+    output logic                                prod_tag_write,
+    output dir_entry_t [NumWays-1:0]            prod_entries,
+    output logic                                prod_rrip_write,
+    output logic       [NumWays-1:0][RripW-1:0] prod_rrip,
+    output logic                                prod_loss,
+    output logic       [NumWays-1:0]            prod_busy,
 
-  // tracker file, memory reads and writeback entries
-  eyd_trk_if.pipe_p trk,
-  eyd_mem_if.pipe_p mem,
-  eyd_wb_if.pipe_p  wb,
+    // tracker file, memory reads and writeback entries
+    eyd_trk_if.pipe_p trk,
+    eyd_mem_if.pipe_p mem,
+    eyd_wb_if.pipe_p  wb,
 
-  // stage W register
-  output logic                                w_valid,
-  output pipe_ctl_t                           w_ctl,
-  output pipe_ctl_t                           w_ctl_next,
-  output logic                                w_tag_write,
-  output logic                                w_rrip_write,
-  output logic       [   SetW-1:0]            w_set,
-  output dir_entry_t [NumWays-1:0]            w_entries,
-  output logic       [NumWays-1:0][RripW-1:0] w_rrip,
-  output logic                                w_loss,
+    // stage W register
+    output logic                                w_valid,
+    output pipe_ctl_t                           w_ctl,
+    output pipe_ctl_t                           w_ctl_next,
+    output logic                                w_tag_write,
+    output logic                                w_rrip_write,
+    output logic       [   SetW-1:0]            w_set,
+    output dir_entry_t [NumWays-1:0]            w_entries,
+    output logic       [NumWays-1:0][RripW-1:0] w_rrip,
+    output logic                                w_loss,
 
-  // set recall and maintenance handshakes
-  input  logic            recall_ready,
-  output logic            recall_valid,
-  output logic [SetW-1:0] recall_set,
-  output logic            maint_done,
-  output logic            maint_retry,
+    // set recall and maintenance handshakes
+    input  logic            recall_ready,
+    output logic            recall_valid,
+    output logic [SetW-1:0] recall_set,
+    output logic            maint_done,
+    output logic            maint_retry,
 
-  // directory read, one way per cycle
-  output logic                   dir_valid,
-  output logic       [ WayW-1:0] dir_way,
-  output dir_entry_t             dir_entry,
-  output logic       [RripW-1:0] dir_rrip,
+    // directory read, one way per cycle
+    output logic                   dir_valid,
+    output logic       [ WayW-1:0] dir_way,
+    output dir_entry_t             dir_entry,
+    output logic       [RripW-1:0] dir_rrip,
 
-  // errors and fences
-  output logic                       tag_err_valid,
-  output err_event_t                 tag_err_ev,
-  output logic                       proto_err_valid,
-  output err_event_t                 proto_err_ev,
-  output logic                       loss_err_valid,
-  output err_event_t                 loss_err_ev,
-  output logic       [NumAgents-1:0] fence_req
+    // errors and fences
+    output logic                       tag_err_valid,
+    output err_event_t                 tag_err_ev,
+    output logic                       proto_err_valid,
+    output err_event_t                 proto_err_ev,
+    output logic                       loss_err_valid,
+    output err_event_t                 loss_err_ev,
+    output logic       [NumAgents-1:0] fence_req
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
@@ -98,14 +98,14 @@ module eyd_pipe_p
     return kind inside {OPK_REQ, OPK_DMA, OPK_REPLAY, OPK_MAINT};
   endfunction
 
-  logic            fire;
-  proto_in_t       pin;
-  proto_out_t      pout;
-  logic            merge_write;
-  logic [WayW-1:0] merge_way;
-  logic            merge_poison;
-  logic            lb_array_write;
-  logic            w_patch;
+  logic                  fire;
+  proto_in_t             pin;
+  proto_out_t            pout;
+  logic                  merge_write;
+  logic       [WayW-1:0] merge_way;
+  logic                  merge_poison;
+  logic                  lb_array_write;
+  logic                  w_patch;
 
   assign fire = p_valid && pipe_adv;
 
@@ -147,13 +147,13 @@ module eyd_pipe_p
   logic       [LineAddrW-1:0]            vic_line;
 
   eyd_victim_sel u_victim_sel (
-    .entries  (p_entries),
-    .rrip     (p_rrip),
-    .busy     (p_busy),
-    .way_mask (way_mask[p_op.part]),
-    .found    (vic_found),
-    .way      (sel_way),
-    .rrip_aged(rrip_aged)
+      .entries  (p_entries),
+      .rrip     (p_rrip),
+      .busy     (p_busy),
+      .way_mask (way_mask[p_op.part]),
+      .found    (vic_found),
+      .way      (sel_way),
+      .rrip_aged(rrip_aged)
   );
 
   // A set recall step presents the way it names as the victim, so that its
@@ -195,7 +195,6 @@ module eyd_pipe_p
     pin.vic_trk_avail    = trk.vic_avail;
     pin.read_avail       = mem.rd_avail;
     pin.wb_avail         = wb.alloc_avail;
-    pin.wb_pending       = wb.any_pending;
     pin.fence            = fence;
     pin.hit_busy         = hit && p_busy[hit_way];
     pin.set_busy         = (p_busy != '0);
@@ -206,10 +205,10 @@ module eyd_pipe_p
   end
 
   eyd_proto #(
-    .Sets(Sets)
+      .Sets(Sets)
   ) u_proto (
-    .in_i (pin),
-    .out_o(pout)
+      .in_i (pin),
+      .out_o(pout)
   );
 
   // ==========================================================================
@@ -401,7 +400,7 @@ module eyd_pipe_p
   logic            merge_armed;
   logic [TrkW-1:0] merge_trk;
 
-  assign merge_write = merge_armed && (p_op.kind == OPK_MERGE_WR) && (p_op.trk == merge_trk);
+  assign merge_write  = merge_armed && (p_op.kind == OPK_MERGE_WR) && (p_op.trk == merge_trk);
 
   // The read is in D2 while its merge write is in P. A double-bit error or a
   // line buffer parity error found there poisons the line in this write,
@@ -462,8 +461,7 @@ module eyd_pipe_p
     ctl.wb_data        = pout.wb_alloc || pout.wb_release;
     ctl.wb_id          = pout.wb_release ? p_op.wb_id : wb.alloc_id;
     ctl.wb_dsrc        = pout.wb_dsrc;
-    ctl.wb_poison      = pout.wb_poison ||
-                         (w_patch && pout.wb_victim && (vic_way == w_ctl.way));
+    ctl.wb_poison      = pout.wb_poison || (w_patch && pout.wb_victim && (vic_way == w_ctl.way));
     ctl.wb_hold        = pout.wb_hold;
     ctl.wb_dirty       = pout.wb_dirty;
     ctl.wb_release     = pout.wb_release;
