@@ -4,8 +4,8 @@
 
 SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay \
                slice_victim_recall_wb slice_victim_stale_park slice_dma_mask slice_dma_shared \
-               slice_dma_evict slice_dma_poison slice_buf_parity_poison slice_maint_flush \
-               slice_set_recall_data
+               slice_dma_evict slice_dma_poison slice_buf_parity_poison slice_buf_parity_port3 \
+               slice_maint_flush slice_set_recall_data
 
 TESTS += $(SLICE_TESTS)
 
@@ -96,6 +96,9 @@ $(eval $(call slice_tb_run,slice_dma_poison,+axi_err +rd_err_line=3056))
 
 # a masked DMA write miss with a clean fill and a line buffer group that fails parity
 $(eval $(call slice_tb_run,slice_buf_parity_poison,))
+
+# the same write from DMA port 3, whose source number is also the no-source value
+$(eval $(call slice_tb_run,slice_buf_parity_port3,))
 
 # a range flush over a line dirty in the LLC, a line owned in M and a clean line
 $(eval $(call slice_tb_run,slice_maint_flush,))

@@ -5,46 +5,47 @@
 module eyd_pipe_wd
   import eyd_pkg::*;
   import eyd_pipe_pkg::*;
+  import eyd_proto_pkg::*;
 #(
-  parameter logic [SliceW-1:0] SliceId = '0
+    parameter logic [SliceW-1:0] SliceId = '0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic pipe_adv,
+    input logic pipe_adv,
 
-  // stage W register and its next value from P
-  input logic      w_valid,
-  input pipe_ctl_t w_ctl,
-  input logic      p_valid,
-  /* verilator lint_off UNUSEDSIGNAL */  // only the array controls are taken from P
-  input pipe_ctl_t w_ctl_next,
-  /* verilator lint_on UNUSEDSIGNAL */
+    // stage W register and its next value from P
+    input logic      w_valid,
+    input pipe_ctl_t w_ctl,
+    input logic      p_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the array controls are taken from P
+    input pipe_ctl_t w_ctl_next,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // line and fill buffer data, one cycle after the read in P
-  eyd_trk_if.pipe_wd  trk,
-  eyd_mem_if.pipe_wd  mem,
-  eyd_data_if.pipe data,
-  eyd_wb_if.pipe_wd   wb,
+    // line and fill buffer data, one cycle after the read in P
+    eyd_trk_if.pipe_wd trk,
+    eyd_mem_if.pipe_wd mem,
+    eyd_data_if.pipe   data,
+    eyd_wb_if.pipe_wd  wb,
 
-  // toward the output queues
-  output logic          fwd_push,
-  output fwd_t          fwd_msg,
-  output logic          rsp_push,
-  output rsp_t          rsp_msg,
-  output logic          dma_push,
-  output dma_line_rsp_t dma_msg,
-  output close_t [1:0]  d2_close,
+    // toward the output queues
+    output logic                fwd_push,
+    output fwd_t                fwd_msg,
+    output logic                rsp_push,
+    output rsp_t                rsp_msg,
+    output logic                dma_push,
+    output dma_line_rsp_t       dma_msg,
+    output close_t        [1:0] d2_close,
 
-  // poison found after the set copy left P
-  output logic merge_read_poison,
-  output logic w_lb_poison,
+    // poison found after the set copy left P
+    output logic merge_read_poison,
+    output logic w_lb_poison,
 
-  // errors
-  output logic       data_err_valid,
-  output err_event_t data_err_ev,
-  output logic       buf_err_valid,
-  output err_event_t buf_err_ev
+    // errors
+    output logic       data_err_valid,
+    output err_event_t data_err_ev,
+    output logic       buf_err_valid,
+    output err_event_t buf_err_ev
 );
 
   function automatic logic [LineW-1:0] byte_merge(logic [LineW-1:0] base, logic [LineW-1:0] over,
@@ -56,9 +57,8 @@ module eyd_pipe_wd
 
   // Only groups written whole are checked, because a partly written group
   // keeps stale bytes and their stale parity.
-  function automatic logic [LineParW-1:0] parity_fails(logic [LineW-1:0] line,
-                                                        logic [LineParW-1:0] parity,
-                                                        logic [LineBytes-1:0] mask);
+  function automatic logic [LineParW-1:0] parity_fails(
+      logic [LineW-1:0] line, logic [LineParW-1:0] parity, logic [LineBytes-1:0] mask);
     logic [LineParW-1:0] fails;
     for (int g = 0; g < LineParW; g++) begin
       fails[g] = (mask[4*g+:4] == 4'hf) && ((^line[32*g+:32]) != parity[g]);
@@ -149,15 +149,14 @@ module eyd_pipe_wd
 
   assign next_write = w_ctl_next.array_write &&
                       ((w_ctl_next.array_dsrc != DSRC_MERGE) || merge_needed_next);
-  assign next_read  = w_ctl_next.array_read && !next_write;
+  assign next_read = w_ctl_next.array_read && !next_write;
 
-  assign data.pipe_valid   = p_valid && pipe_adv &&
-                             (w_ctl_next.array_read || w_ctl_next.array_write);
-  assign data.pipe_read    = next_read;
-  assign data.pipe_write   = next_write;
-  assign data.pipe_set     = w_ctl_next.set;
-  assign data.pipe_way     = w_ctl_next.way;
-  assign data.pipe_wdata   = w_wdata;
+  assign data.pipe_valid = p_valid && pipe_adv && (w_ctl_next.array_read || w_ctl_next.array_write);
+  assign data.pipe_read = next_read;
+  assign data.pipe_write = next_write;
+  assign data.pipe_set = w_ctl_next.set;
+  assign data.pipe_way = w_ctl_next.way;
+  assign data.pipe_wdata = w_wdata;
   assign data.pipe_wpoison = w_wpoison;
 
   always_ff @(posedge clk) begin
@@ -301,11 +300,11 @@ module eyd_pipe_wd
   // ==========================================================================
 
   always_comb begin
-    fwd_push          = fire && d2_ctl.fwd_valid;
-    fwd_msg           = '0;
-    fwd_msg.opcode    = d2_ctl.fwd_opcode;
-    fwd_msg.dest      = d2_ctl.fwd_dest;
-    fwd_msg.tid       = {SliceId, d2_ctl.fwd_victim ? d2_ctl.vic_trk : d2_ctl.op.trk};
+    fwd_push       = fire && d2_ctl.fwd_valid;
+    fwd_msg        = '0;
+    fwd_msg.opcode = d2_ctl.fwd_opcode;
+    fwd_msg.dest   = d2_ctl.fwd_dest;
+    fwd_msg.tid    = {SliceId, d2_ctl.fwd_victim ? d2_ctl.vic_trk : d2_ctl.op.trk};
 
     // a Put-Ack answers the agent's own request, so it echoes the agent's tag
     if (d2_ctl.fwd_opcode == OP_PUT_ACK) fwd_msg.tid = d2_ctl.op.tid;
@@ -398,9 +397,18 @@ module eyd_pipe_wd
   // ==========================================================================
 
   // a miss reads the victim way, so its error names the victim line
-  logic [LineAddrW-1:0] err_line;
+  logic [   LineAddrW-1:0] err_line;
+  logic [DataWordIdxW-1:0] array_word;
+  logic [  DataCheckW-1:0] array_check;
+  logic                    err_has_source;
 
-  assign err_line = d2_ctl.array_victim ? d2_ctl.vic_line : d2_ctl.op.line;
+  assign err_line    = d2_ctl.array_victim ? d2_ctl.vic_line : d2_ctl.op.line;
+  assign array_word  = array_syndrome[DataCheckW+:DataWordIdxW];
+  assign array_check = array_syndrome[DataCheckW-1:0];
+
+  // Home ops and victim recalls carry SourceNone, which is also the source
+  // number of DMA port 3, so they are told apart by their opcode.
+  assign err_has_source = !(d2_ctl.op.opcode inside {OpHome, OP_INV, OP_FWD_GETM});
 
   always_comb begin
     data_err_valid          = fire && (array_corrected || array_double);
@@ -411,14 +419,13 @@ module eyd_pipe_wd
     data_err_ev.slice_valid = 1'b1;
     data_err_ev.addr        = {err_line, LineOffW'(0)};
     // word at bits 14:12, way at 11:8
-    data_err_ev.syndrome    = 16'({array_syndrome[DataCheckW+:DataWordIdxW], d2_ctl.way,
-                                   array_syndrome[DataCheckW-1:0]});
+    data_err_ev.syndrome    = 16'({array_word, d2_ctl.way, array_check});
 
     buf_err_valid           = fire && lb_bad;
     buf_err_ev              = '0;
     buf_err_ev.cls          = ERR_BUF_PARITY;
     buf_err_ev.source       = d2_ctl.op.source;
-    buf_err_ev.source_valid = d2_ctl.op.source != SourceNone;
+    buf_err_ev.source_valid = err_has_source;
     buf_err_ev.slice        = SliceId;
     buf_err_ev.slice_valid  = 1'b1;
     buf_err_ev.addr         = {d2_ctl.op.line, LineOffW'(0)};

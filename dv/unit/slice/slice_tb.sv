@@ -311,7 +311,7 @@ module slice_tb;
       if (dma_rsp_valid && dma_rsp_ready) begin
         if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict",
                               "slice_dma_poison", "slice_buf_parity_poison",
-                              "slice_victim_replay"})
+                              "slice_buf_parity_port3", "slice_victim_replay"})
           dma_rsp_q.push_back(dma_rsp_msg);
         else fail("unexpected DMA response");
       end
@@ -320,10 +320,15 @@ module slice_tb;
         if (axi_err_on && (err_ev.cls == ERR_AXI_READ) &&
             (err_ev.addr[AddrW-1:LineOffW] == u_mem.err_line)) begin
           axi_err_events++;
-        end else if ((test_name inside {"slice_dma_poison", "slice_buf_parity_poison"}) &&
+        end else if ((test_name inside {"slice_dma_poison", "slice_buf_parity_poison",
+                                        "slice_buf_parity_port3"}) &&
                      (err_ev.cls == ERR_BUF_PARITY) &&
                      (err_ev.addr[AddrW-1:LineOffW] == buf_err_line)) begin
           buf_err_events++;
+          // the event names the DMA port of the write as its source
+          if (!err_ev.source_valid || (err_ev.source != SourceW'(NumAgents + buf_err_port)))
+            fail($sformatf("ERR_BUF_PARITY source %0d valid %0d, expected DMA port %0d",
+                           err_ev.source, err_ev.source_valid, buf_err_port));
         end else if ((test_name == "slice_set_recall_data") &&
                      (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
           if (err_ev.cls == ERR_SET_LOSS) set_loss_events++;
@@ -453,6 +458,7 @@ module slice_tb;
 
   // array writes of the set of buf_err_line, and how many were poisoned
   logic [LineAddrW-1:0] buf_err_line;
+  int unsigned          buf_err_port;
   int unsigned          buf_line_writes;
   int unsigned          buf_line_poisoned;
 
@@ -1165,7 +1171,7 @@ module slice_tb;
     msg           = '0;
     msg.write     = 1'b1;
     msg.coherent  = 1'b1;
-    msg.port      = 2'd1;
+    msg.port      = 2'(buf_err_port);
     msg.slot      = DmaSlotW'(10);
     msg.part      = 3'd1;
     msg.line      = buf_err_line;
@@ -1607,6 +1613,7 @@ module slice_tb;
     mnt_start      = '0;
     mnt_end        = '0;
     err_ready      = 1'b1;
+    buf_err_port   = 1;
     rsp_in_valid   = 1'b0;
     rsp_in_msg     = '0;
 
@@ -1624,6 +1631,10 @@ module slice_tb;
     end else if (test_name == "slice_maint_flush") begin
       run_maint_flush();
     end else if (test_name == "slice_buf_parity_poison") begin
+      run_buf_parity_poison();
+    end else if (test_name == "slice_buf_parity_port3") begin
+      // DMA port 3 has source 15, the value that home ops carry as no source
+      buf_err_port = 3;
       run_buf_parity_poison();
     end else if (axi_err_on) begin
       // a read error poisons the fill, and the line stays poisoned in the LLC
@@ -1668,7 +1679,7 @@ module slice_tb;
         (test_name != "slice_dma_shared") && (test_name != "slice_dma_evict") &&
         (test_name != "slice_victim_recall_wb") && (test_name != "slice_set_recall_data") &&
         (test_name != "slice_maint_flush") &&
-        (test_name != "slice_buf_parity_poison") &&
+        (test_name != "slice_buf_parity_poison") && (test_name != "slice_buf_parity_port3") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end
