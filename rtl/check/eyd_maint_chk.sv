@@ -5,22 +5,35 @@
 module eyd_maint_chk
   import eyd_pkg::*;
 #(
-    parameter int unsigned RecallSlots = 4
+    parameter int unsigned RecallSlots = 4,
+    parameter int unsigned SlotW       = 2
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             op_valid,
-    input logic                             op_ready,
-    input op_t                              op_msg,
-    input logic                             waiting,
-    input logic                             op_done,
-    input logic                             op_retry,
-    input logic                             mnt_done,
-    input logic                             cmd_active,
-    input logic                             dir_valid,
-    input logic                             sw_dir_valid,
-    input logic [RecallSlots-1:0]           rq_valid,
-    input logic [RecallSlots-1:0][SetW-1:0] rq_set
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  mnt_valid,
+    input logic                                  mnt_ready,
+    input maint_op_e                             mnt_op,
+    input logic                                  mnt_all,
+    input logic      [  LineAddrW-1:0]           mnt_start,
+    input logic      [  LineAddrW-1:0]           mnt_end,
+    input logic      [  NumAgents-1:0]           mnt_agents,
+    input logic      [       SetW-1:0]           mnt_set,
+    input logic                                  op_valid,
+    input logic                                  op_ready,
+    input op_t                                   op_msg,
+    input logic                                  waiting,
+    input logic                                  op_done,
+    input logic                                  op_retry,
+    input logic                                  mnt_done,
+    input logic                                  cmd_active,
+    input logic                                  dir_valid,
+    input logic                                  sw_dir_valid,
+    input logic                                  recall_valid,
+    input logic                                  recall_ready,
+    input logic                                  recall_busy,
+    input logic      [      SlotW-1:0]           recall_slot,
+    input logic      [RecallSlots-1:0]           rq_valid,
+    input logic      [RecallSlots-1:0][SetW-1:0] rq_set
 );
 
   // ==========================================================================
@@ -46,11 +59,28 @@ module eyd_maint_chk
   // Command and status
   // ==========================================================================
 
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mnt_valid && !mnt_ready |=> mnt_valid && $stable(
+      {mnt_op, mnt_all, mnt_start, mnt_end, mnt_agents, mnt_set}
+  ));
+
   a_done_active :
   assert property (@(posedge clk) disable iff (!rst_n) mnt_done |-> $past(cmd_active));
 
   a_sw_dir :
   assert property (@(posedge clk) disable iff (!rst_n) sw_dir_valid |-> dir_valid);
+
+  // ==========================================================================
+  // Set recall queue
+  // ==========================================================================
+
+  // no request into a full queue, and the recall in flight keeps its slot
+  a_recall_room :
+  assert property (@(posedge clk) disable iff (!rst_n) recall_valid |-> recall_ready);
+
+  a_recall_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) recall_busy |-> rq_valid[recall_slot]);
 
   // one queue slot per set
   always_comb begin
@@ -66,10 +96,19 @@ module eyd_maint_chk
 endmodule
 
 bind eyd_maint eyd_maint_chk #(
-    .RecallSlots(RecallSlots)
+    .RecallSlots(RecallSlots),
+    .SlotW      (SlotW)
 ) u_maint_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .mnt_valid   (mnt_valid),
+    .mnt_ready   (mnt_ready),
+    .mnt_op      (mnt_op),
+    .mnt_all     (mnt_all),
+    .mnt_start   (mnt_start),
+    .mnt_end     (mnt_end),
+    .mnt_agents  (mnt_agents),
+    .mnt_set     (mnt_set),
     .op_valid    (op_o.valid),
     .op_ready    (op_o.ready),
     .op_msg      (op_o.msg),
@@ -80,6 +119,10 @@ bind eyd_maint eyd_maint_chk #(
     .cmd_active  (cmd_active),
     .dir_valid   (dir_valid),
     .sw_dir_valid(sw_dir_valid),
+    .recall_valid(recall_valid),
+    .recall_ready(recall_ready),
+    .recall_busy ((job == JOB_RECALL) && ((state == ST_ISSUE) || (state == ST_WAIT))),
+    .recall_slot (rq_slot),
     .rq_valid    (rq_valid),
     .rq_set      (rq_set)
 );

@@ -336,6 +336,8 @@ module eyd_maint
             state <= ST_IDLE;
           end else if (op_done) begin
             state <= (step == STEP_SCAN) ? ST_SCAN : ST_IDLE;
+
+            // the jobs share one scan buffer, so a new scan voids the other's
             if (step == STEP_SCAN && job == JOB_CMD) scrub_scanned <= 1'b0;
             if (step == STEP_SCAN && job == JOB_SCRUB) cmd_scanned <= 1'b0;
             case (job)

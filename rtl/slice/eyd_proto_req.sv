@@ -8,7 +8,7 @@ module eyd_proto_req
 #(
     parameter int unsigned Sets = SetsFull
 ) (
-    /* verilator lint_off UNUSEDSIGNAL */  // busy, merge and writeback-pending inputs serve other ops
+    /* verilator lint_off UNUSEDSIGNAL */  // busy, merge and set recall inputs serve other ops
     input  proto_in_t  in_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output proto_out_t out_o
