@@ -1,5 +1,5 @@
 // ============================================================================
-// eyd_maint_chk.sv : maintenance sequencer handshake invariants
+// eyd_maint_chk.sv : maintenance sequencer handshake and queue assertions
 // ============================================================================
 
 module eyd_maint_chk

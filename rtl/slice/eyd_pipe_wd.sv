@@ -362,7 +362,7 @@ module eyd_pipe_wd
   // ==========================================================================
 
   // Kept for the merge write two slots behind. A scrub rewrites only a
-  // corrected line; a line with a double-bit error is left for its readers.
+  // corrected line and leaves a line with a double-bit error to its readers.
   logic capture;
   logic capture_poison;
 

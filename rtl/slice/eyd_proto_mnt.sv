@@ -129,7 +129,7 @@ module eyd_proto_mnt
           out = with_wb(out, 1'b0, op.rsp.data_valid ? DSRC_LBUF : DSRC_ARRAY, poison);
           out = with_dir(out, in_i.hit_way, cleared);
         end else begin
-          // No writeback entry: keep the line as dirty V and flush it again.
+          // Without a writeback entry the line stays dirty V and is flushed again.
           next.state   = DIR_V;
           next.owner   = '0;
           next.sharers = '0;

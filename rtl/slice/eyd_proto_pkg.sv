@@ -123,8 +123,9 @@ package eyd_proto_pkg;
     return out;
   endfunction
 
-  // keep: write the held LLC copy if it is dirty or poison is set, else free
-  // the entry. Otherwise the entry is written with the new data and poison.
+  // With keep set, the held LLC copy is written if it is dirty or poisoned,
+  // and the entry is freed otherwise. Without keep the entry is written with
+  // the new data and poison.
   function automatic proto_out_t with_wb_release(proto_out_t out, logic keep, data_src_e dsrc,
                                                  logic poison);
     out.wb_release = 1'b1;
@@ -157,7 +158,7 @@ package eyd_proto_pkg;
     return out;
   endfunction
 
-  // Silent event: logged, nothing sent, tracker freed.
+  // Event logged without a message, tracker freed
   function automatic proto_out_t with_event(proto_out_t out, logic trk_valid, err_class_e cls);
     out.err_valid = 1'b1;
     out.err_class = cls;
