@@ -66,3 +66,19 @@ export CORE_UTILIZATION   = $(or $(UTILIZATION_$(PNR_UNIT)),40)
 DENSITY_data_array        = 0.60
 
 export PLACE_DENSITY      = $(or $(DENSITY_$(PNR_UNIT)),0.45)
+
+# ----------------------------------------------------------------------------
+# Clock tree
+# ----------------------------------------------------------------------------
+
+# No dummy loads, because one placed among the AXI master's macros found no
+# legal site (DPL-0036). The data array's 30 macros are spread over a core
+# of about 450 um, so its macro clock pins are clustered in twos within
+# 20 um, and its hold repair waits for the global route parasitics, because
+# the placement estimate of the macro clock wires asks for more hold buffers
+# than the repair may insert (RSZ-0060).
+CTS_MACRO_data_array      = -macro_clustering_size 2 -macro_clustering_max_diameter 20
+
+export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load \
+                            $(CTS_MACRO_$(PNR_UNIT))
+export SKIP_CTS_REPAIR_TIMING = $(if $(filter data_array,$(PNR_UNIT)),1,0)
