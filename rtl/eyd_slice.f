@@ -5,7 +5,6 @@ rtl/slice/eyd_proto_pkg.sv
 rtl/if/eyd_apb_if.sv
 rtl/if/eyd_axi_if.sv
 rtl/if/eyd_beat_if.sv
-rtl/if/eyd_cfg_if.sv
 rtl/if/eyd_chan_if.sv
 rtl/if/eyd_data_if.sv
 rtl/if/eyd_err_if.sv

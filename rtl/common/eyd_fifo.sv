@@ -3,29 +3,29 @@
 // ============================================================================
 
 module eyd_fifo #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk,
-  input  logic              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic              in_valid,
-  output logic              in_ready,
-  input  logic [Width-1:0]  in_data,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [Width-1:0] in_data,
 
-  output logic              out_valid,
-  input  logic              out_ready,
-  output logic [Width-1:0]  out_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [Width-1:0] out_data,
 
-  output logic [CountW-1:0] count
+    output logic [CountW-1:0] count
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
-  logic [Width-1:0] storage [Depth];
-  logic [PtrW-1:0]  wr_ptr;
-  logic [PtrW-1:0]  rd_ptr;
+  logic [Width-1:0] storage[Depth];
+  logic [ PtrW-1:0] wr_ptr;
+  logic [ PtrW-1:0] rd_ptr;
   logic             push;
   logic             pop;
 

@@ -3,36 +3,36 @@
 // ============================================================================
 
 module eyd_fifo_peek #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 2,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 2,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic                         clk,
-  input  logic                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                         in_valid,
-  output logic                         in_ready,
-  input  logic [Width-1:0]             in_data,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [Width-1:0] in_data,
 
-  output logic                         out_valid,
-  input  logic                         out_ready,
-  output logic [Width-1:0]             out_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [Width-1:0] out_data,
 
-  output logic [CountW-1:0]            count,
+    output logic [CountW-1:0] count,
 
-  // entries by storage slot, in no particular order
-  output logic [Depth-1:0]             slot_valid,
-  output logic [Depth-1:0][Width-1:0]  slot_data,
-  // bits set in a held entry
-  input  logic [Depth-1:0][Width-1:0]  slot_set
+    // entries by storage slot, in no particular order
+    output logic [Depth-1:0]            slot_valid,
+    output logic [Depth-1:0][Width-1:0] slot_data,
+    // bits set in a held entry
+    input  logic [Depth-1:0][Width-1:0] slot_set
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
   logic [Depth-1:0][Width-1:0] storage;
   logic [Depth-1:0]            held;
-  logic [PtrW-1:0]             wr_ptr;
-  logic [PtrW-1:0]             rd_ptr;
+  logic [ PtrW-1:0]            wr_ptr;
+  logic [ PtrW-1:0]            rd_ptr;
   logic                        push;
   logic                        pop;
 

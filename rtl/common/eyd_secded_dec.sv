@@ -3,15 +3,15 @@
 // ============================================================================
 
 module eyd_secded_dec #(
-  parameter int unsigned DataW  = 64,
-  parameter int unsigned CheckW = eyd_pkg::secded_check_w(DataW)
+    parameter int unsigned DataW  = 64,
+    parameter int unsigned CheckW = eyd_pkg::secded_check_w(DataW)
 ) (
-  input  logic [DataW-1:0]  data_i,
-  input  logic [CheckW-1:0] check_i,
-  output logic [DataW-1:0]  data_o,
-  output logic [CheckW-1:0] syndrome_o,
-  output logic              single_o,
-  output logic              double_o
+    input  logic [ DataW-1:0] data_i,
+    input  logic [CheckW-1:0] check_i,
+    output logic [ DataW-1:0] data_o,
+    output logic [CheckW-1:0] syndrome_o,
+    output logic              single_o,
+    output logic              double_o
 );
 
   localparam int unsigned HamW = CheckW - 1;
@@ -39,15 +39,15 @@ module eyd_secded_dec #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CheckW-1:0] recomputed;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [HamW-1:0]   ham_syndrome;
+  logic [  HamW-1:0] ham_syndrome;
   logic              overall_bad;
 
   eyd_secded_enc #(
-    .DataW (DataW),
-    .CheckW(CheckW)
+      .DataW (DataW),
+      .CheckW(CheckW)
   ) u_enc (
-    .data_i (data_i),
-    .check_o(recomputed)
+      .data_i (data_i),
+      .check_o(recomputed)
   );
 
   // overall parity covers data, Hamming bits and itself

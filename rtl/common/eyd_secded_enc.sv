@@ -3,11 +3,11 @@
 // ============================================================================
 
 module eyd_secded_enc #(
-  parameter int unsigned DataW  = 64,
-  parameter int unsigned CheckW = eyd_pkg::secded_check_w(DataW)
+    parameter int unsigned DataW  = 64,
+    parameter int unsigned CheckW = eyd_pkg::secded_check_w(DataW)
 ) (
-  input  logic [DataW-1:0]  data_i,
-  output logic [CheckW-1:0] check_o
+    input  logic [ DataW-1:0] data_i,
+    output logic [CheckW-1:0] check_o
 );
 
   localparam int unsigned HamW = CheckW - 1;

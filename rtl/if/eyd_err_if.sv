@@ -5,16 +5,16 @@
 interface eyd_err_if
   import eyd_pkg::*;
 (
-  input logic clk,
-  input logic rst_n
+    input logic clk,
+    input logic rst_n
 );
 
   logic       valid;
   logic       ready;
   err_event_t ev;
 
-  modport src (output valid, ev, input ready);
-  modport sink (input valid, ev, output ready);
-  modport mon (input valid, ready, ev);
+  modport src(output valid, ev, input ready);
+  modport sink(input valid, ev, output ready);
+  modport mon(input valid, ready, ev);
 
 endinterface

@@ -8,6 +8,7 @@ package eyd_pkg;
   // Sizes
   // ==========================================================================
 
+  // verilog_format: off
   localparam int unsigned NumCores      = 8;
   localparam int unsigned NumAgents     = 12;
   localparam int unsigned NumDmaPorts   = 4;
@@ -41,7 +42,7 @@ package eyd_pkg;
 
   // set index width covers the full-size configuration, upper bits zero otherwise
   localparam int unsigned SetW          = 11;
-  localparam int unsigned TagW          = AddrW - LineOffW - 8;
+  localparam int unsigned TagW          = AddrW - LineOffW - $clog2(SetsLayout);
 
   localparam int unsigned NumTrackers   = 64;
   localparam int unsigned NumReqTrk     = 60;
@@ -50,7 +51,6 @@ package eyd_pkg;
   localparam int unsigned NumReads      = 48;
   localparam int unsigned NumWbEntries  = 48;
   localparam int unsigned WbIdW         = 6;
-  localparam int unsigned FillEntries   = 64;
 
   localparam int unsigned DmaLenW       = 13;
   localparam int unsigned DmaMaxLen     = 4096;
@@ -74,6 +74,11 @@ package eyd_pkg;
   localparam int unsigned FwdTimeoutReset    = 1024;
   localparam int unsigned EgressTimeoutReset = 512;
   localparam int unsigned TimeoutW           = 16;
+
+  // error log entries and the width of their count
+  localparam int unsigned ErrLogDepth        = 16;
+  localparam int unsigned ErrLogCountW       = $clog2(ErrLogDepth) + 1;
+  // verilog_format: on
 
   // ==========================================================================
   // Opcodes
@@ -126,20 +131,7 @@ package eyd_pkg;
   // Header beat layout
   // ==========================================================================
 
-  localparam int unsigned HdrOpcodeLo  = 0;
-  localparam int unsigned HdrSourceLo  = 8;
-  localparam int unsigned HdrTidLo     = 16;
-  localparam int unsigned HdrPartLo    = 24;
-  localparam int unsigned HdrPoisonBit = 27;
-  localparam int unsigned HdrDirtyBit  = 28;
-  localparam int unsigned HdrGrantLo   = 29;
-  localparam int unsigned HdrAddrLo    = 32;
-  localparam int unsigned HdrLenLo     = 72;
-  localparam int unsigned HdrStreamLo  = 85;
-  localparam int unsigned HdrModeBit   = 87;
-  localparam int unsigned HdrIsSliceLo = 88;
-  localparam int unsigned HdrIsSetLo   = 90;
-  localparam int unsigned HdrUsedW     = 101;
+  localparam int unsigned HdrUsedW = 101;
 
   // bits [255:101] and [15:12], [31] are reserved and must be zero
   typedef struct packed {
@@ -177,17 +169,17 @@ package eyd_pkg;
 
   // agent request or response, as assembled by ingress
   typedef struct packed {
-    logic [OpcodeW-1:0]   opcode;
-    logic [SourceW-1:0]   source;
-    logic [TagIdW-1:0]    tid;
-    logic [PartW-1:0]     part;
-    logic                 poison;
-    logic                 dirty;
-    logic [1:0]           grant;
-    logic [AddrW-1:0]     addr;
-    logic                 has_data;
-    logic [LineW-1:0]     data;
-    logic [LineParW-1:0]  parity;
+    logic [OpcodeW-1:0]  opcode;
+    logic [SourceW-1:0]  source;
+    logic [TagIdW-1:0]   tid;
+    logic [PartW-1:0]    part;
+    logic                poison;
+    logic                dirty;
+    logic [1:0]          grant;
+    logic [AddrW-1:0]    addr;
+    logic                has_data;
+    logic [LineW-1:0]    data;
+    logic [LineParW-1:0] parity;
   } msg_t;
 
   // forward-plane message leaving a slice, replicated by destination mask
@@ -202,17 +194,17 @@ package eyd_pkg;
 
   // response-plane message leaving a slice toward one agent
   typedef struct packed {
-    logic [OpcodeW-1:0]   opcode;
-    logic [AgentW-1:0]    dest;
-    logic [TagIdW-1:0]    tid;
-    logic [1:0]           grant;
-    logic                 poison;
-    logic                 dirty;
-    logic [AddrW-1:0]     addr;
-    logic                 has_data;
-    logic [LineW-1:0]     data;
-    logic [LineParW-1:0]  parity;
-    logic                 dup_err;
+    logic [OpcodeW-1:0]  opcode;
+    logic [AgentW-1:0]   dest;
+    logic [TagIdW-1:0]   tid;
+    logic [1:0]          grant;
+    logic                poison;
+    logic                dirty;
+    logic [AddrW-1:0]    addr;
+    logic                has_data;
+    logic [LineW-1:0]    data;
+    logic [LineParW-1:0] parity;
+    logic                dup_err;
   } rsp_t;
 
   // A message that ends a live agent request (Data, Put-Ack or an error
@@ -256,13 +248,13 @@ package eyd_pkg;
 
   // DMA line response, slice to DMA port
   typedef struct packed {
-    logic                 write;
-    logic [1:0]           port;
-    logic [DmaSlotW-1:0]  slot;
-    logic                 poison;
-    logic                 error;
-    logic [LineW-1:0]     data;
-    logic [LineParW-1:0]  parity;
+    logic                write;
+    logic [1:0]          port;
+    logic [DmaSlotW-1:0] slot;
+    logic                poison;
+    logic                error;
+    logic [LineW-1:0]    data;
+    logic [LineParW-1:0] parity;
   } dma_line_rsp_t;
 
   // ==========================================================================
@@ -306,12 +298,12 @@ package eyd_pkg;
     return r + 1;
   endfunction
 
-  localparam int unsigned DirCheckW    = secded_check_w(DirEntryW);
-  localparam int unsigned DirCodeW     = DirEntryW + DirCheckW;
-  localparam int unsigned DataWordW    = 64;
-  localparam int unsigned DataCheckW   = secded_check_w(DataWordW);
-  localparam int unsigned DataCodeW    = DataWordW + DataCheckW;
-  localparam int unsigned LineCodeW    = (LineW / DataWordW) * DataCodeW;
+  localparam int unsigned DirCheckW = secded_check_w(DirEntryW);
+  localparam int unsigned DirCodeW = DirEntryW + DirCheckW;
+  localparam int unsigned DataWordW = 64;
+  localparam int unsigned DataCheckW = secded_check_w(DataWordW);
+  localparam int unsigned DataCodeW = DataWordW + DataCheckW;
+  localparam int unsigned LineCodeW = (LineW / DataWordW) * DataCodeW;
   localparam int unsigned DataWordIdxW = $clog2(LineW / DataWordW);
 
   // ==========================================================================
@@ -359,17 +351,17 @@ package eyd_pkg;
   // ==========================================================================
 
   typedef enum logic [3:0] {
-    OPK_REQ      = 4'd0,   // new agent request, tracker just allocated
-    OPK_DMA      = 4'd1,   // new DMA line, tracker just allocated
-    OPK_REPLAY   = 4'd2,   // woken tracker re-running its request
-    OPK_COMPLETE = 4'd3,   // tracker responses collected or timed out
-    OPK_FILL_ERR = 4'd4,   // memory fill with error or poison
-    OPK_FILL_MRG = 4'd5,   // memory fill merged under a DMA byte mask
-    OPK_MAINT    = 4'd6,   // maintenance, release sweep or directory read
-    OPK_SCRUB    = 4'd7,   // patrol scrub read
-    OPK_MERGE_WR = 4'd8,   // second half of a read-modify-write
-    OPK_ERR_RSP  = 4'd9,   // error response without a tracker
-    OPK_EMPTY    = 4'd10   // slot held empty by the arbiter
+    OPK_REQ      = 4'd0,  // new agent request, tracker just allocated
+    OPK_DMA      = 4'd1,  // new DMA line, tracker just allocated
+    OPK_REPLAY   = 4'd2,  // woken tracker re-running its request
+    OPK_COMPLETE = 4'd3,  // tracker responses collected or timed out
+    OPK_FILL_ERR = 4'd4,  // memory fill with error or poison
+    OPK_FILL_MRG = 4'd5,  // memory fill merged under a DMA byte mask
+    OPK_MAINT    = 4'd6,  // maintenance, release sweep or directory read
+    OPK_SCRUB    = 4'd7,  // patrol scrub read
+    OPK_MERGE_WR = 4'd8,  // second half of a read-modify-write
+    OPK_ERR_RSP  = 4'd9,  // error response without a tracker
+    OPK_EMPTY    = 4'd10  // slot held empty by the arbiter
   } op_kind_e;
 
   typedef enum logic [2:0] {
@@ -380,7 +372,7 @@ package eyd_pkg;
     MNT_SET_RECALL = 3'd4,
     MNT_LOSS_CLEAR = 3'd5,
     MNT_LOST_CLEAR = 3'd6,
-    MNT_RECALL_WAY = 3'd7    // set recall step: write back one readable dirty way
+    MNT_RECALL_WAY = 3'd7   // set recall step: write back one readable dirty way
   } maint_op_e;
 
   // summary of the responses a tracker collected
@@ -421,12 +413,12 @@ package eyd_pkg;
 
   typedef enum logic [2:0] {
     TRK_NONE      = 3'd0,
-    TRK_WAIT_RSP  = 3'd1,   // wait for the pending mask to empty
-    TRK_WAIT_FILL = 3'd2,   // miss issued, way busy until fill written
-    TRK_PARK_SET  = 3'd3,   // no way free in the set
-    TRK_PARK_RES  = 3'd4,   // resource missing, replay when it frees
-    TRK_PARK_HEAD = 3'd5,   // victim tracker now heads the line
-    TRK_RETIRE    = 3'd6    // done, free and wake successor
+    TRK_WAIT_RSP  = 3'd1,  // wait for the pending mask to empty
+    TRK_WAIT_FILL = 3'd2,  // miss issued, way busy until fill written
+    TRK_PARK_SET  = 3'd3,  // no way free in the set
+    TRK_PARK_RES  = 3'd4,  // resource missing, replay when it frees
+    TRK_PARK_HEAD = 3'd5,  // victim tracker now heads the line
+    TRK_RETIRE    = 3'd6   // done, free and wake successor
   } trk_action_e;
 
   typedef enum logic [1:0] {
@@ -441,24 +433,24 @@ package eyd_pkg;
   // ==========================================================================
 
   typedef enum logic [4:0] {
-    ERR_PARITY        = 5'd0,
-    ERR_FORMAT        = 5'd1,
-    ERR_SOURCE        = 5'd2,
-    ERR_PARTITION     = 5'd3,
-    ERR_FENCED        = 5'd4,
-    ERR_UNEXPECTED    = 5'd5,
-    ERR_DUPLICATE     = 5'd6,
-    ERR_FWD_TIMEOUT   = 5'd7,
+    ERR_PARITY         = 5'd0,
+    ERR_FORMAT         = 5'd1,
+    ERR_SOURCE         = 5'd2,
+    ERR_PARTITION      = 5'd3,
+    ERR_FENCED         = 5'd4,
+    ERR_UNEXPECTED     = 5'd5,
+    ERR_DUPLICATE      = 5'd6,
+    ERR_FWD_TIMEOUT    = 5'd7,
     ERR_EGRESS_TIMEOUT = 5'd8,
-    ERR_TAG_CORRECTED = 5'd9,
-    ERR_TAG_DOUBLE    = 5'd10,
+    ERR_TAG_CORRECTED  = 5'd9,
+    ERR_TAG_DOUBLE     = 5'd10,
     ERR_DATA_CORRECTED = 5'd11,
-    ERR_DATA_DOUBLE   = 5'd12,
-    ERR_AXI_READ      = 5'd13,
-    ERR_AXI_WRITE     = 5'd14,
+    ERR_DATA_DOUBLE    = 5'd12,
+    ERR_AXI_READ       = 5'd13,
+    ERR_AXI_WRITE      = 5'd14,
     ERR_AXI_WRITE_LOST = 5'd15,
-    ERR_BUF_PARITY    = 5'd16,
-    ERR_SET_LOSS      = 5'd17
+    ERR_BUF_PARITY     = 5'd16,
+    ERR_SET_LOSS       = 5'd17
   } err_class_e;
 
   localparam int unsigned NumErrClasses = 18;
@@ -487,11 +479,11 @@ package eyd_pkg;
   // where the data of an outgoing line comes from
   typedef enum logic [2:0] {
     DSRC_NONE  = 3'd0,
-    DSRC_ARRAY = 3'd1,   // data array read in W, corrected in D2
-    DSRC_LBUF  = 3'd2,   // tracker line buffer read in P
-    DSRC_MERGE = 3'd3,   // array data under line buffer byte mask
-    DSRC_FILL  = 3'd4,   // fill buffer read in P
-    DSRC_FMRG  = 3'd5    // fill data under line buffer byte mask
+    DSRC_ARRAY = 3'd1,  // data array read in W, corrected in D2
+    DSRC_LBUF  = 3'd2,  // tracker line buffer read in P
+    DSRC_MERGE = 3'd3,  // array data under line buffer byte mask
+    DSRC_FILL  = 3'd4,  // fill buffer read in P
+    DSRC_FMRG  = 3'd5   // fill data under line buffer byte mask
   } data_src_e;
 
   typedef struct packed {
@@ -509,12 +501,12 @@ package eyd_pkg;
     logic                 wb_avail;
     logic                 wb_pending;
     logic [NumAgents-1:0] fence;
-    logic                 hit_busy;       // a live tracker holds the hit way
-    logic                 set_busy;       // a live tracker holds any way of the set
-    logic                 merge_armed;    // this merge write follows its own read
-    logic                 recall_ready;   // maintenance can take a set recall request
-    logic                 victim_readable; // victim way decoded without a double-bit error
-    logic                 wb_recall_avail; // writeback entries free for a set recall's data
+    logic                 hit_busy;          // a live tracker holds the hit way
+    logic                 set_busy;          // a live tracker holds any way of the set
+    logic                 merge_armed;       // this merge write follows its own read
+    logic                 recall_ready;      // maintenance can take a set recall request
+    logic                 victim_readable;   // victim way decoded without a double-bit error
+    logic                 wb_recall_avail;   // writeback entries free for a set recall's data
   } proto_in_t;
 
   typedef struct packed {
@@ -568,16 +560,16 @@ package eyd_pkg;
     err_class_e           err_class;
     logic [NumAgents-1:0] fence_req;
     // fills, recalls and maintenance
-    logic                 fill_merge;     // fill returns as OPK_FILL_MRG, also for a full mask
-    logic                 set_recall;     // request a recall of this set
-    logic                 set_invalidate; // rewrite the whole set as invalid
-    logic                 maint_done;     // maintenance op finished
-    logic                 maint_retry;    // maintenance op without a tracker must be reissued
+    logic                 fill_merge;       // fill returns as OPK_FILL_MRG, also for a full mask
+    logic                 set_recall;       // request a recall of this set
+    logic                 set_invalidate;   // rewrite the whole set as invalid
+    logic                 maint_done;       // maintenance op finished
+    logic                 maint_retry;      // maintenance op without a tracker must be reissued
     // victim writeback held until the recall completes
-    logic                 wb_hold;        // new entry waits for its release
-    logic                 wb_dirty;       // held LLC copy differs from memory
-    logic                 wb_release;     // release the held entry of a victim op
-    logic                 wb_keep;        // release keeps the held LLC copy
+    logic                 wb_hold;          // new entry waits for its release
+    logic                 wb_dirty;         // held LLC copy differs from memory
+    logic                 wb_release;       // release the held entry of a victim op
+    logic                 wb_keep;          // release keeps the held LLC copy
     // writeback entries reserved for Inv-Set data while a set recall runs
     logic                 wb_reserve;
     logic                 wb_unreserve;
@@ -588,20 +580,21 @@ package eyd_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [NumPartitions-1:0][NumWays-1:0]      way_mask;
-    logic [NumSources-1:0][NumPartitions-1:0]   allowed_parts;
-    logic [NumSources-1:0][TrkW:0]              quota;
-    logic [TimeoutW-1:0]                        fwd_timeout;
-    logic [TimeoutW-1:0]                        egress_timeout;
-    logic [NumAgents-1:0]                       fence;
-    logic                                       scrub_enable;
-    logic [TimeoutW-1:0]                        scrub_interval;
+    logic [NumPartitions-1:0][NumWays-1:0]    way_mask;
+    logic [NumSources-1:0][NumPartitions-1:0] allowed_parts;
+    logic [NumSources-1:0][TrkW:0]            quota;
+    logic [TimeoutW-1:0]                      fwd_timeout;
+    logic [TimeoutW-1:0]                      egress_timeout;
+    logic [NumAgents-1:0]                     fence;
+    logic                                     scrub_enable;
+    logic [TimeoutW-1:0]                      scrub_interval;
   } cfg_t;
 
   // ==========================================================================
   // APB register offsets
   // ==========================================================================
 
+  // verilog_format: off
   localparam logic [ApbAddrW-1:0] REG_ID             = 16'h0000;
   localparam logic [ApbAddrW-1:0] REG_CONFIG         = 16'h0004;
   localparam logic [ApbAddrW-1:0] REG_STATUS         = 16'h0008;
@@ -643,5 +636,6 @@ package eyd_pkg;
   localparam logic [ApbAddrW-1:0] REG_SLICE_STATUS   = 16'h0300;  // 4 words
 
   localparam logic [ApbDataW-1:0] IdValue            = 32'h4559_4401;
+  // verilog_format: on
 
 endpackage
