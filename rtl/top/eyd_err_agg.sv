@@ -37,12 +37,11 @@ module eyd_err_agg
     output err_event_t                           first,
     output logic                                 log_valid,
     output err_event_t                           log_head,
-    output logic       [              4:0]       log_count,
+    output logic       [ ErrLogCountW-1:0]       log_count,
     output logic                                 log_overflow
 );
 
-  localparam int unsigned LogDepth = 16;
-  localparam int unsigned LogPtrW = 4;
+  localparam int unsigned LogPtrW = ErrLogCountW - 1;
 
   // ==========================================================================
   // Record merge, one per cycle
@@ -172,7 +171,7 @@ module eyd_err_agg
   // Log FIFO
   // ==========================================================================
 
-  err_event_t               log_mem  [LogDepth];
+  err_event_t               log_mem  [ErrLogDepth];
   logic       [LogPtrW-1:0] wr_ptr_q;
   logic       [LogPtrW-1:0] rd_ptr_q;
   logic                     pop;
@@ -180,7 +179,7 @@ module eyd_err_agg
 
   // a pop frees room for an event arriving in the same cycle
   assign pop  = log_pop && (log_count != '0);
-  assign push = take_q && (log_count != 5'(LogDepth) || pop);
+  assign push = take_q && (log_count != ErrLogCountW'(ErrLogDepth) || pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -191,7 +190,7 @@ module eyd_err_agg
     end else begin
       if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
       if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
-      log_count <= log_count + 5'(push) - 5'(pop);
+      log_count <= log_count + ErrLogCountW'(push) - ErrLogCountW'(pop);
       if ((take_q && !push) || lost_q) log_overflow <= 1'b1;
       else if (overflow_clear) log_overflow <= 1'b0;
     end
