@@ -28,7 +28,25 @@ module eyd_dma_port_chk
     input logic      [  NumStreams-1:0]                w_busy_q,
     input logic      [  NumStreams-1:0][ DmaSlotW-1:0] w_slot_q,
     input logic      [DmaWbufLines-1:0][LineAddrW-1:0] slot_line_q,
-    input logic      [DmaWbufLines-1:0]                slot_free_q
+    input logic      [DmaWbufLines-1:0]                slot_free_q,
+    input logic      [DmaWbufLines-1:0]                slot_last_q,
+    input logic                                        slot_take,
+    input logic      [    DmaSlotW-1:0]                slot_new,
+    input logic      [  NumStreams-1:0]                wq_push,
+    input logic      [  NumStreams-1:0]                wq_room,
+    input logic      [  NumStreams-1:0]                wq_pop,
+    input logic      [  NumStreams-1:0]                wq_valid,
+    input logic      [  NumStreams-1:0][ DmaSlotW-1:0] wq_head,
+    input logic      [  NumStreams-1:0]                skip_go,
+    input logic      [  NumStreams-1:0]                cpl_valid_q,
+    input logic                                        read_go,
+    input logic                                        drain_go,
+    input logic      [    DmaSlotW-1:0]                rob_head_q,
+    input logic      [    DmaSlotW-1:0]                rob_tail_q,
+    input logic                                        rsp_take,
+    input logic                                        rsp_write,
+    input logic      [    DmaSlotW-1:0]                rsp_slot,
+    input logic      [     StreamW-1:0]                rsp_stream
 );
 
   a_line_hold :
@@ -54,10 +72,49 @@ module eyd_dma_port_chk
       rob_valid_q
   )));
 
-  // a write in flight holds its slot
+  // reorder buffer, no push when full and no pop before the head is done
+  a_rob_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_go |-> rob_count_q < (DmaSlotW + 1)'(DmaRobLines) &&
+                   !rob_valid_q[rob_tail_q]);
+  a_rob_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drain_go |-> rob_valid_q[rob_head_q] && rob_done_q[rob_head_q]);
+
+  // write buffer slots are taken free and returned used
+  a_slot_take :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_take |-> slot_free_q[slot_new]);
+  a_slot_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_take && rsp_write |-> !slot_free_q[rsp_slot]);
+
+  // every response answers a line in flight
+  a_rsp_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_take && !rsp_write |-> rob_valid_q[rsp_slot] && !rob_done_q[rsp_slot]);
+  a_rsp_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_take && rsp_write |-> w_busy_q[rsp_stream] &&
+                   w_slot_q[rsp_stream] == rsp_slot);
+
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    // a write in flight holds its slot
     a_write_slot :
     assert property (@(posedge clk) disable iff (!rst_n) w_busy_q[s] |-> !slot_free_q[w_slot_q[s]]);
+
+    // stream write queue, no push when full and no pop when empty
+    a_wq_push :
+    assert property (@(posedge clk) disable iff (!rst_n) wq_push[s] |-> wq_room[s]);
+    a_wq_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) wq_pop[s] |-> wq_valid[s]);
+    a_skip_return :
+    assert property (@(posedge clk) disable iff (!rst_n) skip_go[s] |-> !slot_free_q[wq_head[s]]);
+
+    // a completion waiting for the egress is never overwritten
+    a_cpl_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     skip_go[s] || (rsp_take && rsp_write && rsp_stream == StreamW'(s) &&
+                     slot_last_q[rsp_slot]) |-> !cpl_valid_q[s]);
   end
 
   // never two line operations of this port on one line at once
@@ -107,5 +164,23 @@ bind eyd_dma_port eyd_dma_port_chk #(
     .w_busy_q   (w_busy_q),
     .w_slot_q   (w_slot_q),
     .slot_line_q(slot_line_q),
-    .slot_free_q(slot_free_q)
+    .slot_free_q(slot_free_q),
+    .slot_last_q(slot_last_q),
+    .slot_take  (slot_take),
+    .slot_new   (slot_new),
+    .wq_push    (wq_push),
+    .wq_room    (wq_room),
+    .wq_pop     (wq_pop),
+    .wq_valid   (wq_valid),
+    .wq_head    (wq_head),
+    .skip_go    (skip_go),
+    .cpl_valid_q(cpl_valid_q),
+    .read_go    (read_go),
+    .drain_go   (drain_go),
+    .rob_head_q (rob_head_q),
+    .rob_tail_q (rob_tail_q),
+    .rsp_take   (rsp_take),
+    .rsp_write  (rsp.write),
+    .rsp_slot   (rsp.slot),
+    .rsp_stream (rsp_stream)
 );

@@ -37,14 +37,16 @@ module eyd_dma_port
   localparam int unsigned SlotW = DmaSlotW;
   localparam int unsigned HalfW = BeatW + BeatParW;
   localparam int unsigned RobW = LineW + LineParW;
-  localparam int unsigned BlockW = AddrW - 5;
+  localparam int unsigned BeatOffW = $clog2(BeatW / 8);
+  localparam int unsigned BlockW = AddrW - BeatOffW;
   localparam int unsigned NumCand = NumStreams + 1;
 
-  function automatic logic [LineBytes-1:0] byte_mask(logic [5:0] first, logic [5:0] last);
+  function automatic logic [LineBytes-1:0] byte_mask(logic [LineOffW-1:0] first,
+                                                     logic [LineOffW-1:0] last);
     logic [LineBytes-1:0] low;
     logic [LineBytes-1:0] high;
     low  = {LineBytes{1'b1}} << first;
-    high = {LineBytes{1'b1}} >> (6'd63 - last);
+    high = {LineBytes{1'b1}} >> (LineOffW'(LineBytes - 1) - last);
     return low & high;
   endfunction
 
@@ -91,8 +93,8 @@ module eyd_dma_port
   logic [LineAddrW-1:0] cur_line_q;
   logic [LineAddrW-1:0] cur_first_q;
   logic [LineAddrW-1:0] cur_final_q;
-  logic [          5:0] cur_first_off_q;
-  logic [          5:0] cur_final_off_q;
+  logic [ LineOffW-1:0] cur_first_off_q;
+  logic [ LineOffW-1:0] cur_final_off_q;
   logic [   BlockW-1:0] cur_block_q;
   logic                 cur_open_q;
   logic [    SlotW-1:0] cur_slot_q;
@@ -139,6 +141,7 @@ module eyd_dma_port
   end
 
   logic refuse_take;
+  logic slot_take;
   logic [SlotW-1:0] push_slot;
   logic [StreamW-1:0] push_stream;
 
@@ -149,6 +152,7 @@ module eyd_dma_port
   assign beat_take  = in_valid && in_ready && cur_active_q && cur_write_q;
   assign beat_store = beat_take && !cur_drop_q && !in.bad;
   assign beat_bad   = beat_take && !cur_drop_q && in.bad;
+  assign slot_take  = (beat_take && !cur_drop_q && slot_use) || refuse_take;
   assign line_end   = beat_half || in.last;
 
   // ==========================================================================
@@ -160,9 +164,13 @@ module eyd_dma_port
   logic [NumStreams-1:0]            wq_valid;
   logic [NumStreams-1:0][SlotW-1:0] wq_head;
   logic [NumStreams-1:0]            wq_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  // A queue holds at most the Slots slots, so it is never full. The bound
+  // checker asserts it.
+  logic [NumStreams-1:0]            wq_room;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_wq
-    logic                       unused_ready;
     logic [$clog2(Slots+1)-1:0] count;
     eyd_fifo #(
         .Width(SlotW),
@@ -171,7 +179,7 @@ module eyd_dma_port
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (wq_push[s]),
-        .in_ready (unused_ready),
+        .in_ready (wq_room[s]),
         .in_data  (push_slot),
         .out_valid(wq_valid[s]),
         .out_ready(wq_pop[s]),
@@ -537,7 +545,7 @@ module eyd_dma_port
         cur_final_q     <= hdr_end[AddrW-1:LineOffW];
         cur_first_off_q <= in.addr[LineOffW-1:0];
         cur_final_off_q <= hdr_end[LineOffW-1:0];
-        cur_block_q     <= in.addr[AddrW-1:5];
+        cur_block_q     <= in.addr[AddrW-1:BeatOffW];
         cur_open_q      <= 1'b0;
         cur_drop_q      <= 1'b0;
       end
@@ -561,9 +569,7 @@ module eyd_dma_port
       end
 
       // write buffer slots
-      if ((beat_take && !cur_drop_q && slot_use) || refuse_take) begin
-        slot_free_q[slot_new] <= 1'b0;
-      end
+      if (slot_take) slot_free_q[slot_new] <= 1'b0;
       for (int unsigned s = 0; s < NumStreams; s++) begin
         if (skip_go[s]) slot_free_q[wq_head[s]] <= 1'b1;
       end
