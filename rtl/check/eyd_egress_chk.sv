@@ -11,21 +11,27 @@ module eyd_egress_chk
     parameter bit          Plane = 1'b0,
     parameter int unsigned MsgW  = 8
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [   NumIn-1:0] in_valid,
-    input logic [   NumIn-1:0] in_ready,
-    input logic [    MsgW-1:0] in_msg       [NumIn],
-    input logic                out_valid,
-    input logic                out_ready,
-    input logic [   BeatW-1:0] out_data,
-    input logic [BeatParW-1:0] out_parity,
-    input logic                out_last,
-    input logic                fenced,
-    input logic [         1:0] beat_q,
-    input logic                flush,
-    input logic                head_has_data,
-    input logic [         1:0] count
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic       [   NumIn-1:0] in_valid,
+    input logic       [   NumIn-1:0] in_ready,
+    input logic       [    MsgW-1:0] in_msg       [NumIn],
+    input logic                      out_valid,
+    input logic                      out_ready,
+    input logic       [   BeatW-1:0] out_data,
+    input logic       [BeatParW-1:0] out_parity,
+    input logic                      out_last,
+    input logic                      fenced,
+    input logic       [         1:0] beat_q,
+    input logic                      flush,
+    input logic                      head_has_data,
+    input logic       [         1:0] count,
+    input logic                      push,
+    input logic                      head_valid,
+    input logic                      head_pop,
+    input logic                      err_valid,
+    input logic                      err_ready,
+    input err_event_t                err_ev
 );
 
   // a beat on the port stays until taken; only a fenced forward plane may
@@ -58,8 +64,19 @@ module eyd_egress_chk
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_ready));
 
+  // message queue, no push when full and no pop when empty
   a_queue_level :
   assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd2);
+  a_queue_push :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count != 2'd2);
+  a_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid);
+
+  a_err_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   err_valid && !err_ready |=> err_valid && $stable(
+      err_ev
+  ));
 
   // packed copy of the inputs, because $stable does not take an unpacked element
   logic [NumIn-1:0][MsgW-1:0] in_flat;
@@ -96,5 +113,11 @@ bind eyd_egress eyd_egress_chk #(
     .beat_q       (beat_q),
     .flush        (flush),
     .head_has_data(head.has_data),
-    .count        (count)
+    .count        (count),
+    .push         (push),
+    .head_valid   (head_valid),
+    .head_pop     (head_pop),
+    .err_valid    (err_valid),
+    .err_ready    (err_ready),
+    .err_ev       (err_ev)
 );

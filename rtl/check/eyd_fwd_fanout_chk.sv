@@ -36,7 +36,17 @@ module eyd_fwd_fanout_chk
   // handshake, which the duplicate marks of the crossbar rely on
   a_put_ack_single :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fwd_valid && (fwd_msg.opcode == OP_PUT_ACK) |-> $onehot(fwd_msg.dest));
+                   fwd_valid && (fwd_msg.opcode == OP_PUT_ACK) |-> $onehot(
+      fwd_msg.dest
+  ));
+
+  // a copy offered to an agent stays offered until taken
+  for (genvar a = 0; a < NumAgents; a++) begin : g_agent
+    a_copy_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     out_valid[a] && !out_ready[a] |=> out_valid[a]);
+  end
+
   a_idle_clear :
   assert property (@(posedge clk) disable iff (!rst_n) !fwd_valid |-> taken_q == '0);
 

@@ -27,6 +27,9 @@ module eyd_ingress_chk
     input logic                   err_valid,
     input logic                   err_ready,
     input err_event_t             err_ev,
+    input logic                   push,
+    input logic                   push_ready,
+    input logic                   ersp_push,
     input logic       [      1:0] queue_count
 );
 
@@ -69,8 +72,13 @@ module eyd_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    msg_valid && !msg_ready && msg_dup |=> msg_dup);
 
+  // queue and error response register
   a_queue_level :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2);
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready);
+  a_ersp_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ersp_push |-> !ersp_valid);
 
 endmodule
 
@@ -95,5 +103,8 @@ bind eyd_ingress eyd_ingress_chk #(
     .err_valid  (err_valid),
     .err_ready  (err_ready),
     .err_ev     (err_ev),
+    .push       (push),
+    .push_ready (push_ready),
+    .ersp_push  (ersp_push),
     .queue_count(queue_count)
 );

@@ -164,7 +164,8 @@ module eyd_ingress
 
   assign fenced_now = (Plane != PLANE_DMA) && cfg.fence[Port[AgentW-1:0]];
   assign dma_len_bad = (hdr_in.length == '0) || (hdr_in.length > DmaLenW'(DmaMaxLen));
-  assign dma_past_top = ({1'b0, hdr_in.addr} + (AddrW + 1)'(hdr_in.length)) > (AddrW + 1)'(1) << AddrW;
+  assign dma_past_top =
+      ({1'b0, hdr_in.addr} + (AddrW + 1)'(hdr_in.length)) > (AddrW + 1)'(1) << AddrW;
 
   // A beat count that has saturated can no longer match, so an endless
   // message is dropped as too long once last arrives.
@@ -232,7 +233,6 @@ module eyd_ingress
   assign dma_refuse = (Plane == PLANE_DMA) && first && new_fail && !parity_bad && opcode_legal(
       hdr_in.opcode
   ) && (hdr_in.source == PortSource);
-
 
   // ==========================================================================
   // Message state
@@ -432,7 +432,8 @@ module eyd_ingress
       taken_hit = any_closes(close_taken, hdr_line);
     end
 
-    assign dup_now = (Plane == PLANE_REQ) && (first ? (held_hit || taken_hit) : (dup_q || taken_hit));
+    assign dup_now = (Plane == PLANE_REQ) &&
+        (first ? (held_hit || taken_hit) : (dup_q || taken_hit));
 
     always_ff @(posedge clk) begin
       if (!rst_n) dup_q <= 1'b0;

@@ -72,7 +72,7 @@ module eyd_xbar
   logic [NumSlices-1:0][NumDmaPorts-1:0] dma_grant;
   logic [NumSlices-1:0]                  dma_load;
 
-  logic [NumSlices-1:0][NumAgents-1:0] slice_held;
+  logic [NumSlices-1:0][  NumAgents-1:0] slice_held;
 
   always_comb begin
     agent_held = '0;
