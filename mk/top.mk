@@ -2,7 +2,8 @@
 # top.mk : top-level port unit tests
 # ============================================================================
 
-TESTS += top_ingress top_egress top_dma top_regs top_xbar top_llc top_llc_traffic
+TESTS += top_ingress top_egress top_dma top_regs top_xbar top_llc top_llc_traffic \
+  top_regs_release_queue
 
 TOP_DIR := $(BUILD)/top
 
@@ -62,6 +63,26 @@ run-top_$(1):
 endef
 
 $(foreach u,ingress egress dma regs xbar,$(eval $(call top_test,$(u))))
+
+# register bench, a release written in the cycle a waiting release starts
+TEST_BUILD_top_regs_release_queue := $(TOP_DIR)/regs/sim
+
+run-top_regs_release_queue:
+	@$(MAKE) --no-print-directory $(TOP_DIR)/regs/sim || { echo "TEST FAILED top_regs_release_queue: build error"; exit 1; }
+	@mkdir -p $(COV_DATA)
+	@$(TOP_DIR)/regs/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) +release_queue \
+	  $(call COV_RUN,top_regs_release_queue-$(SEED)) > $(TOP_DIR)/regs/release_queue.txt 2>&1; \
+	  status=$$?; \
+	  grep -v '^TEST ' $(TOP_DIR)/regs/release_queue.txt | grep -v '^- ' ; \
+	  result=$$(grep '^TEST ' $(TOP_DIR)/regs/release_queue.txt | tail -n 1); \
+	  if [ $$status -eq 0 ] && [ "$$result" = "TEST PASSED top_regs_release_queue" ]; then \
+	    echo "$$result"; exit 0; \
+	  fi; \
+	  case "$$result" in \
+	    "TEST FAILED top_regs_release_queue"*) echo "$$result" ;; \
+	    *) echo "TEST FAILED top_regs_release_queue: no result line (exit $$status)" ;; \
+	  esac; \
+	  exit 1
 
 # ============================================================================
 # Block smoke test through the top-level ports, layout set count

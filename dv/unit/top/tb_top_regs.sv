@@ -15,8 +15,9 @@ module tb_top_regs;
   logic rst_n;
   always #5 clk = !clk;
 
-  int errors = 0;
-  int cycle = 0;
+  int    errors = 0;
+  int    cycle = 0;
+  string name = "top_regs";
 
   task automatic fail(input string what);
     errors++;
@@ -26,7 +27,7 @@ module tb_top_regs;
   always @(posedge clk) begin
     cycle++;
     if (cycle > 3000000) begin
-      $display("TEST FAILED top_regs: watchdog");
+      $display("TEST FAILED %s: watchdog", name);
       $fatal(1);
     end
   end
@@ -457,6 +458,53 @@ module tb_top_regs;
   endtask
 
   // ==========================================================================
+  // Release written as a queued release starts
+  // ==========================================================================
+
+  // The release of agent 0 runs while that of agent 1 waits. The write for
+  // agent 2 has its access phase in the cycle in which the waiting release
+  // starts, and must be kept for the next sweep.
+  task automatic check_release_queue();
+    wr(REG_FENCE_SET, 32'h0000_0007, 1'b0, "FENCE_SET");
+    for (int s = 0; s < 4; s++) cmds[s].delete();
+    agent_busy = 12'h001;
+    wr(REG_FENCE_RELEASE, 32'h0000_0001, 1'b0, "FENCE_RELEASE agent 0");
+    wr(REG_FENCE_RELEASE, 32'h0000_0002, 1'b0, "FENCE_RELEASE agent 1");
+    rd(REG_FENCE_RELEASE, 32'h0000_0003, "FENCE_RELEASE running and waiting");
+    repeat (80) @(negedge clk);
+    rd(REG_FENCE, 32'h0000_0007, "FENCE while agent 0 busy");
+
+    // the release of agent 0 ends at the next edge, the one of agent 1
+    // starts at the edge after, which also ends the access phase
+    @(negedge clk);
+    agent_busy = '0;
+    psel       = 1'b1;
+    penable    = 1'b0;
+    pwrite     = 1'b1;
+    paddr      = REG_FENCE_RELEASE;
+    pwdata     = 32'h0000_0004;
+    pstrb      = 4'hF;
+    pprot      = 3'b001;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    if (!pready || pslverr) fail("FENCE_RELEASE agent 2: transfer");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+
+    rd(REG_FENCE_RELEASE, 32'h0000_0006, "FENCE_RELEASE agent 1 running, agent 2 kept");
+    repeat (200) @(negedge clk);
+    rd(REG_FENCE_RELEASE, 0, "FENCE_RELEASE all done");
+    rd(REG_FENCE, 32'h0007_0000, "FENCE after the three releases");
+    for (int s = 0; s < 4; s++) begin
+      if (cmds[s].size() != 3 || cmds[s][2].agents != 12'h004) begin
+        fail($sformatf("slice %0d: release sweep of agent 2", s));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Maintenance command and directory read
   // ==========================================================================
 
@@ -849,15 +897,20 @@ module tb_top_regs;
     if (ports_hold) fail("ports held after the sweep");
     rd(REG_STATUS, 32'h0000_0010, "STATUS ready");
 
-    check_access();
-    check_fences();
-    check_maint();
-    check_errors();
-    check_burst();
-    check_saturation();
+    if ($test$plusargs("release_queue")) begin
+      name = "top_regs_release_queue";
+      check_release_queue();
+    end else begin
+      check_access();
+      check_fences();
+      check_maint();
+      check_errors();
+      check_burst();
+      check_saturation();
+    end
 
-    if (errors == 0) $display("TEST PASSED top_regs");
-    else $display("TEST FAILED top_regs: %0d mismatches", errors);
+    if (errors == 0) $display("TEST PASSED %s", name);
+    else $display("TEST FAILED %s: %0d mismatches", name, errors);
     if (errors != 0) $fatal(1);
     $finish;
   end
