@@ -549,10 +549,11 @@ Code  Class                Mask  Syndrome
 
 The format reason codes are 1 (opcode not defined on this plane), 2 (message
 length does not match the opcode, or ``last`` misplaced), 3 (reserved header
-bit set), 4 (DMA length 0 or above 4,096), 5 (address bits 5:0 not zero on a
-coherence message) and 6 (Inv-Set data or ack naming a set or slice that is
-not being recalled). For ERR_SET_LOSS and ERR_TAG_DOUBLE the address holds
-the set index at bits 16:6 and zero elsewhere. For ERR_DATA_CORRECTED and
+bit set), 4 (DMA length 0 or above 4,096, or a burst past the top of the
+address space) and 5 (address bits 5:0 not zero on a coherence message).
+Inv-Set data outside the recalled set is ERR_UNEXPECTED. For ERR_SET_LOSS
+and ERR_TAG_DOUBLE the address holds the set index at bits 16:6 and zero
+elsewhere. For ERR_DATA_CORRECTED and
 ERR_DATA_DOUBLE the word is the 64-bit word of the line (0 to 7), and the
 address is that of the line whose data was read. For the read of a victim
 this is the victim line, not the line of the miss that evicts it. When several

@@ -276,7 +276,6 @@
 #define EYD_FMT_RESERVED                3u
 #define EYD_FMT_DMA_LENGTH              4u
 #define EYD_FMT_ALIGN                   5u
-#define EYD_FMT_INV_SET                 6u
 
 #define EYD_ERR_STATUS_RESET            0x00000000u
 #define EYD_ERR_STATUS_CLASS_MASK       0x0003FFFFu
