@@ -498,11 +498,11 @@ happen in one cycle and from however many ports, slices and units. A forward
 timeout is one event for each agent that it fences. A message that fails at
 ingress is one event, of the first failing check. One tag read or one data
 read of an operation is one event however many ways or words it corrects,
-and it has the class of a double error if any of them is uncorrectable. Events are counted
-without their records, because every port, egress queue and slice passes the
-number of events of each class on to the counters in every cycle. A counter
-and a status bit reflect an event no later than eight cycles after the cycle
-in which it happened.
+and it has the class of a double error if any of them is uncorrectable.
+Events are counted without their records, because every port, egress queue
+and slice passes the number of events of each class on to the counters in
+every cycle. A counter and a status bit reflect an event no later than eight
+cycles after the cycle in which it happened.
 
 Each counter is 32 bits wide and saturates. An event that would carry a
 counter past 0xFFFF_FFFF leaves it at 0xFFFF_FFFF, and only a clearing write
@@ -651,8 +651,9 @@ IRQ_STATUS (0x0230) and IRQ_ENABLE (0x0234)
 -------------------------------------------
 
 The interrupt output ``irq`` is a level. It is high when any bit is set in
-both IRQ_STATUS and IRQ_ENABLE. It is registered, so it rises one cycle after its cause is
-visible in IRQ_STATUS and falls one cycle after the cause is cleared.
+both IRQ_STATUS and IRQ_ENABLE. It is registered, so it rises one cycle after
+its cause is visible in IRQ_STATUS and falls one cycle after the cause is
+cleared.
 
 =========== ======= ============= ==== ===== ==================================
 Register    Bits    Field         Type Reset Description

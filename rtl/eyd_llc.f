@@ -1,4 +1,6 @@
+// ============================================================================
 // eyd_llc.f : the whole block
+// ============================================================================
 -f rtl/eyd_slice.f
 rtl/top/eyd_top_pkg.sv
 rtl/top/eyd_dma_port.sv

@@ -1,4 +1,6 @@
+// ============================================================================
 // eyd_slice.f : one slice, also the layout top
+// ============================================================================
 rtl/pkg/eyd_pkg.sv
 rtl/slice/eyd_pipe_pkg.sv
 rtl/slice/eyd_proto_pkg.sv

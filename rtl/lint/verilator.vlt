@@ -1,9 +1,10 @@
 `verilator_config
 // ============================================================================
-// Lint waivers of the shipped builds, each with its reason
+// verilator.vlt : lint waivers of the shipped builds
 // ============================================================================
 
-// Interfaces carry clk and rst_n for assertions written against them.
+// Interfaces carry clk and rst_n, which the testbench reads through virtual
+// interfaces and the RTL units leave unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*" -match "*Signal is not used: 'clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*" -match "*Signal is not used: 'rst_n'*"
 
