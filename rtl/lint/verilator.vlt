@@ -1,6 +1,6 @@
 `verilator_config
 // ============================================================================
-// verilator.vlt : lint waivers of the shipped builds
+// rtl/lint/verilator.vlt : lint waivers of the shipped builds
 // ============================================================================
 
 // Interfaces carry clk and rst_n, which the testbench reads through virtual
