@@ -502,11 +502,11 @@ happen in one cycle and from however many ports, slices and units. A forward
 timeout is one event for each agent that it fences. A message that fails at
 ingress is one event, of the first failing check. One tag read or one data
 read of an operation is one event however many ways or words it corrects,
-and it has the class of a double error if any of them is uncorrectable. Events are counted
-without their records, because every port, egress queue and slice passes the
-number of events of each class on to the counters in every cycle. A counter
-and a status bit reflect an event no later than eight cycles after the cycle
-in which it happened.
+and it has the class of a double error if any of them is uncorrectable.
+Events are counted without their records, because every port, egress queue
+and slice passes the number of events of each class on to the counters in
+every cycle. A counter and a status bit reflect an event no later than eight
+cycles after the cycle in which it happened.
 
 Each counter is 32 bits wide and saturates. An event that would carry a
 counter past 0xFFFF_FFFF leaves it at 0xFFFF_FFFF, and only a clearing write
@@ -553,10 +553,11 @@ Code  Class                Mask  Syndrome
 
 The format reason codes are 1 (opcode not defined on this plane), 2 (message
 length does not match the opcode, or ``last`` misplaced), 3 (reserved header
-bit set), 4 (DMA length 0 or above 4,096), 5 (address bits 5:0 not zero on a
-coherence message) and 6 (Inv-Set data or ack naming a set or slice that is
-not being recalled). For ERR_SET_LOSS and ERR_TAG_DOUBLE the address holds
-the set index at bits 16:6 and zero elsewhere. For ERR_DATA_CORRECTED and
+bit set), 4 (DMA length 0 or above 4,096, or a burst past the top of the
+address space) and 5 (address bits 5:0 not zero on a coherence message).
+Inv-Set data outside the recalled set is ERR_UNEXPECTED. For ERR_SET_LOSS
+and ERR_TAG_DOUBLE the address holds the set index at bits 16:6 and zero
+elsewhere. For ERR_DATA_CORRECTED and
 ERR_DATA_DOUBLE the word is the 64-bit word of the line (0 to 7), and the
 address is that of the line whose data was read. For the read of a victim
 this is the victim line, not the line of the miss that evicts it. When several
@@ -654,8 +655,9 @@ IRQ_STATUS (0x0230) and IRQ_ENABLE (0x0234)
 -------------------------------------------
 
 The interrupt output ``irq`` is a level. It is high when any bit is set in
-both IRQ_STATUS and IRQ_ENABLE. It is registered, so it rises one cycle after its cause is
-visible in IRQ_STATUS and falls one cycle after the cause is cleared.
+both IRQ_STATUS and IRQ_ENABLE. It is registered, so it rises one cycle after
+its cause is visible in IRQ_STATUS and falls one cycle after the cause is
+cleared.
 
 =========== ======= ============= ==== ===== ==================================
 Register    Bits    Field         Type Reset Description
