@@ -5,7 +5,7 @@
 SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay \
                slice_victim_recall_wb slice_victim_stale_park slice_dma_mask slice_dma_shared \
                slice_dma_evict slice_dma_poison slice_buf_parity_poison slice_maint_flush \
-               slice_set_recall_data
+               slice_set_recall_data slice_set_recall_foreign
 
 TESTS += $(SLICE_TESTS)
 
@@ -105,3 +105,6 @@ $(eval $(call slice_tb_run,slice_victim_recall_wb,))
 
 # Inv-Set data of an M line in a set with an unreadable way reaches memory
 $(eval $(call slice_tb_run,slice_set_recall_data,))
+
+# Inv-Set data of a line of the same set index in another slice is dropped and logged
+$(eval $(call slice_tb_run,slice_set_recall_foreign,))

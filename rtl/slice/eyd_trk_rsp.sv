@@ -60,6 +60,7 @@ module eyd_trk_rsp
   logic            data_ok;
   logic            set_ack_ok;
   logic            set_data_ok;
+  logic            own_slice;
   logic            same_set;
 
   // ==========================================================================
@@ -91,8 +92,10 @@ module eyd_trk_rsp
   assign data_ok = (held.opcode == OP_DATA) && line_ok && owner_ok && !trk_recall[id];
   assign set_ack_ok = (held.opcode == OP_INV_SET_ACK) && trk_recall[id];
 
-  // a recall tracker's line carries the set index in its low bits
-  assign same_set = (held.addr[LineOffW+:SetIdxW] == trk_line[id][SetIdxW-1:0]);
+  // A recall tracker's line carries the set index in its low bits. A line of
+  // the same set index that hashes to another slice is outside the recall.
+  assign own_slice = (slice_of(held.addr) == SliceId);
+  assign same_set = own_slice && (held.addr[LineOffW+:SetIdxW] == trk_line[id][SetIdxW-1:0]);
   assign set_data_ok = (held.opcode == OP_INV_SET_DATA) && trk_recall[id] && same_set;
 
   assign accept = held_valid && slice_ok && trk_waiting[id] && sender_pending

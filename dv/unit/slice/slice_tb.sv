@@ -324,10 +324,14 @@ module slice_tb;
                      (err_ev.cls == ERR_BUF_PARITY) &&
                      (err_ev.addr[AddrW-1:LineOffW] == buf_err_line)) begin
           buf_err_events++;
-        end else if ((test_name == "slice_set_recall_data") &&
+        end else if ((test_name inside {"slice_set_recall_data", "slice_set_recall_foreign"}) &&
                      (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
           if (err_ev.cls == ERR_SET_LOSS) set_loss_events++;
           else tag_double_events++;
+        end else if ((test_name == "slice_set_recall_foreign") &&
+                     (err_ev.cls == ERR_UNEXPECTED) &&
+                     (err_ev.addr == LineSetForeign)) begin
+          foreign_events++;
         end else begin
           fail($sformatf("error event class %0d addr %h", err_ev.cls, err_ev.addr));
         end
@@ -376,7 +380,15 @@ module slice_tb;
               OP_INV_SET: begin
                 logic [LineAddrW-1:0] recalled[$];
                 foreach (copy[a][l]) begin
-                  if (l[7:0] == fwd_msg.inv_set[7:0]) recalled.push_back(l);
+                  if ((l[7:0] == fwd_msg.inv_set[7:0]) &&
+                      (slice_of({l, 6'd0}) == fwd_msg.inv_slice)) begin
+                    recalled.push_back(l);
+                  end
+                end
+                // a line of the set index that belongs to another slice
+                if ((test_name == "slice_set_recall_foreign") && (a == 2)) begin
+                  queue_answer(make_msg(OP_INV_SET_DATA, a, fwd_msg.tid, '0, LineSetForeign,
+                                        1'b1, 1'b1, agent_line(line_of(LineSetForeign), 34)));
                 end
                 foreach (recalled[i]) begin
                   if (copy_dirty[a][recalled[i]]) begin
@@ -449,6 +461,7 @@ module slice_tb;
   int unsigned axi_err_events;
   int unsigned tag_double_events;
   int unsigned set_loss_events;
+  int unsigned foreign_events;
   int unsigned buf_err_events;
 
   // array writes of the set of buf_err_line, and how many were poisoned
@@ -1050,7 +1063,10 @@ module slice_tb;
   // An agent holds a line in M whose directory way then fails with a
   // double-bit error. The set recall gets the line back as Inv-Set data,
   // which must reach memory unpoisoned, once.
-  localparam logic [AddrW-1:0] LineSetData = AddrW'({26'd48, 8'd90, 6'd0});
+  // LineSetData maps to this slice (0) and LineSetForeign, of the same set
+  // index, to slice 3.
+  localparam logic [AddrW-1:0] LineSetData = AddrW'({26'd51, 8'd90, 6'd0});
+  localparam logic [AddrW-1:0] LineSetForeign = AddrW'({26'd48, 8'd90, 6'd0});
   localparam logic [AddrW-1:0] LineSetPeer = AddrW'({26'd49, 8'd90, 6'd0});
 
   task automatic corrupt_way(input logic [AddrW-1:0] addr);
@@ -1099,6 +1115,20 @@ module slice_tb;
     else if (u_mem.peek_poison(line))
       fail("recalled line written poisoned");
     expect_line[line] = data;
+  endtask
+
+  // As above, but agent 2 also returns Inv-Set data for a line of the set
+  // index that maps to another slice. It is outside the recalled set, so it
+  // is dropped and logged, and memory is not written.
+  task automatic run_set_recall_foreign();
+    run_set_recall_data();
+    if (slice_of(LineSetForeign) == '0) fail("LineSetForeign maps to this slice");
+    if (u_mem.write_count(line_of(LineSetForeign)) != 0)
+      fail($sformatf("%0d writes of the other slice's line, expected 0",
+                     u_mem.write_count(line_of(LineSetForeign))));
+    if (foreign_events != 1)
+      fail($sformatf("%0d ERR_UNEXPECTED events for the other slice's line, expected 1",
+                     foreign_events));
   endtask
 
   // A masked DMA write misses on a line whose memory read returns SLVERR.
@@ -1647,6 +1677,8 @@ module slice_tb;
       run_victim_recall_wb();
     end else if (test_name == "slice_set_recall_data") begin
       run_set_recall_data();
+    end else if (test_name == "slice_set_recall_foreign") begin
+      run_set_recall_foreign();
     end else begin
       run_directed();
     end
@@ -1667,6 +1699,7 @@ module slice_tb;
         (test_name != "slice_victim_stale_park") && (test_name != "slice_dma_mask") &&
         (test_name != "slice_dma_shared") && (test_name != "slice_dma_evict") &&
         (test_name != "slice_victim_recall_wb") && (test_name != "slice_set_recall_data") &&
+        (test_name != "slice_set_recall_foreign") &&
         (test_name != "slice_maint_flush") &&
         (test_name != "slice_buf_parity_poison") &&
         (set_bypasses == 0)) begin

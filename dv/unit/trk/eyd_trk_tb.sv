@@ -204,6 +204,7 @@ module eyd_trk_tb;
   int cov_clean_cmpl, cov_set_wake, cov_set_now, cov_res_wake, cov_res_now, cov_head_wait;
   int cov_chain_wake, cov_wake_stall, cov_two_free, cov_err_stall, cov_bad_parity, cov_err_drop;
   int cov_query_hit, cov_query_retiring, cov_query_own;
+  int cov_set_data_own, cov_set_data_foreign;
   int cov_unexp[NumUnexpected];
 
   // ==========================================================================
@@ -236,6 +237,17 @@ module eyd_trk_tb;
 
   function automatic bit is_recall(int t);
     return (m_op[t].kind == OPK_MAINT) && (m_op[t].maint_op == MNT_SET_RECALL);
+  endfunction
+
+  // Moves a line to slice s by flipping the two address bits just above the
+  // set index, so the set index stays as it was.
+  localparam int unsigned SliceFlipLo = LineOffW + 2 * ((SetW + 1) / 2);
+
+  function automatic logic [AddrW-1:0] with_slice(logic [AddrW-1:0] addr, logic [SliceW-1:0] s);
+    logic [AddrW-1:0] moved;
+    moved = addr;
+    moved[SliceFlipLo+:SliceW] = addr[SliceFlipLo+:SliceW] ^ slice_of(addr) ^ s;
+    return moved;
   endfunction
 
   function automatic bit is_head(int t);
@@ -541,9 +553,11 @@ module eyd_trk_tb;
       end
       OP_INV_SET_ACK: return is_recall(t) ? -1 : 6;
       // Inv-Set data of the recalled set goes on to memory and is neither
-      // accepted nor unexpected
+      // accepted nor unexpected. A line of the same set index that belongs to
+      // another slice is outside the recalled set.
       OP_INV_SET_DATA: begin
-        if (is_recall(t) && m.addr[LineOffW+:$clog2(Sets)] == m_op[t].line[$clog2(Sets)-1:0])
+        if (is_recall(t) && m.addr[LineOffW+:$clog2(Sets)] == m_op[t].line[$clog2(Sets)-1:0]
+            && slice_of(m.addr) == SliceId)
           return -3;
         return 7;
       end
@@ -696,6 +710,20 @@ module eyd_trk_tb;
       rsp_class = classify(p_rsp, fence_c);
       rsp_t     = int'(p_rsp.tid[TrkW-1:0]);
       if (rsp_class >= 0) cov_unexp[rsp_class]++;
+      if (p_rsp.opcode == OP_INV_SET_DATA && rsp_class == -3) cov_set_data_own++;
+      if (p_rsp.opcode == OP_INV_SET_DATA && rsp_class == 7 && st0[rsp_t] == M_WAIT
+          && is_recall(rsp_t) && slice_of(p_rsp.addr) != SliceId)
+        cov_set_data_foreign++;
+    end
+
+    // Inv-Set data of the recalled set is passed on to memory in the cycle
+    // after it arrives, and nothing else is
+    if (trk.set_data_valid != (p_rsp_valid && rsp_class == -3)) begin
+      fail($sformatf("set_data_valid %0b, model %0b", trk.set_data_valid,
+                     p_rsp_valid && rsp_class == -3));
+    end else if (trk.set_data_valid && trk.set_data_line != p_rsp.addr[AddrW-1:LineOffW]) begin
+      fail($sformatf("set_data_line %h, model %h", trk.set_data_line,
+                     p_rsp.addr[AddrW-1:LineOffW]));
     end
 
     // counts: every timeout agent three cycles and every unexpected response
@@ -1248,7 +1276,12 @@ module eyd_trk_tb;
       4: m.addr = {lines[rnd(NumLines)] ^ LineAddrW'(1 << 20), LineOffW'(0)};
       5: m.source = SourceW'(NumAgents + rnd(NumDmaPorts));
       6: m.opcode = is_recall(t) ? OP_INV_ACK : OP_INV_SET_ACK;
-      7: m = response(t, a, chance(500) ? OP_INV_SET_DATA : OP_GETS);
+      7: begin
+        m = response(t, a, chance(500) ? OP_INV_SET_DATA : OP_GETS);
+        if (m.opcode == OP_INV_SET_DATA) begin
+          m.addr = with_slice(m.addr, chance(500) ? SliceId : SliceId + SliceW'(1 + rnd(3)));
+        end
+      end
       default: ;
     endcase
     return m;
@@ -1626,6 +1659,8 @@ module eyd_trk_tb;
       if (cov_query_hit == 0) missing = {missing, " victim_query"};
       if (cov_query_retiring == 0) missing = {missing, " victim_query_retiring"};
       if (cov_query_own == 0) missing = {missing, " victim_query_own"};
+      if (cov_set_data_own == 0) missing = {missing, " set_data_own_slice"};
+      if (cov_set_data_foreign == 0) missing = {missing, " set_data_other_slice"};
       for (int i = 0; i < NumUnexpected; i++) begin
         if (cov_unexp[i] == 0) missing = {missing, $sformatf(" unexpected_%0d", i)};
       end
