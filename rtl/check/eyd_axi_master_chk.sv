@@ -59,7 +59,21 @@ module eyd_axi_master_chk
     input logic [AxiStrbW-1:0] wstrb,
     input logic                wvalid,
     input logic                bvalid,
-    input logic [  AxiIdW-1:0] bid
+    input logic [  AxiIdW-1:0] bid,
+
+    // queue pushes and pops
+    input logic ar_q_push,
+    input logic ar_q_room,
+    input logic ar_q_pop,
+    input logic ar_q_valid,
+    input logic ar_out_push,
+    input logic ar_out_room,
+    input logic done_q_push,
+    input logic done_q_room,
+    input logic done_q_pop,
+    input logic done_q_valid,
+    input logic op_q_push,
+    input logic op_q_room
 );
 
   default clocking cb @(posedge clk);
@@ -99,6 +113,26 @@ module eyd_axi_master_chk
   // R is open from the first cycle after reset
   a_r_always_ready :
   assert property ($past(rst_n) |-> rready);
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+
+  // The read and done queues hold one entry per tracker and leave their
+  // ready output open. A queue drops a push when full and ignores a pop when
+  // empty.
+  a_ar_q_room :
+  assert property (ar_q_push |-> ar_q_room);
+  a_ar_q_pop :
+  assert property (ar_q_pop |-> ar_q_valid);
+  a_ar_out_room :
+  assert property (ar_out_push |-> ar_out_room);
+  a_done_q_room :
+  assert property (done_q_push |-> done_q_room);
+  a_done_q_pop :
+  assert property (done_q_pop |-> done_q_valid);
+  a_op_q_room :
+  assert property (op_q_push |-> op_q_room);
 
   // ==========================================================================
   // Fixed AXI attributes
@@ -234,5 +268,17 @@ bind eyd_axi_master eyd_axi_master_chk u_chk (
     .wstrb          (m_axi_wstrb),
     .wvalid         (m_axi_wvalid),
     .bvalid         (m_axi_bvalid),
-    .bid            (m_axi_bid)
+    .bid            (m_axi_bid),
+    .ar_q_push      (rd_take),
+    .ar_q_room      (u_ar_q.in_ready),
+    .ar_q_pop       (arq_pop),
+    .ar_q_valid     (arq_valid),
+    .ar_out_push    (u_ar_out.in_valid),
+    .ar_out_room    (ar_in_ready),
+    .done_q_push    (r_done),
+    .done_q_room    (u_done_q.in_ready),
+    .done_q_pop     (done_pop),
+    .done_q_valid   (done_valid),
+    .op_q_push      (u_op_q.in_valid),
+    .op_q_room      (u_op_q.in_ready)
 );

@@ -26,7 +26,10 @@ module eyd_fill_out_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_load_room :
+  default disable iff (!rst_n);
+
+  // slot ring
+  a_load_room :
   assert property (load_valid |-> free_slots != '0);
   a_count :
   assert property (free_slots <= CountW'(Slots));

@@ -27,7 +27,10 @@ module eyd_lost_lines_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_ins_hold :
+  default disable iff (!rst_n);
+
+  // insert and done handshakes
+  a_ins_hold :
   assert property (ins_valid && !ins_ready |=> ins_valid);
   a_ins_stable :
   assert property (ins_valid && !ins_ready |=> $stable(ins_line) && $stable(ins_id));

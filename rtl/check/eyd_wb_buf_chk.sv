@@ -44,7 +44,30 @@ module eyd_wb_buf_chk
     input logic       [   LineAddrW-1:0]                resp_line,
     input logic                                         err_valid,
     input logic                                         err_ready,
-    input err_event_t                                   err_ev
+    input err_event_t                                   err_ev,
+    // queue pushes and pops
+    input logic                                         issue_q_push,
+    input logic                                         issue_q_room,
+    input logic                                         issue_q_pop,
+    input logic                                         issue_q_valid,
+    input logic                                         retry_q_push,
+    input logic                                         retry_q_room,
+    input logic                                         retry_q_pop,
+    input logic                                         retry_q_valid,
+    input logic                                         aw_q_push,
+    input logic                                         aw_q_room,
+    input logic                                         w_q_push,
+    input logic                                         w_q_room,
+    input logic                                         w_q_pop,
+    input logic                                         w_q_valid,
+    input logic                                         out_q_push,
+    input logic                                         out_q_room,
+    input logic                                         out_q_valid,
+    input logic                                         b_q_valid,
+    input logic                                         lost_q_push,
+    input logic                                         lost_q_room,
+    input logic                                         ev_q_push,
+    input logic                                         ev_q_room
 );
 
   default clocking cb @(posedge clk);
@@ -89,6 +112,35 @@ module eyd_wb_buf_chk
   assert property (w_valid |-> w_last == beat);
   a_w_user_same :
   assert property (w_valid && beat |-> w_user == first_user);
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+
+  // Several queues leave their ready output open, because their depth covers
+  // every entry. The queues drop a push when full and ignore a pop when empty.
+  a_issue_q_room :
+  assert property (issue_q_push |-> issue_q_room);
+  a_issue_q_pop :
+  assert property (issue_q_pop |-> issue_q_valid);
+  a_retry_q_room :
+  assert property (retry_q_push |-> retry_q_room);
+  a_retry_q_pop :
+  assert property (retry_q_pop |-> retry_q_valid);
+  a_aw_q_room :
+  assert property (aw_q_push |-> aw_q_room);
+  a_w_q_room :
+  assert property (w_q_push |-> w_q_room);
+  a_w_q_pop :
+  assert property (w_q_pop |-> w_q_valid);
+  a_out_q_room :
+  assert property (out_q_push |-> out_q_room);
+  a_b_take_queued :
+  assert property (b_take |-> out_q_valid && b_q_valid);
+  a_lost_q_room :
+  assert property (lost_q_push |-> lost_q_room);
+  a_ev_q_room :
+  assert property (ev_q_push |-> ev_q_room);
 
   // ==========================================================================
   // Response order
@@ -229,44 +281,66 @@ module eyd_wb_buf_chk
 endmodule
 
 bind eyd_wb_buf eyd_wb_buf_chk u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .alloc_valid (wb.alloc_valid),
-    .alloc_avail (wb.alloc_avail),
-    .alloc_id    (wb.alloc_id),
-    .data_valid  (wb.data_valid),
-    .data_id     (wb.data_id),
-    .data_hold   (wb.data_hold),
-    .data_release(wb.data_release),
-    .free_release(free_release),
-    .set_write   (set_write),
-    .set_id      (set_id),
-    .valid       (valid),
-    .line        (line),
-    .issue       (ram_re),
-    .issue_id    (pick_id),
-    .free_valid  (wb.free_valid),
-    .free_ok     (free_ok),
-    .free_lost   (free_lost),
-    .free_skip   (free_skip),
-    .free_ok_id  (free_ok_id),
-    .free_lost_id(free_lost_id),
-    .free_skip_id(free_skip_id),
-    .live_count  (live_count),
-    .aw_valid    (wb.aw_valid),
-    .aw_ready    (wb.aw_ready),
-    .aw_addr     (wb.aw_addr),
-    .w_valid     (wb.w_valid),
-    .w_ready     (wb.w_ready),
-    .w_data      (wb.w_data),
-    .w_last      (wb.w_last),
-    .w_user      (wb.w_user),
-    .b_valid     (wb.b_valid),
-    .b_ready     (wb.b_ready),
-    .b_resp      (wb.b_resp),
-    .b_take      (b_take),
-    .resp_line   (line[out_id]),
-    .err_valid   (err.valid),
-    .err_ready   (err.ready),
-    .err_ev      (err.ev)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc_valid  (wb.alloc_valid),
+    .alloc_avail  (wb.alloc_avail),
+    .alloc_id     (wb.alloc_id),
+    .data_valid   (wb.data_valid),
+    .data_id      (wb.data_id),
+    .data_hold    (wb.data_hold),
+    .data_release (wb.data_release),
+    .free_release (free_release),
+    .set_write    (set_write),
+    .set_id       (set_id),
+    .valid        (valid),
+    .line         (line),
+    .issue        (ram_re),
+    .issue_id     (pick_id),
+    .free_valid   (wb.free_valid),
+    .free_ok      (free_ok),
+    .free_lost    (free_lost),
+    .free_skip    (free_skip),
+    .free_ok_id   (free_ok_id),
+    .free_lost_id (free_lost_id),
+    .free_skip_id (free_skip_id),
+    .live_count   (live_count),
+    .aw_valid     (wb.aw_valid),
+    .aw_ready     (wb.aw_ready),
+    .aw_addr      (wb.aw_addr),
+    .w_valid      (wb.w_valid),
+    .w_ready      (wb.w_ready),
+    .w_data       (wb.w_data),
+    .w_last       (wb.w_last),
+    .w_user       (wb.w_user),
+    .b_valid      (wb.b_valid),
+    .b_ready      (wb.b_ready),
+    .b_resp       (wb.b_resp),
+    .b_take       (b_take),
+    .resp_line    (line[out_id]),
+    .err_valid    (err.valid),
+    .err_ready    (err.ready),
+    .err_ev       (err.ev),
+    .issue_q_push (u_issue_q.in_valid),
+    .issue_q_room (u_issue_q.in_ready),
+    .issue_q_pop  (issue_pop),
+    .issue_q_valid(issue_valid),
+    .retry_q_push (retry_set),
+    .retry_q_room (retry_in_ready),
+    .retry_q_pop  (retry_pop),
+    .retry_q_valid(retry_valid),
+    .aw_q_push    (ram_re),
+    .aw_q_room    (aw_in_ready),
+    .w_q_push     (rd_pending),
+    .w_q_room     (u_w_q.in_ready),
+    .w_q_pop      (wq_pop),
+    .w_q_valid    (wq_valid),
+    .out_q_push   (u_out_q.in_valid),
+    .out_q_room   (u_out_q.in_ready),
+    .out_q_valid  (out_valid),
+    .b_q_valid    (b_valid),
+    .lost_q_push  (lost_push),
+    .lost_q_room  (lost_q_ready),
+    .ev_q_push    (ev_push),
+    .ev_q_room    (ev_in_ready)
 );
