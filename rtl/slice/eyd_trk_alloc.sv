@@ -38,13 +38,14 @@ module eyd_trk_alloc
 );
 
   localparam int unsigned RsvBase = NumReqTrk;
+  localparam int unsigned RsvCountW = $clog2(NumRsvTrk + 1);
 
   logic [NumTrackers-1:0] same_line;
   logic [NumTrackers-1:0] tail_match;
   logic [NumTrackers-1:0] dup_match;
   logic [NumTrackers-1:0] head_match;
   logic [  NumRsvTrk-1:0] rsv_free;
-  logic [            2:0] rsv_free_count;
+  logic [  RsvCountW-1:0] rsv_free_count;
 
   // ==========================================================================
   // Line compare
@@ -99,7 +100,7 @@ module eyd_trk_alloc
     rsv_free_count = '0;
     for (int r = 0; r < NumRsvTrk; r++) begin
       rsv_free[r]    = !trk_occupied[RsvBase+r];
-      rsv_free_count = rsv_free_count + 3'(rsv_free[r]);
+      rsv_free_count = rsv_free_count + RsvCountW'(rsv_free[r]);
     end
     for (int r = NumRsvTrk - 1; r >= 0; r--) begin
       if (rsv_free[r]) rsv_free_id = TrkW'(RsvBase + r);
@@ -112,6 +113,6 @@ module eyd_trk_alloc
     end
   end
 
-  assign rsv_alloc_ok = (rsv_free_count >= 3'd2);
+  assign rsv_alloc_ok = (rsv_free_count >= RsvCountW'(2));
 
 endmodule

@@ -258,19 +258,16 @@ module eyd_trk_file
   // Response intake
   // ==========================================================================
 
-  logic                         rsp_accept;
-  logic       [       TrkW-1:0] rsp_id;
-  logic       [  NumAgents-1:0] rsp_agent;
-  logic                         rsp_data;
-  logic                         rsp_dirty;
-  logic                         rsp_poison;
-  logic       [      LineW-1:0] rsp_line;
-  logic       [   LineParW-1:0] rsp_parity;
-  logic                         rsp_unexpected;
-  err_event_t                   rsp_ev;
-  logic       [NumTrackers-1:0] owner_valid;
-
-  assign owner_valid = owner_valid_q;
+  logic                       rsp_accept;
+  logic       [     TrkW-1:0] rsp_id;
+  logic       [NumAgents-1:0] rsp_agent;
+  logic                       rsp_data;
+  logic                       rsp_dirty;
+  logic                       rsp_poison;
+  logic       [    LineW-1:0] rsp_line;
+  logic       [ LineParW-1:0] rsp_parity;
+  logic                       rsp_unexpected;
+  err_event_t                 rsp_ev;
 
   eyd_trk_rsp #(
       .Sets   (Sets),
@@ -284,7 +281,7 @@ module eyd_trk_file
       .trk_waiting    (waiting),
       .trk_recall     (recall),
       .trk_pending    (pending_q),
-      .trk_owner_valid(owner_valid),
+      .trk_owner_valid(owner_valid_q),
       .trk_owner      (owner_q),
       .trk_line       (line),
       .lb_claim       (lb_claim),

@@ -42,6 +42,8 @@ module eyd_trk_issue
     output op_t  wake_op
 );
 
+  localparam int unsigned DmaPortW = $clog2(NumDmaPorts);
+
   // request fields read only when the tracker wakes
   typedef struct packed {
     logic [OpcodeW-1:0]  opcode;
@@ -50,7 +52,7 @@ module eyd_trk_issue
     logic                has_data;
     logic                dma_write;
     logic                dma_coherent;
-    logic [1:0]          dma_port;
+    logic [DmaPortW-1:0] dma_port;
     logic [DmaSlotW-1:0] dma_slot;
     logic                dma_full_mask;
     maint_op_e           maint_op;

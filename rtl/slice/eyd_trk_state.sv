@@ -105,6 +105,8 @@ module eyd_trk_state
     output logic [  NumAgents-1:0]                fence_req_q
 );
 
+  localparam int unsigned NumResources = 2 ** $bits(resource_e);
+
   typedef enum logic [2:0] {
     TS_RUN      = 3'd0,  // op between A and P
     TS_CHAIN    = 3'd1,  // behind an older tracker on its line
@@ -120,53 +122,53 @@ module eyd_trk_state
   // Tracker state
   // ==========================================================================
 
-  trk_state_e [NumTrackers-1:0]                state_q;
-  logic       [NumTrackers-1:0][     TrkW-1:0] pred_q;
-  logic       [NumTrackers-1:0]                succ_valid_q;
-  logic       [NumTrackers-1:0][     TrkW-1:0] succ_q;
-  logic       [NumTrackers-1:0][ TimeoutW-1:0] timer_q;
-  logic       [NumTrackers-1:0]                completed_q;
-  resource_e  [NumTrackers-1:0]                park_res_q;
-  logic       [NumTrackers-1:0]                seen_set_q;
-  logic       [NumTrackers-1:0][          3:0] seen_res_q;
+  trk_state_e [NumTrackers-1:0]                   state_q;
+  logic       [NumTrackers-1:0][        TrkW-1:0] pred_q;
+  logic       [NumTrackers-1:0]                   succ_valid_q;
+  logic       [NumTrackers-1:0][        TrkW-1:0] succ_q;
+  logic       [NumTrackers-1:0][    TimeoutW-1:0] timer_q;
+  logic       [NumTrackers-1:0]                   completed_q;
+  resource_e  [NumTrackers-1:0]                   park_res_q;
+  logic       [NumTrackers-1:0]                   seen_set_q;
+  logic       [NumTrackers-1:0][NumResources-1:0] seen_res_q;
 
-  logic       [NumTrackers-1:0]                valid_d;
-  trk_state_e [NumTrackers-1:0]                state_d;
-  logic       [NumTrackers-1:0]                tail_d;
-  logic       [NumTrackers-1:0]                pred_valid_d;
-  logic       [NumTrackers-1:0][     TrkW-1:0] pred_d;
-  logic       [NumTrackers-1:0]                succ_valid_d;
-  logic       [NumTrackers-1:0][     TrkW-1:0] succ_d;
-  logic       [NumTrackers-1:0][NumAgents-1:0] pending_d;
-  logic       [NumTrackers-1:0][NumAgents-1:0] missing_d;
-  logic       [NumTrackers-1:0][ TimeoutW-1:0] timer_d;
-  logic       [NumTrackers-1:0]                seen_set_d;
-  logic       [NumTrackers-1:0][          3:0] seen_res_d;
-  logic       [NumTrackers-1:0]                tmo_err_d;
-  logic       [NumTrackers-1:0][NumAgents-1:0] tmo_agents_d;
-  logic       [NumTrackers-1:0]                tmo_fire_d;
-  logic       [  NumAgents-1:0]                fence_req_d;
+  logic       [NumTrackers-1:0]                   valid_d;
+  trk_state_e [NumTrackers-1:0]                   state_d;
+  logic       [NumTrackers-1:0]                   tail_d;
+  logic       [NumTrackers-1:0]                   pred_valid_d;
+  logic       [NumTrackers-1:0][        TrkW-1:0] pred_d;
+  logic       [NumTrackers-1:0]                   succ_valid_d;
+  logic       [NumTrackers-1:0][        TrkW-1:0] succ_d;
+  logic       [NumTrackers-1:0][   NumAgents-1:0] pending_d;
+  logic       [NumTrackers-1:0][   NumAgents-1:0] missing_d;
+  logic       [NumTrackers-1:0][    TimeoutW-1:0] timer_d;
+  logic       [NumTrackers-1:0]                   seen_set_d;
+  logic       [NumTrackers-1:0][NumResources-1:0] seen_res_d;
+  logic       [NumTrackers-1:0]                   tmo_err_d;
+  logic       [NumTrackers-1:0][   NumAgents-1:0] tmo_agents_d;
+  logic       [NumTrackers-1:0]                   tmo_fire_d;
+  logic       [  NumAgents-1:0]                   fence_req_d;
 
-  logic       [NumTrackers-1:0][     SetW-1:0] home_set;
-  logic       [   TimeoutW-1:0]                timeout_load;
-  logic                                        vic_head_freeing;
-  logic                                        vic_succ_valid;
-  logic       [       TrkW-1:0]                vic_succ;
+  logic       [NumTrackers-1:0][        SetW-1:0] home_set;
+  logic       [   TimeoutW-1:0]                   timeout_load;
+  logic                                           vic_head_freeing;
+  logic                                           vic_succ_valid;
+  logic       [       TrkW-1:0]                   vic_succ;
 
   // ==========================================================================
   // Tracker selects
   // ==========================================================================
 
   // each tracker number is decoded once and shared by every update below
-  logic       [NumTrackers-1:0]                alloc_sel;
-  logic       [NumTrackers-1:0]                vic_sel;
-  logic       [NumTrackers-1:0]                upd_sel;
-  logic       [NumTrackers-1:0]                take_sel;
-  logic       [NumTrackers-1:0]                rsp_hit;
-  logic       [NumTrackers-1:0]                tail_hit;
-  logic       [NumTrackers-1:0]                head_hit;
-  logic       [NumTrackers-1:0]                tmo_hit;
-  logic       [       TrkW-1:0]                head_succ;
+  logic       [NumTrackers-1:0]                   alloc_sel;
+  logic       [NumTrackers-1:0]                   vic_sel;
+  logic       [NumTrackers-1:0]                   upd_sel;
+  logic       [NumTrackers-1:0]                   take_sel;
+  logic       [NumTrackers-1:0]                   rsp_hit;
+  logic       [NumTrackers-1:0]                   tail_hit;
+  logic       [NumTrackers-1:0]                   head_hit;
+  logic       [NumTrackers-1:0]                   tmo_hit;
+  logic       [       TrkW-1:0]                   head_succ;
 
   always_comb begin
     for (int i = 0; i < NumTrackers; i++) begin
@@ -206,13 +208,13 @@ module eyd_trk_state
   // Events seen by every tracker
   // ==========================================================================
 
-  logic            freed_set_a_valid;
-  logic [SetW-1:0] freed_set_a;
-  logic            freed_set_b_valid;
-  logic [SetW-1:0] freed_set_b;
-  logic [     3:0] res_event;
-  logic            alloc_set_event;
-  logic [SetW-1:0] alloc_set;
+  logic                    freed_set_a_valid;
+  logic [        SetW-1:0] freed_set_a;
+  logic                    freed_set_b_valid;
+  logic [        SetW-1:0] freed_set_b;
+  logic [NumResources-1:0] res_event;
+  logic                    alloc_set_event;
+  logic [        SetW-1:0] alloc_set;
 
   assign freed_set_a_valid = upd_retire && valid_q[upd_id] && way_valid_q[upd_id];
   assign freed_set_a = set_q[upd_id];

@@ -30,7 +30,6 @@ module eyd_trk_wake
   logic [       TrkW-1:0] cmpl_id;
   logic                   replay_found;
   logic [       TrkW-1:0] replay_id;
-  logic                   load;
 
   logic [NumTrackers-1:0] cmpl_above;
   logic [NumTrackers-1:0] replay_above;
@@ -88,8 +87,7 @@ module eyd_trk_wake
   assign replay_found = replay_any_found;
   assign replay_id    = replay_above_found ? replay_above_id : replay_any_id;
 
-  assign load         = (!wake_valid || wake_ready) && (cmpl_found || replay_found);
-  assign take         = load;
+  assign take         = (!wake_valid || wake_ready) && (cmpl_found || replay_found);
   assign take_id      = cmpl_found ? cmpl_id : replay_id;
 
   always_ff @(posedge clk) begin
@@ -99,7 +97,7 @@ module eyd_trk_wake
       replay_last <= '0;
     end else begin
       if (wake_valid && wake_ready) wake_valid <= 1'b0;
-      if (load) begin
+      if (take) begin
         wake_valid <= 1'b1;
         if (cmpl_found) cmpl_last <= cmpl_id;
         else replay_last <= replay_id;
@@ -108,7 +106,7 @@ module eyd_trk_wake
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (take) begin
       wake_id   <= take_id;
       wake_data <= trk_data[take_id];
     end
