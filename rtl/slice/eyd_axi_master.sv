@@ -61,7 +61,12 @@ module eyd_axi_master
   localparam logic [2:0] AxiSize = 3'd5;
   localparam logic [1:0] AxiIncr = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
+  localparam int unsigned DmaPortW = $clog2(NumDmaPorts);
+  localparam int unsigned GrantW = $bits(grant_e);
+  localparam int unsigned ArOutDepth = 2;
   localparam int unsigned OpDepth = 2;
+  localparam int unsigned OpCountW = $clog2(OpDepth + 1);
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotCntW = $clog2(Slots + 1);
 
@@ -73,13 +78,13 @@ module eyd_axi_master
     logic [OpcodeW-1:0]   opcode;
     logic [AgentW-1:0]    dest;
     logic [TagIdW-1:0]    tid;
-    logic [1:0]           grant;
+    logic [GrantW-1:0]    grant;
     logic                 poison;
     logic                 dirty;
     logic [AddrW-1:0]     addr;
     logic                 has_data;
     logic                 dma_write;
-    logic [1:0]           dma_port;
+    logic [DmaPortW-1:0]  dma_port;
     logic [DmaSlotW-1:0]  dma_slot;
     logic                 dma_poison;
     logic                 dma_error;
@@ -352,7 +357,7 @@ module eyd_axi_master
 
   eyd_fifo #(
       .Width($bits(ar_t)),
-      .Depth(2)
+      .Depth(ArOutDepth)
   ) u_ar_out (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -407,7 +412,7 @@ module eyd_axi_master
   end
 
   assign r_beat      = fb_beat[r_id];
-  assign r_bad       = (r_resp_q == RespSlvErr) || (r_resp_q == 2'b11) || r_user_q;
+  assign r_bad       = (r_resp_q == RespSlvErr) || (r_resp_q == RespDecErr) || r_user_q;
   assign r_done      = r_valid_q && r_last_q;
   assign credit_back = r_done;
 
@@ -560,7 +565,7 @@ module eyd_axi_master
   logic                 f1_dirty;
   logic                 f1_fenced;
   logic [ SlotCntW-1:0] free_slots;
-  logic [          1:0] opq_count;
+  logic [ OpCountW-1:0] opq_count;
   logic                 op_room;
   logic                 slot_room;
 

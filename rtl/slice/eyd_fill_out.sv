@@ -31,6 +31,7 @@ module eyd_fill_out
 );
 
   localparam int unsigned PtrW = $clog2(Slots);
+  localparam int unsigned DmaPortW = $clog2(NumDmaPorts);
 
   // ==========================================================================
   // Slots
@@ -49,7 +50,7 @@ module eyd_fill_out
     logic                to_dma;
     rsp_t                rsp;
     logic                dma_write;
-    logic [1:0]          dma_port;
+    logic [DmaPortW-1:0] dma_port;
     logic [DmaSlotW-1:0] dma_slot;
     logic                dma_poison;
     logic                dma_error;

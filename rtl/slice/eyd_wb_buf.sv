@@ -7,19 +7,25 @@
 module eyd_wb_buf
   import eyd_pkg::*;
 #(
-    parameter logic [SliceW-1:0] SliceId = '0
+    parameter  logic        [SliceW-1:0] SliceId     = '0,
+    localparam int unsigned              LostRecords = 16,
+    localparam int unsigned              LostCountW  = $clog2(LostRecords + 1)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-           eyd_wb_if.wb             wb,
-           eyd_err_if.src           err,
-    input  logic                    lost_clear,
-    output logic          [WbIdW:0] live_count,
-    output logic          [    4:0] lost_count
+    input  logic                           clk,
+    input  logic                           rst_n,
+           eyd_wb_if.wb                    wb,
+           eyd_err_if.src                  err,
+    input  logic                           lost_clear,
+    output logic          [       WbIdW:0] live_count,
+    output logic          [LostCountW-1:0] lost_count
 );
 
   localparam int unsigned Entries = NumWbEntries;
   localparam int unsigned EvDepth = 4;
+  localparam int unsigned LostDepth = 4;
+  localparam int unsigned RespW = 2;
+  localparam logic [RespW-1:0] RespSlvErr = 2'b10;
+  localparam logic [RespW-1:0] RespDecErr = 2'b11;
 
   // ==========================================================================
   // Entry state
@@ -455,16 +461,17 @@ module eyd_wb_buf
   } wline_t;
 
   localparam int unsigned WDepth = 2;
+  localparam int unsigned WCountW = $clog2(WDepth + 1);
 
-  logic             rd_pending;
-  logic [WbIdW-1:0] rd_id;
-  logic             pick_valid;
-  logic [WbIdW-1:0] pick_id;
-  logic [      1:0] wq_count;
-  logic             aw_in_ready;
-  logic             slot_free;
-  logic             pick_stale;
-  logic             skip_ready;
+  logic               rd_pending;
+  logic [  WbIdW-1:0] rd_id;
+  logic               pick_valid;
+  logic [  WbIdW-1:0] pick_id;
+  logic [WCountW-1:0] wq_count;
+  logic               aw_in_ready;
+  logic               slot_free;
+  logic               pick_stale;
+  logic               skip_ready;
 
   assign pick_valid   = retry_valid || issue_valid;
   assign pick_id      = retry_valid ? retry_head : issue_id;
@@ -584,14 +591,14 @@ module eyd_wb_buf
       .count    ()
   );
 
-  logic       ev_in_ready;
+  logic             ev_in_ready;
 
   // Responses are registered at the port in a two-entry queue, which is
   // closed until the first cycle out of reset.
-  logic       running;
-  logic       b_in_ready;
-  logic       b_valid;
-  logic [1:0] b_resp;
+  logic             running;
+  logic             b_in_ready;
+  logic             b_valid;
+  logic [RespW-1:0] b_resp;
 
   always_ff @(posedge clk) begin
     if (!rst_n) running <= 1'b0;
@@ -599,7 +606,7 @@ module eyd_wb_buf
   end
 
   eyd_fifo #(
-      .Width(2),
+      .Width(RespW),
       .Depth(2)
   ) u_b_q (
       .clk      (clk),
@@ -614,7 +621,7 @@ module eyd_wb_buf
   );
 
   assign wb.b_ready = b_in_ready && running;
-  assign b_error    = (b_resp == 2'b10) || (b_resp == 2'b11);
+  assign b_error    = (b_resp == RespSlvErr) || (b_resp == RespDecErr);
 
   // an error response needs room in the retry, lost and event queues
   assign b_take     = b_valid && out_valid && lost_q_ready && ev_in_ready && retry_in_ready;
@@ -642,7 +649,7 @@ module eyd_wb_buf
 
   eyd_fifo #(
       .Width(WbIdW),
-      .Depth(4)
+      .Depth(LostDepth)
   ) u_lost_q (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -656,7 +663,7 @@ module eyd_wb_buf
   );
 
   eyd_lost_lines #(
-      .NumRecords(16),
+      .NumRecords(LostRecords),
       .IdW       (WbIdW)
   ) u_lost (
       .clk       (clk),
