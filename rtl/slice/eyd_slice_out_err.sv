@@ -5,28 +5,28 @@
 module eyd_slice_out_err
   import eyd_pkg::*;
 #(
-  parameter int unsigned              NumSrc  = 4,
-  parameter logic        [SliceW-1:0] SliceId = '0
+    parameter int unsigned              NumSrc  = 4,
+    parameter logic        [SliceW-1:0] SliceId = '0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // one event per source and cycle, counted here
-  input logic       [NumSrc-1:0] in_valid,
-  input err_event_t [NumSrc-1:0] in_ev,
+    // one event per source and cycle, counted here
+    input logic       [NumSrc-1:0] in_valid,
+    input err_event_t [NumSrc-1:0] in_ev,
 
-  // records whose events the tracker file counts itself
-  input  logic       rec_valid,
-  output logic       rec_ready,
-  input  err_event_t rec_ev,
-  input  err_inc_t   rec_count,
-  input  logic       rec_lost,
+    // records whose events the tracker file counts itself
+    input  logic       rec_valid,
+    output logic       rec_ready,
+    input  err_event_t rec_ev,
+    input  err_inc_t   rec_count,
+    input  logic       rec_lost,
 
-  output logic       err_valid,
-  input  logic       err_ready,
-  output err_event_t err_ev,
-  output err_inc_t   err_count,
-  output logic       err_lost
+    output logic       err_valid,
+    input  logic       err_ready,
+    output err_event_t err_ev,
+    output err_inc_t   err_count,
+    output logic       err_lost
 );
 
   localparam int unsigned Depth = 4;
@@ -118,18 +118,18 @@ module eyd_slice_out_err
   end
 
   eyd_fifo #(
-    .Width($bits(err_event_t)),
-    .Depth(Depth)
+      .Width($bits(err_event_t)),
+      .Depth(Depth)
   ) u_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (push),
-    .in_ready (fifo_in_ready),
-    .in_data  (push_ev),
-    .out_valid(err_valid),
-    .out_ready(err_ready),
-    .out_data (err_ev),
-    .count    (count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (fifo_in_ready),
+      .in_data  (push_ev),
+      .out_valid(err_valid),
+      .out_ready(err_ready),
+      .out_data (err_ev),
+      .count    (count)
   );
 
 endmodule

@@ -3,23 +3,23 @@
 // ============================================================================
 
 module eyd_slice_out_merge #(
-  parameter type         T         = logic,
-  parameter int unsigned WaitLimit = 8
+    parameter type         T         = logic,
+    parameter int unsigned WaitLimit = 8
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic pipe_valid,
-  output logic pipe_ready,
-  input  T     pipe_msg,
+    input  logic pipe_valid,
+    output logic pipe_ready,
+    input  T     pipe_msg,
 
-  input  logic fill_valid,
-  output logic fill_ready,
-  input  T     fill_msg,
+    input  logic fill_valid,
+    output logic fill_ready,
+    input  T     fill_msg,
 
-  output logic out_valid,
-  input  logic out_ready,
-  output T     out_msg
+    output logic out_valid,
+    input  logic out_ready,
+    output T     out_msg
 );
 
   localparam int unsigned WaitW = $clog2(WaitLimit + 1);
