@@ -336,6 +336,18 @@ data. The register block holds the configuration (``cfg_t``), the fence
 vector, the error log and the interrupt, and drives each slice's maintenance
 port.
 
+A fence release ends only when its sweeps are done and a busy vector with one
+bit per agent shows nothing of the released agents left in the block. The
+vector gathers the ingress header register, queue and error response, the
+crossbar registers, the trackers, closing messages and duplicate error
+responses of every slice, the slice boundary queues and the egress queues.
+A duplicate takes no tracker, so each slice counts the ERR_DUPLICATE of each
+agent from stage A to its output in a 4-bit counter per agent. Every part of
+the vector reaches the register block through two registers, so a message
+moving from one part to the next is never missed. One cycle after a release
+sweep starts, the ingress planes of the released agents drop a message that
+is only partly taken, because the reset of the agent cut it short.
+
 Error events take two paths to the register block. Counts travel without
 backpressure: every ingress port and egress queue sends a one-cycle pulse
 with the class of each event, and every slice sends a registered count per

@@ -1042,10 +1042,18 @@ live transaction of the line like a request. The fence is cleared only when,
 in addition, no request of the agent waits anywhere in the block (every
 request taken before the fence has had its response or its error response)
 and the response-plane egress queue of the agent is empty. The block also
-waits until the forward-plane egress queue of the agent is empty, and counts a
-request as waiting from the cycle its header is taken, including a partly
-received PutM. A message meant for the agent before its reset therefore never
-reaches it after the release.
+waits until the forward-plane egress queue of the agent is empty, counts a
+request as waiting from the cycle its header is taken, and counts the
+ERR_DUPLICATE of a duplicate request until it has left the egress queue. A
+message meant for the agent before its reset therefore never reaches it after
+the release.
+
+The agent may be reset while it sends a message. One cycle after the release
+sweep of an agent starts, its request and response planes drop a message of
+which only part has been taken, and the next beat taken on either plane is a
+header. The dropped message is not logged and gets no response. Both planes
+keep ``ready`` low in that cycle. A sweep starts with the write of
+``FENCE_RELEASE``, or when the sweep running at that write ends.
 Only the agents being released are swept. An agent that stays fenced keeps
 its sharer bits and owner fields, so a line it owns in E or M is still
 handled as a lost copy when next used. The first message that the agent

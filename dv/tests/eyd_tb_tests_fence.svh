@@ -9,6 +9,8 @@
       "gets_fenced_requester_owner_data": gets_fenced_requester_owner_data();
       "release_queued_request":           release_queued_request();
       "release_queued_response":          release_queued_response();
+      "release_duplicate_response":       release_duplicate_response();
+      "release_partial_putm":             release_partial_putm();
       default:                            found = 0;
     endcase
   endtask
@@ -212,10 +214,13 @@
   // waits for a tracker when agent 1 is fenced, reset and released. The
   // release must wait until the GetS has had its ERR_FENCED response, and the
   // reset agent must never be offered Data for it.
-  // Note that this case also passes on the design without the busy vector.
-  // There the sweep of slice 1 made no progress while the GetS waited for a
-  // tracker, and the release ended about 5,700 cycles after the forwards were
-  // answered, with 10,000 and with 30,000 cycles of hold alike.
+  // Note that the release cannot end while the GetS waits for its tracker.
+  // A request left waiting ages out at the slice arbiter and then wins every
+  // slot over the sweep steps, so the sweep of slice 1 stands still until the
+  // GetS has its tracker. The case therefore also passes without the ingress
+  // and crossbar terms of the release wait, and the release ends about 5,700
+  // cycles after the forwards are answered, with 10,000 and with 30,000
+  // cycles of hold alike.
   task release_queued_request();
     longint unsigned a      [$];
     longint unsigned x;
@@ -397,5 +402,184 @@
     if (!found || entry.state != DIR_E || entry.owner != 4'd1)
       tb_error($sformatf("line 0x%010h reads %s owner %0d, expected E owner 1", x << 6,
                          found ? entry.state.name() : "absent", entry.owner));
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // release_duplicate_response
+  // ==========================================================================
+
+  // Agent 9 has the Data(E) of a GetS waiting in its egress queue when it
+  // sends the same GetS again. The duplicate takes no tracker, and its
+  // ERR_DUPLICATE waits in the output queue of slice 1, because agent 3 takes
+  // nothing on its response plane and four Data(E) for agent 3 fill its
+  // egress queue and the slice's boundary queue. Agent 9 is then fenced,
+  // reset and released. Every sweep ends while the error response still waits
+  // in the slice, and the release must wait for it until agent 3 takes its
+  // Data and the ERR_DUPLICATE has been offered to the reset agent.
+  task release_duplicate_response();
+    longint unsigned l        [$];
+    longint unsigned x;
+    longint unsigned fresh;
+    longint unsigned write_at;
+    longint unsigned done_at;
+    logic   [31:0]   value;
+    bit              done;
+    int              count;
+    slice_lines(1, 64'h6_8000, 6, l);
+    x     = l.pop_front();
+    fresh = l.pop_back();
+    bring_up();
+    dup_begin(1);
+
+    phase = "four lines of slice 1 valid in the LLC";
+    foreach (l[i]) env.agent[3].load(l[i]);
+    foreach (l[i]) wait_state(3, l[i], L2_E, 3000);
+    foreach (l[i]) env.agent[3].evict(l[i]);
+    foreach (l[i]) wait_state(3, l[i], L2_I, 3000);
+    wait_idle(3, 2000);
+
+    phase = "Data(E) of agent 9 held in its egress queue";
+    env.rsp_rx[9].hold = 1;
+    dup_send(OP_GETS, 'h31, x);
+    dup_wait_offered(vif_rsp_out[9], 2000);
+
+    phase = "agent 3 fills the response boundary queue of slice 1";
+    env.rsp_rx[3].hold = 1;
+    foreach (l[i]) env.agent[3].load(l[i]);
+    dup_wait_offered(vif_rsp_out[3], 2000);
+    wait_cycles(200);
+
+    phase = "duplicate GetS of agent 9";
+    dup_send(OP_GETS, 'h32, x);
+    dup_wait_header('h32, 200);
+    wait_cycles(200);
+    dup_sort();
+    if (dup_got.size() != 0) tb_error("agent 9 took a response while its port was held");
+
+    phase = "fence and reset of agent 9";
+    write_reg(REG_FENCE_SET, 32'h1 << 9);
+    env.golden.fence(9);
+    set_model_fences(16'h1 << 9);
+    env.rsp_rx[9].hold = 0;
+    wait_cycles(FenceSettleCycles + 1);
+
+    phase = "release of agent 9 with its ERR_DUPLICATE in slice 1";
+    write_reg(REG_FENCE_RELEASE, 32'h1 << 9);
+    write_at = cycle;
+    poll_release(9, 20000, done, done_at);
+    dup_sort();
+    if (done)
+      tb_error($sformatf("release of agent 9 ended %0d cycles after FENCE_RELEASE with %s",
+                         done_at - write_at, dup_got.exists('h32) ?
+                         "its ERR_DUPLICATE taken" : "its ERR_DUPLICATE still in the block"));
+    if (dup_got.exists('h32)) tb_error("ERR_DUPLICATE passed agent 3's full queues");
+
+    phase = "agent 3 takes its Data";
+    env.rsp_rx[3].hold = 0;
+    if (!done) poll_release(9, 4000, done, done_at);
+    if (!done) tb_error("release of agent 9 still running after the queues drained");
+    wait_cycles(100);
+    dup_sort();
+    if (!dup_got.exists('h32)) begin
+      tb_error("agent 9 never took the ERR_DUPLICATE of its second GetS");
+    end else begin
+      if (dup_got['h32].hdr.opcode != OP_ERR_RSP)
+        tb_error($sformatf("second GetS answered with %s", dup_got['h32].show()));
+      if (dup_got['h32].last_stamp >= done_at)
+        tb_error($sformatf("ERR_DUPLICATE taken by agent 9 at cycle %0d, after its release at %0d",
+                           dup_got['h32].last_stamp, done_at));
+    end
+    tb_note($sformatf("release of agent 9 took %0d cycles", done_at - write_at));
+    read_reg(REG_FENCE, value);
+    if (value[9] || !value[16+9])
+      tb_error($sformatf("FENCE 0x%08h after the release of agent 9", value));
+    set_model_fences(16'h0);
+    wait_idle(3, 3000);
+
+    // the Data queued before the fence may be delivered or not
+    phase = "first request of agent 9 after the release";
+    if (dup_got.exists('h31)) dup_got.delete('h31);
+    dup_send(OP_GETS, 'h40, fresh);
+    dup_expect('{OP_DATA_RSP, OP_ERR_RSP}, '{'h40, 'h32}, 3000);
+    read_count(ERR_DUPLICATE, count);
+    if (count != 1) tb_error($sformatf("ERR_COUNT[DUPLICATE] %0d, expected 1", count));
+    env.final_check();
+  endtask
+
+  // ==========================================================================
+  // release_partial_putm
+  // ==========================================================================
+
+  // Agent 1 holds a line in M and is reset after two of the three beats of
+  // its PutM. It is fenced and released. The release must drop the partly
+  // taken PutM and end, and the first request of the agent afterwards must
+  // be served. The line the agent owned reads as a lost copy.
+  task release_partial_putm();
+    longint unsigned l       [$];
+    longint unsigned write_at;
+    longint unsigned done_at;
+    logic   [31:0]   value;
+    bit              done;
+    eyd_tb_msg       m;
+    slice_lines(2, 64'h6_c000, 2, l);
+    bring_up();
+
+    phase = "line in M at agent 1";
+    env.agent[1].store(l[0]);
+    wait_state(1, l[0], L2_M, 3000);
+    wait_idle(1, 2000);
+
+    phase = "header and first data beat of a PutM, then the agent's reset";
+    m = make_msg(OP_PUTM, 1, 'h5A, l[0] << 6);
+    m.hdr.dirty = 1;
+    for (int k = 0; k < 16; k++) m.line[32*k+:32] = $urandom;
+    for (int k = 0; k < 2; k++) begin
+      @(negedge env.clk_vif.clk);
+      vif_req[1].valid  = 1'b1;
+      vif_req[1].data   = m.beat(k);
+      vif_req[1].parity = beat_parity(m.beat(k));
+      vif_req[1].last   = 1'b0;
+      do @(posedge env.clk_vif.clk); while (!vif_req[1].ready);
+    end
+    @(negedge env.clk_vif.clk);
+    vif_req[1].valid = 1'b0;
+
+    phase = "fence of agent 1";
+    write_reg(REG_FENCE_SET, 32'h0000_0002);
+    env.golden.fence(1);
+    set_model_fences(16'h0002);
+    drop_for_agent(1);
+    wait_cycles(FenceSettleCycles + 1);
+
+    phase = "release of agent 1 with two beats of its PutM taken";
+    env.req_mon[1].cut = 1;
+    write_reg(REG_FENCE_RELEASE, 32'h0000_0002);
+    write_at = cycle;
+    poll_release(1, 20000, done, done_at);
+    stop_dropping(1);
+    if (!done) begin
+      tb_error("release of agent 1 still running 20000 cycles after FENCE_RELEASE");
+      return;
+    end
+    tb_note($sformatf("release of agent 1 took %0d cycles", done_at - write_at));
+    if (dropped.size() != 0)
+      tb_error($sformatf("reset agent 1 was offered %s", dropped[0].show()));
+    read_reg(REG_FENCE, value);
+    if (value[1] || !value[16+1])
+      tb_error($sformatf("FENCE 0x%08h after the release of agent 1", value));
+    set_model_fences(16'h0);
+
+    phase = "first requests of agent 1 after the release";
+    env.agent[1].load(l[1]);
+    wait_state(1, l[1], L2_E, 3000);
+    if (env.agent[1].lines[l[1]].poison)
+      tb_error($sformatf("Data(E) for line 0x%010h poisoned", l[1] << 6));
+    env.agent[1].load(l[0]);
+    wait_state(1, l[0], L2_E, 3000);
+    if (!env.agent[1].lines[l[0]].poison)
+      tb_error($sformatf("Data(E) for the lost line 0x%010h not poisoned", l[0] << 6));
+    write_reg(REG_FENCE, 32'h1 << (16 + 1));
+    check_no_errors("partial PutM and release");
     finish(5000);
   endtask

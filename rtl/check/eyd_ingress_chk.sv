@@ -14,6 +14,9 @@ module eyd_ingress_chk
     input logic                   rst_n,
     input logic                   in_ready,
     input logic                   hold,
+    input logic                   cut,
+    input logic                   first,
+    input logic                   req_held,
     input logic                   msg_valid,
     input logic                   msg_ready,
     input msg_t                   msg,
@@ -35,6 +38,15 @@ module eyd_ingress_chk
   assert property (@(posedge clk) !rst_n |-> !in_ready);
   a_ready_hold :
   assert property (@(posedge clk) hold |-> !in_ready);
+
+  // a message cut by the agent's reset leaves nothing behind
+  a_cut_ready :
+  assert property (@(posedge clk) cut |-> !in_ready);
+  a_cut_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |=> first);
+  a_cut_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cut && !msg_valid && !ersp_valid |=> !req_held);
 
   // handshakes
   a_msg_hold :
@@ -82,6 +94,9 @@ bind eyd_ingress eyd_ingress_chk #(
     .rst_n      (rst_n),
     .in_ready   (in_ready),
     .hold       (hold),
+    .cut        (cut),
+    .first      (first),
+    .req_held   (req_held),
     .msg_valid  (msg_valid),
     .msg_ready  (msg_ready),
     .msg        (msg),

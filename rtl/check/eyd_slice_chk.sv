@@ -45,7 +45,21 @@ module eyd_slice_chk
   input logic                     trk_upd_valid,
   input trk_action_e              trk_upd_action,
   input logic          [TrkW-1:0] trk_upd_id,
-  input logic   [NumTrackers-1:0] trk_pred_valid_next
+  input logic   [NumTrackers-1:0] trk_pred_valid_next,
+  // duplicate error responses per agent, and the stages that hold them
+  input logic     [NumAgents-1:0] dup_enter_q,
+  input logic     [NumAgents-1:0] dup_leave_q,
+  input logic [NumAgents-1:0][3:0] dup_count,
+  input logic                     t1_valid,
+  input op_t                      t1_op,
+  input logic                     t2_valid,
+  input op_t                      t2_op,
+  input logic                     p_valid,
+  input op_t                      p_op,
+  input logic                     d2_valid,
+  input pipe_ctl_t                d2_ctl,
+  input logic               [1:0] rsp_slot_valid,
+  input rsp_t               [1:0] rsp_slot
 );
 
   default clocking cb @(posedge clk);
@@ -108,6 +122,37 @@ module eyd_slice_chk
   assert property (trk_upd_valid && (trk_upd_action == TRK_PARK_HEAD) |->
                    trk_pred_valid_next[trk_upd_id]);
 
+  // ==========================================================================
+  // Duplicate error responses held per agent
+  // ==========================================================================
+
+  // The count of an agent plus its entry and minus its exit, both still in
+  // their registers, equals the error responses of its duplicates from T1 to
+  // the output queue.
+  function automatic int held_at(logic valid, op_t op, int agent);
+    return int'(valid && (op.kind == OPK_ERR_RSP) && (op.source == SourceW'(agent)));
+  endfunction
+
+  int dup_held[NumAgents];
+
+  always_comb begin
+    for (int a = 0; a < NumAgents; a++) begin
+      dup_held[a] = held_at(t1_valid, t1_op, a) + held_at(t2_valid, t2_op, a) +
+          held_at(p_valid, p_op, a) + held_at(w_valid, w_ctl.op, a) +
+          held_at(d2_valid, d2_ctl.op, a);
+      for (int i = 0; i < 2; i++) begin
+        dup_held[a] += int'(rsp_slot_valid[i] && rsp_slot[i].dup_err &&
+                            (rsp_slot[i].dest == AgentW'(a)));
+      end
+    end
+  end
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_dup
+    a_dup_count :
+    assert property (int'(dup_count[a]) + int'(dup_enter_q[a]) - int'(dup_leave_q[a]) ==
+                     dup_held[a]);
+  end
+
   c_err_lost :
   cover property (err_lost);
   c_out_stall :
@@ -152,5 +197,18 @@ bind eyd_slice eyd_slice_chk u_slice_chk (
   .trk_upd_valid      (u_trk_file.upd_q_valid),
   .trk_upd_action     (u_trk_file.upd_q_action),
   .trk_upd_id         (u_trk_file.upd_q_id),
-  .trk_pred_valid_next(u_trk_file.u_state.pred_valid_d)
+  .trk_pred_valid_next(u_trk_file.u_state.pred_valid_d),
+  .dup_enter_q        (dup_enter_q),
+  .dup_leave_q        (dup_leave_q),
+  .dup_count          (dup_count),
+  .t1_valid           (u_tag_pipe.t1_valid),
+  .t1_op              (u_tag_pipe.t1_op),
+  .t2_valid           (u_tag_pipe.t2_valid),
+  .t2_op              (u_tag_pipe.t2_op),
+  .p_valid            (p_valid),
+  .p_op               (p_op),
+  .d2_valid           (u_pipe_wd.d2_valid),
+  .d2_ctl             (u_pipe_wd.d2_ctl),
+  .rsp_slot_valid     (u_out.rsp_slot_valid),
+  .rsp_slot           (u_out.rsp_slot)
 );

@@ -243,12 +243,49 @@ module eyd_slice
   // Requests held per agent
   // ==========================================================================
 
-  // A tracker that names the agent or a closing message toward it keeps the
-  // agent busy, which holds the release of its fence.
-  logic [NumAgents-1:0] busy_now;
+  // A tracker that names the agent, a closing message toward it or the
+  // error response of its duplicate keeps the agent busy, which holds the
+  // release of its fence.
+  localparam int unsigned DupCountW = 4;
+
+  logic [NumAgents-1:0]                dup_enter_q;
+  logic [NumAgents-1:0]                dup_leave_q;
+  logic [NumAgents-1:0][DupCountW-1:0] dup_count;
+  logic [NumAgents-1:0]                busy_now;
+
+  // A duplicate takes no tracker, so its error response is counted per agent
+  // from stage A until it leaves the slice. Both ends are registered first,
+  // and the count of an agent is then at most seven.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dup_enter_q <= '0;
+      dup_leave_q <= '0;
+    end else begin
+      dup_enter_q <= '0;
+      dup_leave_q <= '0;
+      if (a_valid && (a_op.kind == OPK_ERR_RSP) && (a_op.source < SourceW'(NumAgents))) begin
+        dup_enter_q[a_op.source[AgentW-1:0]] <= 1'b1;
+      end
+      if (rsp_valid && rsp_ready && rsp_msg.dup_err) dup_leave_q[rsp_msg.dest] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dup_count <= '0;
+    end else begin
+      for (int a = 0; a < NumAgents; a++) begin
+        if (dup_enter_q[a] && !dup_leave_q[a]) dup_count[a] <= dup_count[a] + 1'b1;
+        else if (!dup_enter_q[a] && dup_leave_q[a]) dup_count[a] <= dup_count[a] - 1'b1;
+      end
+    end
+  end
 
   always_comb begin
-    busy_now = u_trk_if.names_agent;
+    busy_now = u_trk_if.names_agent | dup_enter_q;
+    for (int a = 0; a < NumAgents; a++) begin
+      if (dup_count[a] != '0) busy_now[a] = 1'b1;
+    end
     for (int k = 0; k < NumSliceClose; k++) begin
       if (close_view[k].valid) busy_now[close_view[k].agent] = 1'b1;
     end

@@ -26,6 +26,9 @@ module eyd_ingress
     // verilator lint_on UNUSEDSIGNAL
     input logic hold,
 
+    // release of the agent starting, a partly taken message is dropped
+    input logic abandon,
+
     // closing messages toward this agent, for the duplicate check
     // verilator lint_off UNUSEDSIGNAL
     // the DMA plane has no duplicate check
@@ -260,10 +263,20 @@ module eyd_ingress
     end
   end
 
+  // A message still partly taken when the release of its agent starts was
+  // cut short by the agent's reset, and its remaining beats never come.
+  logic cut;
+
+  assign cut = (Plane != PLANE_DMA) && abandon;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_q     <= '0;
       expect_q   <= '0;
+      err_q      <= 1'b0;
+      dropping_q <= 1'b0;
+    end else if (cut) begin
+      beat_q     <= '0;
       err_q      <= 1'b0;
       dropping_q <= 1'b0;
     end else if (accept) begin
@@ -490,6 +503,6 @@ module eyd_ingress
   assign space    = push_ready && !ersp_valid;
 
   assign req_held = (Plane == PLANE_REQ) && ((beat_q != '0) || msg_valid || ersp_valid);
-  assign in_ready = rst_n && !hold && space;
+  assign in_ready = rst_n && !hold && !cut && space;
 
 endmodule

@@ -103,6 +103,7 @@ module eyd_llc
   logic                                          ports_hold;
   logic       [    NumAgents-1:0]                drain_fence;
   logic       [    NumAgents-1:0]                agent_busy;
+  logic       [    NumAgents-1:0]                rel_begin;
 
   logic       [    NumSlices-1:0]                mnt_valid;
   logic       [    NumSlices-1:0]                mnt_ready;
@@ -185,6 +186,7 @@ module eyd_llc
       .scrub_count       (scrub_count),
       .drain_fence       (drain_fence),
       .agent_busy        (agent_busy),
+      .rel_begin         (rel_begin),
       .err_status_clear  (err_status_clear),
       .err_count_clear   (err_count_clear),
       .err_first_clear   (err_first_clear),
@@ -290,6 +292,7 @@ module eyd_llc
         .in_last     (req_last[a]),
         .cfg         (cfg),
         .hold        (ports_hold),
+        .abandon     (rel_begin[a]),
         .close_held  (held_close[a]),
         .close_taken (taken_close[a]),
         .msg_valid   (req_msg_valid[a]),
@@ -327,6 +330,7 @@ module eyd_llc
         .in_last     (rsp_in_last[a]),
         .cfg         (cfg),
         .hold        (ports_hold),
+        .abandon     (rel_begin[a]),
         .close_held  ('0),
         .close_taken ('0),
         .msg_valid   (rsp_msg_valid[a]),
@@ -370,6 +374,7 @@ module eyd_llc
         .in_last     (dma_req_last[p]),
         .cfg         (cfg),
         .hold        (ports_hold),
+        .abandon     (1'b0),
         .close_held  ('0),
         .close_taken ('0),
         .msg_valid   (unused_msg_valid),

@@ -57,6 +57,9 @@ module eyd_regs
     // agents with a request or message still in the block
     input logic [NumAgents-1:0] agent_busy,
 
+    // agents whose release has just started, for their ingress planes
+    output logic [NumAgents-1:0] rel_begin,
+
     // error aggregator
     output logic       [NumErrClasses-1:0]       err_status_clear,
     output logic       [NumErrClasses-1:0]       err_count_clear,
@@ -450,6 +453,7 @@ module eyd_regs
       rel_run_q        <= '0;
       rel_active_q     <= 1'b0;
       rel_slice_done_q <= '0;
+      rel_begin        <= '0;
     end else begin
       fence_q <= (fence_q | fence_raise) & ~(rel_finish ? rel_run_q : '0);
       released_q <= (released_q & ~(wr_at(
@@ -464,6 +468,8 @@ module eyd_regs
         rel_run_q    <= '0;
         rel_active_q <= 1'b0;
       end
+
+      rel_begin <= rel_start ? rel_req_q : '0;
 
       if (rel_start) rel_req_q <= '0;
       else if (wr_at(wr, paddr, REG_FENCE_RELEASE)) begin

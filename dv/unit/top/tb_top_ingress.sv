@@ -29,6 +29,7 @@ module tb_top_ingress;
   logic       [  2:0] in_last;
   cfg_t               cfg;
   logic               hold;
+  logic               abandon;
 
   logic       [  2:0] msg_valid;
   logic       [  2:0] msg_ready;
@@ -61,6 +62,7 @@ module tb_top_ingress;
         .in_last   (in_last[d]),
         .cfg       (cfg),
         .hold      (hold),
+        .abandon   (abandon),
         .close_held ('0),
         .close_taken('0),
         .msg_valid (msg_valid[d]),
@@ -657,6 +659,7 @@ module tb_top_ingress;
     cfg               = '0;
     cfg.allowed_parts = '1;
     hold              = 1'b0;
+    abandon           = 1'b0;
     rst_n             = 1'b0;
     repeat (4) @(negedge clk);
 
@@ -684,6 +687,29 @@ module tb_top_ingress;
     join
     settle();
     expect_msg(DReq, OP_GETS, 8'h1, 3'd0, 40'h40, 1'b0, '0, "after hold");
+
+    // a message cut short by the agent's reset is dropped at the release
+    // start, and the next header is taken as a new message
+    for (int d = DReq; d <= DRsp; d++) begin
+      addr = {$urandom, 8'h00} & ~40'h3F;
+      add_beat(tb_hdr((d == DReq) ? OP_PUTM : OP_DATA, AgentPort, 8'h21, 3'd0, addr), 1'b0);
+      add_beat(tb_random_beat(), 1'b0);
+      send(d);
+      settle();
+      expect_quiet("partial message");
+      @(negedge clk);
+      abandon = 1'b1;
+      @(posedge clk);
+      if (in_ready[d]) fail("ready while a partial message is dropped");
+      @(negedge clk);
+      abandon = 1'b0;
+      add_beat(tb_hdr((d == DReq) ? OP_GETS : OP_INV_ACK, AgentPort, 8'h22, 3'd0, addr), 1'b1);
+      send(d);
+      settle();
+      expect_msg(d, (d == DReq) ? OP_GETS : OP_INV_ACK, 8'h22, 3'd0, addr, 1'b0, '0,
+                 "first message after the release start");
+      expect_quiet("after the release start");
+    end
 
     for (int r = 0; r < 4; r++) begin
       agent_cases();

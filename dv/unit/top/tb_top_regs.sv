@@ -69,6 +69,7 @@ module tb_top_regs;
   logic       [    NumSlices-1:0][         31:0] scrub_count;
   logic       [    NumAgents-1:0]                drain_fence;
   logic       [    NumAgents-1:0]                agent_busy;
+  logic       [    NumAgents-1:0]                rel_begin;
 
   logic       [NumErrClasses-1:0]                st_clear;
   logic       [NumErrClasses-1:0]                cnt_clear;
@@ -130,6 +131,7 @@ module tb_top_regs;
       .scrub_count       (scrub_count),
       .drain_fence       (drain_fence),
       .agent_busy        (agent_busy),
+      .rel_begin         (rel_begin),
       .err_status_clear  (st_clear),
       .err_count_clear   (cnt_clear),
       .err_first_clear   (first_clear),
@@ -254,6 +256,17 @@ module tb_top_regs;
         if (busy_left[s] == 0) mnt_done[s] = 1'b1;
       end
       mnt_ready[s] = (busy_left[s] == 0) && !mnt_done[s];
+    end
+  end
+
+  // release starts seen by the ingress planes
+  logic [NumAgents-1:0] begin_seen;
+  int                   begin_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && rel_begin != '0) begin
+      begin_seen |= rel_begin;
+      begin_cycles++;
     end
   end
 
@@ -433,7 +446,9 @@ module tb_top_regs;
 
     // agent 1 is not fenced, so its bit is ignored
     for (int s = 0; s < 4; s++) cmds[s].delete();
-    agent_busy = 12'h100;
+    agent_busy   = 12'h100;
+    begin_seen   = '0;
+    begin_cycles = 0;
     wr(REG_FENCE_RELEASE, 32'h0000_0103, 1'b0, "FENCE_RELEASE");
     rd(REG_FENCE_RELEASE, 32'h0000_0101, "FENCE_RELEASE busy");
     repeat (80) @(negedge clk);
@@ -448,6 +463,9 @@ module tb_top_regs;
         fail($sformatf("slice %0d: release command", s));
       end
     end
+    if (begin_seen != 12'h101 || begin_cycles != 1)
+      fail($sformatf("release start shown to the ingress as 0x%03h for %0d cycles, expected 0x101 once",
+                     begin_seen, begin_cycles));
     rd(REG_FENCE, 32'h0101_0804, "FENCE after release");
     rd(REG_FENCE_RELEASE, 0, "FENCE_RELEASE done");
     rd(REG_IRQ_STATUS, 32'h4, "IRQ_STATUS release", 32'h4);
@@ -806,6 +824,8 @@ module tb_top_regs;
     fence_req   = '0;
     drain_fence = '0;
     agent_busy  = '0;
+    begin_seen  = '0;
+    begin_cycles = 0;
     sweep_busy  = '1;
     for (int s = 0; s < 4; s++) begin
       busy_left[s]   = 0;
