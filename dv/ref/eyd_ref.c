@@ -1691,6 +1691,12 @@ static int waiting_only(const line_t *l, int a) {
  * A request of another agent may have its turn on either side of the fence
  * until the fence is known to be in force. */
 static int apply_fence(uint16_t added) {
+  /* a set recall no longer waits for the Inv-Set ack of a fenced agent */
+  for (int i = 0; i < MAX_RECALLS; i++)
+    if (g_recall[i].used && g_recall[i].started && (g_recall[i].waiting & added)) {
+      g_recall[i].waiting &= (uint16_t)~added;
+      if (!g_recall[i].waiting) memset(&g_recall[i], 0, sizeof g_recall[i]);
+    }
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       uint16_t missing = 0;

@@ -146,6 +146,7 @@ class eyd_tb_mon;
   int                   messages;
   longint unsigned      first_cycle;  // header handshake of the first message
   longint unsigned      last_header;  // header handshake of the newest message
+  bit                   restart;  // test control: forget a partly received message
 
   function new(virtual eyd_beat_if vif, string name, int plane, int port);
     this.vif = vif;
@@ -156,6 +157,7 @@ class eyd_tb_mon;
     dma_request = plane == PlDmaReq;
     out = null;
     messages = 0;
+    restart = 0;
   endfunction
 
   function automatic int expected_beats(hdr_t h);
@@ -185,6 +187,11 @@ class eyd_tb_mon;
         got = 0;
         held = 0;
         continue;
+      end
+      if (restart) begin
+        m = null;
+        got = 0;
+        restart = 0;
       end
 
       // valid must stay up with stable data until taken

@@ -201,6 +201,7 @@ class eyd_tb_tests;
         if (!found) run_dma(found);
         if (!found) run_duplicate(found);
         if (!found) run_fence(found);
+        if (!found) run_release(found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1620,4 +1621,5 @@ class eyd_tb_tests;
   `include "eyd_tb_tests_dma.svh"
   `include "eyd_tb_tests_duplicate.svh"
   `include "eyd_tb_tests_fence.svh"
+  `include "eyd_tb_tests_release.svh"
 endclass
