@@ -146,7 +146,7 @@ class eyd_tb_mon;
   int                   messages;
   longint unsigned      first_cycle;  // header handshake of the first message
   longint unsigned      last_header;  // header handshake of the newest message
-  bit                   restart;  // test control: forget a partly received message
+  bit                   cut;  // test control: a partly seen message is forgotten
 
   function new(virtual eyd_beat_if vif, string name, int plane, int port);
     this.vif = vif;
@@ -157,7 +157,7 @@ class eyd_tb_mon;
     dma_request = plane == PlDmaReq;
     out = null;
     messages = 0;
-    restart = 0;
+    cut = 0;
   endfunction
 
   function automatic int expected_beats(hdr_t h);
@@ -188,10 +188,10 @@ class eyd_tb_mon;
         held = 0;
         continue;
       end
-      if (restart) begin
-        m = null;
+      if (cut) begin
+        m   = null;
         got = 0;
-        restart = 0;
+        cut = 0;
       end
 
       // valid must stay up with stable data until taken

@@ -428,7 +428,7 @@
     tb_note($sformatf("release of agent 1 took %0d cycles", done_at - write_at));
 
     // the testbench's own framing of the plane starts again with the release
-    env.req_mon[1].restart = 1;
+    env.req_mon[1].cut = 1;
     set_model_fences(16'h0);
     rel_untap(1);
     env.agent[1].load(y);
@@ -1040,7 +1040,7 @@
       finish(5000);
       return;
     end
-    env.rsp_in_mon[6].restart = 1;
+    env.rsp_in_mon[6].cut = 1;
     set_model_fences(16'h0);
     rel_untap(6);
     env.agent[6].load(y);
