@@ -8,8 +8,8 @@
       "release_duplicate_in_tracker":      release_duplicate_in_tracker(0);
       "release_duplicate_response_held":   release_duplicate_in_tracker(1);
       "release_duplicate_in_ingress":      release_duplicate_in_ingress();
-      "release_partial_putm_header":       release_partial_putm(1);
-      "release_partial_putm_data":         release_partial_putm(2);
+      "release_partial_putm_header":       partial_putm_release(1);
+      "release_partial_putm_data":         partial_putm_release(2);
       "release_two_back_to_back":          release_two_back_to_back();
       "release_put_ack_held":              release_put_ack_held();
       "release_putm_behind_forward":       release_putm_behind_forward();
@@ -389,7 +389,7 @@
   // and the first message of agent 1 after FENCE.RELEASED is a new message:
   // its GetS Y, sent in the cycle after the release is seen, finds the lost
   // copy and gets a poisoned Data(E).
-  task release_partial_putm(int beats);
+  task partial_putm_release(int beats);
     longint unsigned        l       [$];
     longint unsigned        y;
     longint unsigned        write_at;
