@@ -35,7 +35,7 @@ DV_TESTS := smoke_reset mesi_random dma_modes reset_mid_traffic \
             dr05_write_slverr_reread dr07_inv_overtakes_data dr08_dirty_victim_reread \
             dr09_masked_dma_to_m dr15_duplicate_request dr16_forbidden_partition \
             perf_hit_latency perf_hit_throughput perf_stream_miss perf_stream_warm \
-            rogue_agents dr01_two_forwards_silent_owner dr02_data_from_sharer \
+            perf_stream_dirty rogue_agents dr01_two_forwards_silent_owner dr02_data_from_sharer \
             dr03_masked_write_one_way_partition dr04_fence_release_first_access \
             dr06_bypass_under_stall dr14_putm_and_owner_data_same_cycle \
             dr17_full_load_no_timeout model_bypass_stall model_isdi_second_inv \

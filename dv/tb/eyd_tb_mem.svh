@@ -57,6 +57,8 @@ class eyd_tb_mem;
   longint unsigned           writes_done;
   int                        reads_live;
   int                        reads_peak;
+  int                        writes_live;  // address and data in, no response yet
+  int                        writes_peak;
 
   function new(virtual eyd_axi_if vif, int slice, eyd_tb_sb sb);
     this.vif = vif;
@@ -75,6 +77,7 @@ class eyd_tb_mem;
     reads_done  = 0;
     writes_done = 0;
     reads_peak  = 0;
+    writes_peak = 0;
   endfunction
 
   function void fixed_latency(int cycles);
@@ -96,6 +99,7 @@ class eyd_tb_mem;
     r_index = -1;
     r_beat = 0;
     reads_live = 0;
+    writes_live = 0;
   endfunction
 
   function bit [511:0] read_line(longint unsigned addr);
@@ -189,6 +193,8 @@ class eyd_tb_mem;
       end
       if (!writes_open.exists(a >> 6)) writes_open[a>>6] = 0;
       writes_open[a>>6]++;
+      writes_live++;
+      if (writes_live > writes_peak) writes_peak = writes_live;
       bq.push_back(b);
       sb.memory(slice, MemW, a, int'(p), line);
     end
@@ -197,6 +203,7 @@ class eyd_tb_mem;
       resp_t b;
       b = bq.pop_front();
       writes_open[b.addr>>6]--;
+      writes_live--;
       writes_done++;
       sb.memory(slice, MemB, b.addr, int'(b.error), '0);
     end

@@ -13,6 +13,7 @@ class eyd_tb_tests;
   // here did not see later writes to a task local that it only reads.
   int joined;
   longint unsigned stream_stop;
+  int stream_next;
   bit log_running;
   bit log_overflow;
   bit [31:0] log_records[$];  // syndrome in 31:16, ERR_LOG_INFO 15:0
@@ -180,6 +181,7 @@ class eyd_tb_tests;
       "perf_hit_throughput":                 perf_hit_throughput();
       "perf_stream_miss":                    perf_stream(0);
       "perf_stream_warm":                    perf_stream(1);
+      "perf_stream_dirty":                   perf_stream_dirty();
       "rogue_agents":                        rogue_agents();
       "dr01_two_forwards_silent_owner":      dr01_two_forwards_silent_owner();
       "dr02_data_from_sharer":               dr02_data_from_sharer();
@@ -919,6 +921,216 @@ class eyd_tb_tests;
     );
     if (rate < 0.4)
       known = $sformatf("streaming miss throughput %0.3f lines per cycle below 0.4", rate);
+    finish(20000);
+  endtask
+
+  // streaming GetS misses of slice 0 whose every victim is a dirty LLC line
+  task perf_stream_dirty();
+    longint unsigned fill          [$];
+    longint unsigned stream        [$];
+    longint unsigned per_set       [$];
+    longint unsigned mine          [$];
+    longint unsigned start_lines;
+    longint unsigned start_cycle;
+    longint unsigned start_writes;
+    longint unsigned stream_reads;
+    longint unsigned stream_writes;
+    longint unsigned window_reads;
+    longint unsigned window_writes;
+    int              ways;
+    int              window;
+    longint unsigned read_back;
+    int              open_peak;
+    int              waited;
+    real             rate;
+    real             write_rate;
+
+    ways   = 16;
+    window = 3000;
+
+    // Fill lines take every way of every set. Stream lines use other tags of
+    // the same sets, visited set by set, so no set gets more than 16 of them.
+    for (int s = 0; s < sets; s++) begin
+      per_set.delete();
+      set_lines(0, s, 64'h100, ways, per_set);
+      foreach (per_set[k]) fill.push_back(per_set[k]);
+    end
+    for (int s = 0; s < sets; s++) begin
+      per_set.delete();
+      set_lines(0, s, 64'h4000, ways, per_set);
+      foreach (per_set[k]) stream.push_back(per_set[k]);
+    end
+    // set-major lists, reordered so that consecutive lines fall in consecutive sets
+    mine = fill;
+    fill.delete();
+    for (int k = 0; k < ways; k++) begin
+      for (int s = 0; s < sets; s++) fill.push_back(mine[s*ways+k]);
+    end
+    mine = stream;
+    stream.delete();
+    for (int k = 0; k < ways; k++) begin
+      for (int s = 0; s < sets; s++) stream.push_back(mine[s*ways+k]);
+    end
+
+    bring_up();
+    env.memory_latency(40, 40);
+    for (int a = 0; a < NumCores; a++) env.agent[a].max_outstanding = 16;
+
+    // dirty fill: GetM and a store, then PutM of every line
+    phase  = "dirty fill, GetM";
+    joined = 0;
+    for (int a = 0; a < NumCores; a++) begin
+      automatic int k = a;
+      fork
+        begin
+          for (int i = k; i < fill.size(); i += NumCores) begin
+            while (env.agent[k].outstanding >= env.agent[k].max_outstanding)
+              @(negedge env.clk_vif.clk);
+            env.agent[k].store(fill[i]);
+            @(negedge env.clk_vif.clk);
+          end
+          joined++;
+        end
+      join_none
+    end
+    while (joined != NumCores) @(negedge env.clk_vif.clk);
+    for (int a = 0; a < NumCores; a++) wait_idle(a, 20000);
+
+    phase  = "dirty fill, PutM";
+    joined = 0;
+    for (int a = 0; a < NumCores; a++) begin
+      automatic int k = a;
+      fork
+        begin
+          for (int i = k; i < fill.size(); i += NumCores) begin
+            while (env.agent[k].outstanding >= env.agent[k].max_outstanding)
+              @(negedge env.clk_vif.clk);
+            if (env.agent[k].state(fill[i]) != L2_M)
+              tb_error($sformatf(
+                       "agent %0d fill line 0x%010h in %s before its PutM",
+                       k,
+                       fill[i] << 6,
+                       env.agent[k].state(
+                           fill[i]
+                       ).name()
+                       ));
+            env.agent[k].evict(fill[i]);
+            @(negedge env.clk_vif.clk);
+          end
+          joined++;
+        end
+      join_none
+    end
+    while (joined != NumCores) @(negedge env.clk_vif.clk);
+    for (int a = 0; a < NumCores; a++) wait_idle(a, 20000);
+    if (env.mem[0].writes_done != 0)
+      tb_error($sformatf("dirty fill wrote %0d lines to memory, expected none",
+                         env.mem[0].writes_done));
+
+    // The stream runs against the 80-cycle memory for reads and writes alike,
+    // because a writeback entry is held until its write response.
+    env.memory_latency(80, 80);
+    foreach (env.mem[s]) begin
+      env.mem[s].write_lat_min = 80;
+      env.mem[s].write_lat_max = 80;
+    end
+    wait_cycles(200);
+    env.mem[0].writes_peak = 0;
+    start_writes = env.mem[0].writes_done;
+    stream_reads = env.mem[0].reads_done;
+    stream_next  = 0;
+    stream_stop  = 0;
+    joined       = 0;
+    for (int a = 0; a < NumCores; a++) begin
+      automatic int k = a;
+      fork
+        begin
+          while (stream_stop == 0 || cycle < stream_stop) begin
+            @(negedge env.clk_vif.clk);
+            if (env.agent[k].outstanding < env.agent[k].max_outstanding) begin
+              if (stream_next >= stream.size()) begin
+                tb_error("stream used every line of its sets before the window closed");
+                break;
+              end
+              env.agent[k].load(stream[stream_next]);
+              stream_next++;
+            end
+          end
+          joined++;
+        end
+      join_none
+    end
+
+    phase = "dirty stream start";
+    wait_cycles(300);
+    phase = "dirty stream measurement";
+    start_lines = env.sb.lines_out[0];
+    start_cycle = cycle;
+    window_reads = env.mem[0].reads_done;
+    window_writes = env.mem[0].writes_done;
+    wait_cycles(window);
+    rate = real'(env.sb.lines_out[0] - start_lines) / real'(cycle - start_cycle);
+    window_writes = env.mem[0].writes_done - window_writes;
+    window_reads = env.mem[0].reads_done - window_reads;
+    write_rate = real'(window_writes) / real'(cycle - start_cycle);
+    stream_stop = cycle;
+    phase = "dirty stream stopping";
+    while (joined != NumCores) @(negedge env.clk_vif.clk);
+    for (int a = 0; a < NumCores; a++) wait_idle(a, 20000);
+
+    // Every stream miss must have evicted one dirty line. The last writes may
+    // still wait for their responses once the loads are answered.
+    stream_reads = env.mem[0].reads_done - stream_reads;
+    waited = 0;
+    while (env.mem[0].writes_done - start_writes < stream_reads && waited < 2000) begin
+      @(negedge env.clk_vif.clk);
+      waited++;
+    end
+    stream_writes = env.mem[0].writes_done - start_writes;
+    if (stream_writes == 0) tb_error("no dirty victim was written back during the stream");
+    else if (stream_writes != stream_reads)
+      tb_error($sformatf(
+               "%0d stream misses of slice 0 wrote back %0d dirty victims, expected one each",
+               stream_reads,
+               stream_writes
+               ));
+
+    open_peak = env.mem[0].writes_peak;
+
+    // Fill lines of the first two ways are read again, most of them from
+    // memory, so the agents and the model check the written-back data.
+    phase = "dirty stream read back";
+    read_back = env.mem[0].reads_done;
+    for (int i = 0; i < 2 * sets; i++) begin
+      while (env.agent[i%NumCores].outstanding >= env.agent[i%NumCores].max_outstanding)
+        @(negedge env.clk_vif.clk);
+      env.agent[i%NumCores].load(fill[i]);
+      @(negedge env.clk_vif.clk);
+    end
+    for (int a = 0; a < NumCores; a++) wait_idle(a, 20000);
+    read_back = env.mem[0].reads_done - read_back;
+
+    figure = $sformatf(
+        {
+          "%0.3f lines per cycle in slice 0 over %0d cycles, %0d AXI reads and %0d dirty ",
+          "writebacks in the window (%0.3f per cycle), %0d of %0d misses wrote a victim, ",
+          "at most %0d writes awaiting a response, %0d of %0d fill lines read back from ",
+          "memory, target 0.4"
+        },
+        rate,
+        window,
+        window_reads,
+        window_writes,
+        write_rate,
+        stream_writes,
+        stream_reads,
+        open_peak,
+        read_back,
+        2 * sets
+    );
+    if (rate < 0.4)
+      known = $sformatf(
+          "streaming miss throughput with dirty victims %0.3f lines per cycle below 0.4", rate);
     finish(20000);
   endtask
   // ==========================================================================
