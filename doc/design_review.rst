@@ -138,8 +138,13 @@ The following table lists the findings.
        entries sustain only 0.19 lines per cycle.
      - high
      - 48 writeback entries per slice.
-     - no test. ``perf_stream_warm`` streams loads, so its private caches
-       give back clean lines and no victim is dirty. ``mem_wb`` runs 1,400
+     - ``perf_stream_dirty`` (``make test TEST=perf_stream_dirty``). Every
+       way of slice 0 is first filled with a line written by an agent and
+       given back with PutM, and streamed GetS misses then evict only these
+       dirty lines, with reads and writes answered after 80 cycles. It
+       measures 0.500 lines per cycle, the limit of the AXI read channel,
+       and each of its 1,728 misses writes one victim, with up to 41 writes
+       awaiting a response (commit cdfa6ad). ``mem_wb`` runs 1,400
        writebacks through the writeback buffer but measures no rate
    * - DR-12
      - Stage P holding the bypass, victim choice, entry update and SECDED

@@ -1285,6 +1285,10 @@ reported by the make targets and are not restated here.
        an L2)
      - at least 0.4 lines per cycle per slice
      - ``make test TEST=perf_stream_warm``
+   * - As the cold case, with every victim a dirty LLC line that is written
+       to memory and write responses also after 80 cycles
+     - at least 0.4 lines per cycle per slice
+     - ``make test TEST=perf_stream_dirty``
    * - Two agents corrupting 5% of their messages
      - no data mismatch for conforming agents, each of their requests done
        within 4,000 cycles, every injected fault class in the error log
