@@ -68,7 +68,7 @@ and `doc/protocol_model.rst` the protocol and pipeline model checks.
 | `dv/formal` | SymbiYosys proofs of the tracker file, FIFO and protocol table, with their Verilator benches |
 | `dv/mutants` | mutant draw, table of deliberate test bugs and run script |
 | `dv/cov` | coverage configuration and the table of exclusions |
-| `syn` | elaboration checks and synthesis setup |
+| `syn`, `syn/pnr` | elaboration check, synthesis and layout setup |
 
 ## Use
 
@@ -90,9 +90,9 @@ as it is ready, side by side. Builds, tests and the C++ compiles inside the
 builds share one pool of `JOBS` make job slots, which defaults to the number
 of cores (`make test JOBS=2` on a shared machine). Logs go to `build/logs/`,
 one per test and one per build, and the summary gives each test's run time
-and each build's time. `mesi_random` and `rogue_agents` also run on four
-further fixed seeds each, reported as `mesi_random_s2`, `_s3`, `_s5`, `_s7`
-and `rogue_agents_s2` to `_s5`. Single runs:
+and each build's time. `mesi_random` also runs at seeds 2, 3, 5 and 7, and
+`rogue_agents` at seeds 2 to 5 and 52, each seed reported as a test of its
+own (`mesi_random_s7`, `rogue_agents_s52`). Single runs:
 
 | Command | Purpose |
 | --- | --- |
@@ -116,10 +116,9 @@ compiled with `dv/ref/eyd_ref.c`, replays such a trace without the
 simulator, which helps to decide whether a model mismatch comes from the
 model, for example by rebuilding the replay with another `MAX_HYP`.
 
-### Run time
+### Build reuse
 
-Every testbench binary is built once per run, and its tests start as soon as
-it is ready. The Verilator runtime objects are compiled once per run
+The Verilator runtime objects are compiled once per run
 (`mk/vl_make`), `mk/verilate` keeps every Verilator output whose text did not
 change so that a rebuild compiles only the C++ that an edit touched, and a
 mutant copy starts from the tree's own build of its test binary. The
