@@ -344,6 +344,18 @@ one line every second cycle, the rate of its two-beat lines. The register block 
 vector, the error log and the interrupt, and drives each slice's maintenance
 port.
 
+Every forward, response, DMA response and error record that leaves a slice
+enters a two-entry boundary queue in ``eyd_outbound``, whose ready toward the
+slice comes from the queue's count register, so no slice output reaches a
+slice input through top logic in the same cycle. The queue adds one cycle to
+every forward and response. The closing messages that leave the slices are
+registered there before the duplicate compares of the ingress and the
+crossbar read them. The crossbar reads the quota flags of the slices one
+cycle old and skips a source while its request is in the slice register and
+for one cycle after, so a source sends at most one request to a slice every
+third cycle. The register block reads the slice status from registered
+copies, so a read returns the state of the cycle before.
+
 A fence release ends only when its sweeps are done and a busy vector with one
 bit per agent shows nothing of the released agents left in the block. The
 vector gathers the ingress header register, queue and error response, the
