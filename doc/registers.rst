@@ -187,7 +187,9 @@ Bits    Field      Type Reset      Description
 SLICE_STATUS[s] (0x0300 + 4s)
 -----------------------------
 
-Each slice reports its occupancy, sampled every cycle.
+Each slice reports its occupancy. The register block samples the slice
+status every cycle, so a read returns the state of the cycle before its
+access phase. ``STATUS`` and ``SCRUB_COUNT`` are sampled the same way.
 
 ======= ============ ==== ====== ==============================================
 Bits    Field        Type Reset  Description
