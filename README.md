@@ -68,6 +68,8 @@ and `doc/protocol_model.rst` the protocol and pipeline model checks.
 | `dv/formal` | SymbiYosys proofs of the tracker file, FIFO and protocol table, with their Verilator benches |
 | `dv/mutants` | mutant draw, table of deliberate test bugs and run script |
 | `dv/cov` | coverage configuration and the table of exclusions |
+| `dv/gls` | gate-level testbench of one slice |
+| `mk` | make fragments of the tests and flows, build helpers |
 | `syn`, `syn/pnr` | elaboration check, synthesis and layout setup |
 
 ## Use
@@ -172,94 +174,85 @@ model.
 
 ## Measured results
 
-Each figure below names the make target that measured it, with SEED=1 and
-256 sets per slice unless stated. Targets are the requirements' figures.
-Synthesis figures are of the mapped netlist at the slow corner (WC), before
-placement, wires or clock tree. `syn/README.rst` gives the synthesis and
-layout results per unit, `dv/formal/README.rst` the proofs,
-`dv/mutants/README.rst` the mutant table and `doc/protocol_model.rst` the
-model runs.
+Each figure below was measured by the make target and at the commit given
+where it is recorded, with SEED=1 and 256 sets per slice unless stated.
+Targets are the requirements' figures. Synthesis figures are of the mapped
+netlist at the slow corner (WC), before placement, wires or clock tree.
+`syn/README.rst` gives the synthesis and layout results per unit,
+`dv/formal/README.rst` the proofs, `dv/mutants/README.rst` the mutant table
+and `doc/protocol_model.rst` the model runs.
 
-| Measurement | Target | Measured | Make target |
-| --- | --- | --- | --- |
-| Unloaded GetS hit, header to first data beat at the ports | 12 cycles | 11 cycles | `make test TEST=perf_hit_latency` |
-| Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.955 | `make test TEST=perf_hit_throughput` |
-| Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` |
-| Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` |
-| Two rogue agents, longest conforming request | 4,000 cycles | 1,036 cycles | `make test TEST=rogue_agents SEED=3` |
-| Slice at 333 MHz, WC, Sets=2048 (commit 531825c) | no negative slack | WNS +176.6 ps, 0 failing ends of 76,105, 420,982 std cells, 51,200.4 um2, 509 macros | `make synth-2048` |
-| Slice at 333 MHz, WC, Sets=256 (commit 4838d9e, before the release wait) | no negative slack | WNS +172.7 ps, TNS 0, 0 failing ends of 48,815, 366,913 std cells, 46,509.1 um2, 89 macros | `make synth-256` |
-| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | not measured: the runs were stopped in ABC mapping | `make synth-top` |
-| Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | no block finished (see known issues) | `make pnr` |
-| Netlist of `make synth-256` from X in Icarus (commit 4cdb5f1) | leaves reset with known outputs, test passes | passes | `make gls` |
-| Generic gates per slice at Sets=256, hierarchy kept (commit 847543c) | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` |
-| Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` |
-| Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 to 240 s on a loaded machine | `make model` |
-| Tracker completion bound, two agents (6-tracker package copy) | proved | 40-step BMC of the 32-cycle life bound passes | `make formal` |
-| Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes, its cover reaches the meeting in step 16 | `make formal` |
-| Random tests `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on fresh seeds 2001 to 2200 (commit c30f5d5) | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` |
-| Mutants in CI | 30, at most 2 waived | 30 rows: 28 killed, 2 waived with equivalence proofs; 3 fix removals killed | `make test` (test `mutants`) |
-| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.5% (753/757) | `make coverage` |
-| RTL branch points, with the exclusions | 90% | 98.6% (1,181/1,198) | `make coverage` |
-| Cover points of `rtl/check` hit | all | 31 of 31 | `make coverage` |
-| `make test` on 8 cores, clean clone, empty HOME (commit c30f5d5) | about 30 minutes | 1,665 s (27.8 minutes) wall, 6,074 CPU-seconds, 147 passed, 0 failed, while layout, synthesis and seed runs shared the machine (load average about 17) | `bash .ci/run` |
+| Measurement | Target | Measured | Make target | Commit |
+| --- | --- | --- | --- | --- |
+| Unloaded GetS hit, header to first data beat at the ports | 12 cycles | 11 cycles | `make test TEST=perf_hit_latency` | 1125b62 |
+| Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.955 | `make test TEST=perf_hit_throughput` | 1125b62 |
+| Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` | 1125b62 |
+| Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` | 1125b62 |
+| Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, one dirty writeback per miss | `make test TEST=perf_stream_dirty` | 1125b62 |
+| Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | 1125b62 |
+| Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +67.6 ps, TNS 0, 0 failing ends of 76,271, 416,911 std cells, 50,943.8 um2, 509 macros | `make synth-2048` | 1125b62 |
+| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +148.6 ps, TNS 0, 0 failing ends of 48,919, 368,014 std cells, 46,569.6 um2, 89 macros | `make synth-256` | 1125b62 |
+| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | no result | `make synth-top` | none |
+| Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | no block has reached the report step | `make pnr` | none |
+| Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | 1125b62 |
+| Generic gates per slice at Sets=256, hierarchy kept | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` | 847543c |
+| Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
+| Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
+| Tracker completion bound, two agents (6-tracker package copy) | proved | 40-step BMC of the 32-cycle life bound passes | `make formal` | c30f5d5 |
+| Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes, its cover reaches the meeting in step 16 | `make formal` | c30f5d5 |
+| `mesi_random`, `rogue_agents`, `dma_modes` and `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
+| Mutants in CI | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r03 killed (r04 and r05 not yet in this test) | `make test TEST=mutants` | c30f5d5 |
+| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.5% (753/757) | `make test` (test `coverage`) | not recorded |
+| RTL branch points, with the exclusions | 90% | 98.6% (1,181/1,198) | `make test` (test `coverage`) | not recorded |
+| Cover points of `rtl/check` hit | all | 31 of 31 | `make test` (test `coverage`) | not recorded |
+| `make test` on 8 cores, clean clone, empty HOME | about 30 minutes | 1,665 s wall, 6,074 CPU-seconds, 147 passed, 0 failed, with other jobs at a load average of about 17 | `make test` | c30f5d5 |
 
 ## Known issues
 
-Every line below is a test that fails, a target not met or a feature not
-built, with its reason. `dv/known_failures.txt` is empty.
+Every item below is a test that fails, a target that is not met or a
+sign-off check without a result on the current RTL, with its reason. The
+failing tests are those of `dv/known_failures.txt`.
 
-- `make pnr` does not pass. No block reached the report step, so
+- `top_regs_release_queue` fails. A FENCE_RELEASE write whose access phase
+  falls in the cycle in which a waiting release starts is lost, because
+  `eyd_regs` clears its request register on the start and drops the write,
+  so that agent stays fenced.
+- `release_put_ack_held` fails. `fwd_valid` of agent 1 falls while its
+  Put-Ack is offered and not taken when the agent is fenced, against the
+  handshake rule.
+- `set_recall_inv_set_fields` fails. The Inv-Set of a set recall carries a
+  nonzero address field (0xffffffd6c0 for set 91 of slice 2), where an
+  unused field of an outbound message must be zero.
+- `make pnr` does not pass. No block has reached the report step, so
   `syn/pnr/pnr_check.py` has judged none (`syn/README.rst` section 8.5).
-  The tag pipeline stopped in cts and stages W/D2 in pin placement, and
-  neither was run again with the lower utilization now set for them. The
-  AXI master, the arbiter block and the tracker file were stopped in
-  detailed routing or cts. Stage P, the outputs with the error merge, the
-  writeback buffer and the data array (with its new bank controls) were not
-  run.
-- The slice at Sets=2048 has not been synthesized since the tracker file
-  split and decode changes (the run of commit 4838d9e was stopped in ABC
-  mapping), and no synthesis includes the slice's output for the release
-  wait (one registered bit per agent).
-- The top-level logic has no timing result (`make synth-top` was stopped in
-  ABC mapping). Paths that start at a slice output and pass through the
-  crossbar arbiter (`src_full`) or the duplicate marks have 600 ps of logic
-  and are most at risk (`syn/README.rst` section 11.4).
-- `make gls` has passed only on the netlist of commit 4cdb5f1, before the
-  data array change.
-- A duplicate request's error response can reach an agent after its fence
-  was released, because the release wait does not count an ERR_DUPLICATE
-  response on its way through a slice (it takes no tracker).
-- The release of a fence never finishes for an agent reset in the middle of
-  a request-plane message (for example during a PutM), because the partly
-  received message keeps the agent counted as busy.
-- `make test` on 2 cores is not measured.
+- The top-level logic has no timing result, because `make synth-top` has
+  not finished (`syn/README.rst` section 11.4). The paths with the least
+  margin by reading are the duplicate mark of the crossbar (`req_dup`), a
+  compare of two registers that must reach a slice input 600 ps after the
+  clock, and the slice's `req_ready` and directory read port, which are not
+  registered at the slice boundary (`syn/README.rst` sections 11.2 and
+  11.3).
 
 ### Limits of the checks
 
-- The tracker completion bound of 32 cycles is proved only by a 40-step
-  BMC on a 6-tracker package copy with short waits and at most three
-  requests, because deeper or unbounded runs do not finish in the test's
-  time. With 64 trackers, the same waits and unlimited requests, a Verilator
-  run by hand saw lives of 32 to 33 cycles. The per-step bounds
-  (`chain_bound`, `cmpl_bound`, `rsp_bound`) and the bound with the default
-  waits are checked only by the Verilator run `formal_sva`
-  (`dv/formal/README.rst`).
+- The tracker completion bound of 32 cycles is proved only by a 40-step BMC
+  on a 6-tracker package copy with short waits and at most three requests.
+  With 64 trackers, the same waits and unlimited requests, a Verilator run
+  of the harness by hand saw lives of 32 and 33 cycles, so the bound holds
+  only within the proof's budget. The per-step bounds (`chain_bound`,
+  `cmpl_bound`, `rsp_bound`) and the bound with the default waits are
+  checked only by the Verilator run `formal_sva` (`dv/formal/README.rst`).
 - The unbounded same-line order proof (`make formal-unbounded`, two
   requests, no victims) runs outside CI, because its run time is not
   predictable. The order proof in CI is a 20-step BMC.
 - The reference model checks the outcome of a fenced agent's request in
   flight only when the request still waited for answers or its fill as the
-  testbench took the fence as in force (eight cycles after it was set or
-  seen). In other cases it checks only that the request gets at most one
-  response, because the ports do not show whether the fence reached the
-  slice before or after the response was sent.
+  testbench took the fence as in force. Otherwise it checks that the request
+  gets at most one response, because the specification allows either
+  outcome there.
 - No test shows a fence release that must wait for a request held in an
   ingress queue or a crossbar register. `release_queued_request` passes with
-  and without that wait, because its request gets its tracker before the
-  sweep ends.
-- No test streams dirty victims, so the writeback budget of 48 entries per
-  slice (review finding DR-11) is not measured.
+  and without that wait.
 - The protocol model never runs fence release together with DMA, a third
   request or a set recall, because those runs exceed or come close to the
   five-minute limit of a model run (`doc/protocol_model.rst`).
@@ -270,3 +263,6 @@ built, with its reason. `dv/known_failures.txt` is empty.
   structurally only, without a formal equivalence check.
 - Each layout block is timed alone against port budgets, and the assembled
   slice has no timing run (`syn/README.rst` section 8.4).
+- No checker is bound to `eyd_outbound`. Its boundary queues are `eyd_fifo`
+  and `eyd_fifo_peek`, which are proved in `make formal` but carry no
+  assertions of their own.
