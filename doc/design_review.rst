@@ -17,10 +17,11 @@ model found. The specification that results is
 ``doc/interface.rst``, and the microarchitecture is ``doc/architecture.rst``.
 
 The last column names the tests and runs that cover each case. Every named
-test is registered in ``make test`` (``make test-plan`` lists them) and
-passes there. A run outside CI is named by its make target, and its result
-is given in the README. Where a named test cannot show the fault of its row,
-or no test covers the case, the row says so.
+test is registered in ``make test`` (``make test-plan`` lists them), and a
+named test that fails on the design is called a known failure in its row. A
+run outside CI is named by its make target, and its result and commit are
+given in the README. Where a named test cannot show the fault of its row, a
+run is not of the current RTL, or no test covers the case, the row says so.
 
 Review Table
 ============
@@ -144,8 +145,8 @@ The following table lists the findings.
        dirty lines, with reads and writes answered after 80 cycles. It
        measures 0.500 lines per cycle, the limit of the AXI read channel,
        and each of its 1,728 misses writes one victim, with up to 41 writes
-       awaiting a response (commit cdfa6ad). ``mem_wb`` runs 1,400
-       writebacks through the writeback buffer but measures no rate
+       awaiting a response (commit 1125b62). ``mem_wb`` runs 1,400
+       writebacks through the writeback buffer but measures no rate.
    * - DR-12
      - Stage P holding the bypass, victim choice, entry update and SECDED
        encode is about 23 gate levels (3.35 ns), and splitting it breaks
@@ -154,8 +155,8 @@ The following table lists the findings.
      - P only decides. Encode and array writes move to W, which the bypass
        covers. A younger op learns at P from the tracker file whether a
        victim tracker now heads its line (see DR-24).
-     - ``make synth-2048`` (stage P meets 333 MHz at WC with 414.3 ps of
-       slack, commit 531825c)
+     - ``make synth-2048`` (stage P meets 333 MHz at WC with 306.5 ps of
+       slack, commit 1125b62)
    * - DR-13
      - A data array write sourced from a buffer read in the same stage has
        no data at the write edge, so every buffer-sourced write hides a
@@ -163,8 +164,9 @@ The following table lists the findings.
      - high
      - The line buffer is read in P. The merge write follows two slots
        behind its read.
-     - ``make synth-2048`` (stages P and W meet 333 MHz at WC, commit
-       531825c), pipeline model (``make model``)
+     - ``make synth-2048`` (stages P and W meet 333 MHz at WC with 306.5
+       and 529.4 ps of slack, commit 1125b62), pipeline model (``make
+       model``)
    * - DR-14
      - A PutM in stage A and an owner Data response in the same cycle both
        need the one write port of the line buffer.
@@ -305,7 +307,9 @@ The following table lists the findings.
      - protocol model (``make model``, run ``protocol_drain`` without the
        wait must fail), ``release_queued_response``,
        ``release_queued_request`` (passes without the wait too, so it does
-       not show the fault), assertion ``a_release_idle``
+       not show the fault), assertion ``a_release_idle``. Two other release
+       cases are known failures (``release_put_ack_held``,
+       ``top_regs_release_queue``)
 
 Loss Flag Test
 ==============
