@@ -101,6 +101,8 @@ own (`mesi_random_s7`, `rogue_agents_s52`). Single runs:
 | `make lint` | Verilator and slang lint of the shipped builds |
 | `make elab` | Yosys elaboration check |
 | `make test TEST=mesi_random SEED=7` | one test with one seed |
+| `make test TEST=rogue_agents SEED=3` | two agents that inject bad traffic beside the conforming ones |
+| `make test TEST=dma_modes` | coherent and software-flushed DMA |
 | `make coverage` | every simulation test, then the coverage check |
 | `make model` | rumur protocol and pipeline models (outside CI) |
 | `make formal` | SymbiYosys proofs, the same as the test `formal` |
@@ -120,11 +122,11 @@ model, for example by rebuilding the replay with another `MAX_HYP`.
 
 ### Build reuse
 
-The Verilator runtime objects are compiled once per run
-(`mk/vl_make`), `mk/verilate` keeps every Verilator output whose text did not
-change so that a rebuild compiles only the C++ that an edit touched, and a
-mutant copy starts from the tree's own build of its test binary. The
-whole-block testbench, `top_llc` and the tracker bench are verilated with
+The Verilator runtime objects are compiled once per run (`mk/vl_make`),
+`mk/verilate` keeps every Verilator output whose text did not change so that
+a rebuild compiles only the C++ that an edit touched, and a mutant copy
+starts from the tree's own build of its test binary. The whole-block
+testbench, `top_llc` and the tracker bench are verilated with
 `--unroll-count 16`, because the 64-tracker loops of `eyd_trk_chk` otherwise
 unroll into most of their C++. The summary of `dv/run_tests` gives the wall
 and CPU seconds of every build and test.
