@@ -17,11 +17,12 @@ model found. The specification that results is
 ``doc/interface.rst``, and the microarchitecture is ``doc/architecture.rst``.
 
 The last column names the tests and runs that cover each case. Every named
-test is registered in ``make test`` (``make test-plan`` lists them), and a
-named test that fails on the design is called a known failure in its row. A
-run outside CI is named by its make target, and its result and commit are
-given in the README. Where a named test cannot show the fault of its row, a
-run is not of the current RTL, or no test covers the case, the row says so.
+test is registered in ``make test`` (``make test-plan`` lists them). Each
+passed in a run of its own at commit 1125b62 (``make test TEST=<name>``,
+seed 1), except the known failures named in DR-26. A run outside CI is named
+by its make target, and its result and commit are given in the README. Where
+a named test cannot show the fault of its row, a run is not of the current
+RTL, or no test covers the case, the row says so.
 
 Review Table
 ============
