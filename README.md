@@ -231,9 +231,6 @@ built, with its reason. `dv/known_failures.txt` is empty.
 - A duplicate request's error response can reach an agent after its fence
   was released, because the release wait does not count an ERR_DUPLICATE
   response on its way through a slice (it takes no tracker).
-- The release of a fence never finishes for an agent reset in the middle of
-  a request-plane message (for example during a PutM), because the partly
-  received message keeps the agent counted as busy.
 - `make test` on 2 cores is not measured.
 
 ### Limits of the checks
