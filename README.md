@@ -228,9 +228,6 @@ built, with its reason. `dv/known_failures.txt` is empty.
   and are most at risk (`syn/README.rst` section 11.4).
 - `make gls` has passed only on the netlist of commit 4cdb5f1, before the
   data array change.
-- A duplicate request's error response can reach an agent after its fence
-  was released, because the release wait does not count an ERR_DUPLICATE
-  response on its way through a slice (it takes no tracker).
 - `make test` on 2 cores is not measured.
 
 ### Limits of the checks
