@@ -109,6 +109,9 @@ module eyd_outbound
   close_t [NumSlices-1:0][NumQueueClose-1:0] queue_close;
   logic   [NumSlices-1:0][    NumAgents-1:0] boundary_agents;
 
+  logic [NumSlices-1:0][1:0][NumAgents-1:0] taken_agents_q;
+  logic [NumSlices-1:0][1:0][LineAddrW-1:0] taken_line_q;
+
   // verilator lint_off UNUSEDSIGNAL
   // only the opcode and the duplicate flag decide
   function automatic logic rsp_closes(rsp_t r);
@@ -240,6 +243,25 @@ module eyd_outbound
       if (!rst_n) slice_close[s] <= '0;
       else slice_close[s] <= close_now;
     end
+
+    // The request ingresses compare a second copy with the agent decoded,
+    // so the copy above drives only the crossbar. Shared, its fanout to the
+    // twelve ingresses cost the duplicate mark 250 ps of buffers on its way
+    // to the slice. The line is not reset, which also keeps synthesis from
+    // merging the two copies.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        taken_agents_q[s] <= '0;
+      end else begin
+        for (int k = 0; k < 2; k++) begin
+          taken_agents_q[s][k] <= close_now[k].valid ? NumAgents'(1) << close_now[k].agent : '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int k = 0; k < 2; k++) taken_line_q[s][k] <= close_now[k].line;
+    end
   end
 
   // ==========================================================================
@@ -295,7 +317,15 @@ module eyd_outbound
     // verilator lint_on UNUSEDSIGNAL
 
     assign held_close[a]  = {queue_close, fwd_held, rsp_held};
-    assign taken_close[a] = slice_close;
+    always_comb begin
+      for (int s = 0; s < NumSlices; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          taken_close[a][2*s+k].valid = taken_agents_q[s][k][a];
+          taken_close[a][2*s+k].agent = AgentW'(a);
+          taken_close[a][2*s+k].line  = taken_line_q[s][k];
+        end
+      end
+    end
 
     always_comb begin
       for (int unsigned s = 0; s < NumSlices; s++) begin

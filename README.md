@@ -194,7 +194,7 @@ and `doc/protocol_model.rst` the model runs.
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | 1125b62 |
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +67.6 ps, TNS 0, 0 failing ends of 76,271, 416,911 std cells, 50,943.8 um2, 509 macros | `make synth-2048` | 1125b62 |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +148.6 ps, TNS 0, 0 failing ends of 48,919, 368,014 std cells, 46,569.6 um2, 89 macros | `make synth-256` | 1125b62 |
-| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | no result | `make synth-top` | none |
+| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS -18.3 ps, TNS -18.3 ps, 1 failing end (`req_dup` of slice 3), 818,074 std cells, 108,530.7 um2, 76 macros | `make synth-top` | 1125b62 |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | no block has reached the report step | `make pnr` | none |
 | Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | 1125b62 |
 | Generic gates per slice at Sets=256, hierarchy kept | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` | 847543c |
@@ -227,13 +227,12 @@ failing tests are those of `dv/known_failures.txt`.
   unused field of an outbound message must be zero.
 - `make pnr` does not pass. No block has reached the report step, so
   `syn/pnr/pnr_check.py` has judged none (`syn/README.rst` section 8.5).
-- The top-level logic has no timing result, because `make synth-top` has
-  not finished (`syn/README.rst` section 11.4). The paths with the least
-  margin by reading are the duplicate mark of the crossbar (`req_dup`), a
-  compare of two registers that must reach a slice input 600 ps after the
-  clock, and the slice's `req_ready` and directory read port, which are not
-  registered at the slice boundary (`syn/README.rst` sections 11.2 and
-  11.3).
+- The top-level logic misses 333 MHz at WC by 18.3 ps in `make synth-top`
+  of 1125b62, at one end (`req_dup` of slice 3), because the register of the
+  closing messages fed the duplicate compares of all twelve request
+  ingresses as well as the crossbar's (`syn/README.rst` section 11.4). The
+  RTL now gives the ingresses a copy of their own, and no `make synth-top`
+  run includes that change.
 
 ### Limits of the checks
 
