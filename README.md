@@ -208,7 +208,8 @@ model runs.
 ## Known issues
 
 Every line below is a test that fails, a target not met or a feature not
-built, with its reason. `dv/known_failures.txt` is empty.
+built, with its reason. The failing tests are also listed in
+`dv/known_failures.txt`.
 
 - `make pnr` does not pass. No block reached the report step, so
   `syn/pnr/pnr_check.py` has judged none (`syn/README.rst` section 8.5).
@@ -228,12 +229,14 @@ built, with its reason. `dv/known_failures.txt` is empty.
   and are most at risk (`syn/README.rst` section 11.4).
 - `make gls` has passed only on the netlist of commit 4cdb5f1, before the
   data array change.
-- A duplicate request's error response can reach an agent after its fence
-  was released, because the release wait does not count an ERR_DUPLICATE
-  response on its way through a slice (it takes no tracker).
-- The release of a fence never finishes for an agent reset in the middle of
-  a request-plane message (for example during a PutM), because the partly
-  received message keeps the agent counted as busy.
+- `top_regs_release_queue` fails. A FENCE_RELEASE write whose access phase
+  falls in the cycle in which a waiting release starts is lost, so that
+  agent stays fenced.
+- `release_put_ack_held` fails. `fwd_valid` of an agent falls while its
+  Put-Ack is offered and not taken when the agent is fenced, against the
+  handshake rule.
+- `set_recall_inv_set_fields` fails. The Inv-Set of a set recall carries a
+  nonzero address field, which it does not use.
 - `make test` on 2 cores is not measured.
 
 ### Limits of the checks
