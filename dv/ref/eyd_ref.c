@@ -151,6 +151,7 @@ typedef struct {
   uint32_t issued;  /* lines handed to their slices so far */
   uint32_t beats_needed;
   uint32_t beats_got;
+  uint32_t rdata_got;  /* DMA read data messages seen, one per line */
   uint64_t addr;
   uint32_t length;
   uint64_t lines[MAX_BLINES];
@@ -1346,6 +1347,11 @@ static int dma_write_ack(int port, int tid, int poison) {
     line_t *l = find_line(b->lines[k], 1);
     hset_t out = {NULL, NULL, 0, 0};
     int seen_poison = 0;
+    /* a line left unchecked by a fence took no part, and its poison is free */
+    if (l->ignored) {
+      any_poison = 1;
+      continue;
+    }
     for (int i = 0; i < l->nhyp; i++) {
       /* the write may have been served unseen, behind others that were too */
       hset_t all = {NULL, NULL, 0, 0};
@@ -1499,9 +1505,11 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
       o.kind = X_DMA_RDATA;
       int r = observe(find_line(ln, 1), &o);
       if (r) return r;
-      int done = 1;
+      b->rdata_got++;
+      int done = b->rdata_got >= b->nlines;
       for (uint32_t k = 0; k < b->nlines; k++) {
         line_t *l = find_line(b->lines[k], 1);
+        if (l->ignored) continue;
         for (int i = 0; i < l->nhyp; i++) {
           for (int j = 0; j < l->hyp[i].npend; j++)
             if (l->hyp[i].pend[j].id == b->ids[k]) done = 0;
