@@ -3,6 +3,10 @@
 # ============================================================================
 
 SEED       ?= 1
+# LENGTH=n runs mesi_random, rogue_agents, dma_modes and fence_release_random
+# n times longer, and TIMEOUT=n moves the watchdog from 150,000 cycles
+LENGTH     ?=
+TIMEOUT    ?=
 DV_BUILD   := $(BUILD)/dv
 DV_RTL     ?= -f rtl/eyd_llc.f
 # a build against other RTL (DV_RTL=file) is kept apart from the block's own
@@ -88,6 +92,7 @@ $(addprefix run-,$(DV_TESTS)): run-%:
 	@mkdir -p $(COV_DATA)
 	@log=$(DV_OBJ)-$*-$(SEED).txt; \
 	  $(DV_BIN) +TEST=$* +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    $(if $(LENGTH),+LENGTH=$(LENGTH)) $(if $(TIMEOUT),+TIMEOUT=$(TIMEOUT)) \
 	    $(call COV_RUN,$*-$(SEED)) > $$log 2>&1; \
 	  status=$$?; \
 	  grep -E '^RESULT ' $$log; \

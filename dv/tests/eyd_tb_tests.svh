@@ -17,6 +17,7 @@ class eyd_tb_tests;
   bit log_running;
   bit log_overflow;
   bit [31:0] log_records[$];  // syndrome in 31:16, ERR_LOG_INFO 15:0
+  int length;  // +LENGTH=n runs the random tests n times longer
 
   function new(string name, int seed);
     this.name = name;
@@ -24,6 +25,7 @@ class eyd_tb_tests;
     figure = "";
     known = "";
     env = new();
+    if (!$value$plusargs("LENGTH=%d", length) || length < 1) length = 1;
     if ($test$plusargs("SB_VERBOSE")) env.sb.verbose = 1;
     if ($test$plusargs("PUT_ACK_HOME_TID")) begin
       put_ack_home_tid = 1;
@@ -324,7 +326,7 @@ class eyd_tb_tests;
     bring_up();
     env.backpressure(20);
     env.memory_latency(40, 160);
-    ops = 300 + $urandom_range(200);
+    ops = (300 + $urandom_range(200)) * length;
     joined = 0;
     for (int a = 0; a < NumCores; a++) begin
       env.agent[a].pool = pool;
@@ -389,7 +391,7 @@ class eyd_tb_tests;
       automatic int k = a;
       fork
         begin
-          env.agent[k].run_random(150);
+          env.agent[k].run_random(150 * length);
           joined++;
         end
       join_none
@@ -398,7 +400,7 @@ class eyd_tb_tests;
       automatic int k = p;
       fork
         begin
-          dma_random_bursts(k, 25, base << 6, 48 * 64, 1);
+          dma_random_bursts(k, 25 * length, base << 6, 48 * 64, 1);
           joined++;
         end
       join_none
@@ -430,7 +432,7 @@ class eyd_tb_tests;
       automatic int k = a;
       fork
         begin
-          env.agent[k].run_random(100);
+          env.agent[k].run_random(100 * length);
           joined++;
         end
       join_none
@@ -439,7 +441,7 @@ class eyd_tb_tests;
       automatic int k = p;
       fork
         begin
-          dma_random_bursts(k, 25, base << 6, 48 * 64, 0);
+          dma_random_bursts(k, 25 * length, base << 6, 48 * 64, 0);
           joined++;
         end
       join_none
@@ -1266,7 +1268,7 @@ class eyd_tb_tests;
     void'(eyd_ref_config(CfgRogue, 0, (64'h1 << 9) | (64'h1 << 10)));
     wait_cycles(8);
 
-    ops = 250 + $urandom_range(100);
+    ops = (250 + $urandom_range(100)) * length;
     for (int a = 0; a < NumCores; a++) begin
       env.agent[a].pool = pool;
       env.agent[a].max_outstanding = 1 + $urandom_range(3);

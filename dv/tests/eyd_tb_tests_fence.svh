@@ -11,6 +11,7 @@
       "release_queued_response":          release_queued_response();
       "release_duplicate_response":       release_duplicate_response();
       "release_partial_putm":             release_partial_putm();
+      "fence_release_random":             fence_release_random();
       default:                            found = 0;
     endcase
   endtask
@@ -582,4 +583,165 @@
     write_reg(REG_FENCE, 32'h1 << (16 + 1));
     check_no_errors("partial PutM and release");
     finish(5000);
+  endtask
+
+  // ==========================================================================
+  // fence_release_random
+  // ==========================================================================
+
+  int churn_joined;
+
+  // Cores 0 to 7 and accelerator 9 run random traffic on lines of every
+  // slice while DMA ports 0 and 1 run coherent bursts over the same lines.
+  // Accelerator 8 runs the same traffic and is fenced by software, reset
+  // and released again and again. Before each reset every request it sent
+  // has been answered and its transmit queues are empty, so no partly sent
+  // message is left behind. Conforming agents must see no error and no
+  // stale data, every release must end, and the reset agent must be offered
+  // nothing after its release.
+  task fence_release_random();
+    longint unsigned        pool    [$];
+    longint unsigned        base;
+    longint unsigned        ops;
+    longint unsigned        started;
+    longint unsigned        released_at;
+    longint unsigned        longest;
+    logic            [31:0] value;
+    bit              [NumAgents-1:0] done;
+    int                     rounds;
+    int                     waited;
+    int                     churn;
+    int                     unanswered;
+    eyd_tb_msg              dropped_message;
+    int                     conforming [$];
+
+    churn = 8;
+    conforming = '{0, 1, 2, 3, 4, 5, 6, 7, 9};
+    base = 64'h20_0000 >> 6;
+    for (int k = 0; k < 48; k++) pool.push_back(base + longint'(k));
+    set_lines(0, 3, 1, 20, pool);
+    bring_up();
+    env.backpressure(15);
+    env.memory_latency(40, 160);
+
+    ops = (400 + $urandom_range(200)) * length;
+    foreach (conforming[i]) begin
+      env.agent[conforming[i]].pool = pool;
+      env.agent[conforming[i]].max_outstanding = 1 + $urandom_range(3);
+      env.agent[conforming[i]].clean_ack = $urandom_range(1);
+    end
+    env.agent[churn].pool = pool;
+    env.agent[churn].max_outstanding = 4;
+    env.agent[churn].expect_errors = 1;
+
+    log_running = 1;
+    fork
+      log_reader();
+    join_none
+
+    phase  = "random traffic";
+    joined = 0;
+    foreach (conforming[i]) begin
+      automatic int k = conforming[i];
+      fork
+        begin
+          env.agent[k].run_random(ops);
+          joined++;
+        end
+      join_none
+    end
+    dma_stop = 0;
+    for (int p = 0; p < 2; p++) begin
+      automatic int k = p;
+      fork
+        dma_random_bursts(k, 100000, base << 6, 48 * 64, 1);
+      join_none
+    end
+
+    // fence, reset and release of the churning agent while the others run
+    rounds     = 0;
+    longest    = 0;
+    unanswered = 0;
+    while (joined != conforming.size() && errors == 0) begin
+      phase = $sformatf("traffic of agent %0d before fence %0d", churn, rounds);
+      churn_joined = 0;
+      env.agent[churn].stop = 0;
+      fork
+        begin
+          env.agent[churn].run_random(100000);
+          churn_joined = 1;
+        end
+      join_none
+      wait_cycles(300 + $urandom_range(900));
+
+      phase = $sformatf("software fence %0d of agent %0d", rounds, churn);
+      write_reg(REG_FENCE_SET, 32'h1 << churn);
+      env.golden.fence(churn);
+      set_model_fences(env.sb.fences | (16'h1 << churn));
+      env.agent[churn].stop = 1;
+      while (!churn_joined) @(negedge env.clk_vif.clk);
+      // A response queued before the fence may be discarded, so a request
+      // can stay unanswered. The transmit queues must empty, though.
+      waited = 0;
+      while ((env.agent[churn].outstanding != 0 || env.req_tx[churn].pending != 0 ||
+              env.rsp_tx[churn].pending != 0) && waited < 3000) begin
+        @(negedge env.clk_vif.clk);
+        waited++;
+      end
+      if (env.req_tx[churn].pending != 0 || env.rsp_tx[churn].pending != 0) begin
+        tb_error($sformatf("fenced agent %0d still has %0d requests and %0d responses to send",
+                           churn, env.req_tx[churn].pending, env.rsp_tx[churn].pending));
+        break;
+      end
+      unanswered += env.agent[churn].outstanding;
+      wait_cycles($urandom_range(200));
+
+      phase = $sformatf("reset and release %0d of agent %0d", rounds, churn);
+      // Messages the agent model has not yet handled go with its reset.
+      rel_tap(churn);
+      while (env.agent[churn].fwd_box.try_get(dropped_message)) rel_seen.push_back(dropped_message);
+      while (env.agent[churn].rsp_box.try_get(dropped_message)) rel_seen.push_back(dropped_message);
+      rel_reset_agent(churn);
+      write_reg(REG_FENCE_RELEASE, 32'h1 << churn);
+      started = cycle;
+      rel_poll(12'h1 << churn, 20000, done, released_at);
+      rel_untap(churn);
+      if (!done[churn]) begin
+        tb_error($sformatf("release %0d of agent %0d still running 20000 cycles after the write",
+                           rounds, churn));
+        break;
+      end
+      rel_check_none_after(churn, released_at);
+      if (released_at - started > longest) longest = released_at - started;
+      set_model_fences(env.sb.fences & ~(16'h1 << churn));
+      write_reg(REG_FENCE, 32'h1 << (16 + churn));
+      rounds++;
+    end
+    env.agent[churn].stop = 1;
+    while (joined != conforming.size()) @(negedge env.clk_vif.clk);
+    while (!churn_joined) @(negedge env.clk_vif.clk);
+    env.agent[churn].stop = 0;
+    dma_stop = 1;
+
+    finish(20000);
+    log_running = 0;
+    wait_cycles(250);
+    read_error_log();
+
+    phase = "error log check";
+    // A lost copy is written back to memory poisoned, and its next fill then
+    // logs ERR_AXI_READ for ruser.
+    read_reg(REG_ERR_STATUS, value);
+    if ((value & ~((32'h1 << ERR_FENCED) | (32'h1 << ERR_AXI_READ))) != 0)
+      tb_error($sformatf("ERR_STATUS 0x%08h, only ERR_FENCED and ERR_AXI_READ expected", value));
+    foreach (log_records[i])
+      if (log_records[i][12] && log_records[i][11:8] != churn)
+        tb_error($sformatf("error log blames conforming source %0d with class %0d",
+                           log_records[i][11:8], log_records[i][4:0]));
+    read_reg(REG_FENCE, value);
+    if (value[11:0] != 0) tb_error($sformatf("FENCE.FENCED 0x%03h at the end", value[11:0]));
+    if (rounds == 0) tb_error("no fence and release round ran");
+    figure = $sformatf(
+        "%0d fence and release rounds, longest release %0d cycles, %0d requests of agent %0d unanswered at its resets, %0d model checks",
+        rounds, longest, unanswered, churn, env.sb.calls);
   endtask

@@ -5,3 +5,4 @@
 DV_TESTS += gets_behind_fenced_miss gets_fenced_requester_owner_data
 DV_TESTS += release_queued_request release_queued_response
 DV_TESTS += release_duplicate_response release_partial_putm
+DV_TESTS += fence_release_random
