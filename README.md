@@ -237,6 +237,9 @@ built, with its reason. The failing tests are also listed in
   handshake rule.
 - `set_recall_inv_set_fields` fails. The Inv-Set of a set recall carries a
   nonzero address field, which it does not use.
+- `fence_release_random` fails with SEED=1. Under its load the reference
+  model drops orders at its limits and then reports DMA write acks as early,
+  and the mismatch has not been traced to the model or the design.
 - `make test` on 2 cores is not measured.
 
 ### Limits of the checks
