@@ -233,6 +233,11 @@ failing tests are those of `dv/known_failures.txt`.
   ingresses as well as the crossbar's (`syn/README.rst` section 11.4). The
   RTL now gives the ingresses a copy of their own, and no `make synth-top`
   run includes that change.
+- `fence_release_random` fails. With SEED=3 the reference model rejects a
+  clean Data(E) that carries the data of a full-line coherent DMA write made
+  while a fenced agent held the line in M, and with SEED=1 it reports DMA
+  write acks as early after dropping orders at its limits. Whether the
+  model or the design is wrong has not been decided.
 
 ### Limits of the checks
 
