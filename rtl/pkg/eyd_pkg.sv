@@ -499,7 +499,6 @@ package eyd_pkg;
     logic                 vic_trk_avail;
     logic                 read_avail;
     logic                 wb_avail;
-    logic                 wb_pending;
     logic [NumAgents-1:0] fence;
     logic                 hit_busy;          // a live tracker holds the hit way
     logic                 set_busy;          // a live tracker holds any way of the set
@@ -514,8 +513,6 @@ package eyd_pkg;
     logic                 dir_write;
     logic [WayW-1:0]      dir_way;
     dir_entry_t           dir_entry;
-    logic                 vic_dir_write;
-    dir_entry_t           vic_dir_entry;
     logic                 rrip_touch;
     // forward plane
     logic                 fwd_valid;
@@ -555,10 +552,9 @@ package eyd_pkg;
     logic [NumAgents-1:0] vic_pending;
     logic                 vic_owner_valid;
     logic [AgentW-1:0]    vic_owner;
-    // errors and fences
+    // errors
     logic                 err_valid;
     err_class_e           err_class;
-    logic [NumAgents-1:0] fence_req;
     // fills, recalls and maintenance
     logic                 fill_merge;       // fill returns as OPK_FILL_MRG, also for a full mask
     logic                 set_recall;       // request a recall of this set

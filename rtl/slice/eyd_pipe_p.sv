@@ -73,14 +73,13 @@ module eyd_pipe_p
     output dir_entry_t             dir_entry,
     output logic       [RripW-1:0] dir_rrip,
 
-    // errors and fences
+    // errors
     output logic                       tag_err_valid,
     output err_event_t                 tag_err_ev,
     output logic                       proto_err_valid,
     output err_event_t                 proto_err_ev,
     output logic                       loss_err_valid,
-    output err_event_t                 loss_err_ev,
-    output logic       [NumAgents-1:0] fence_req
+    output err_event_t                 loss_err_ev
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
@@ -231,7 +230,6 @@ module eyd_pipe_p
   always_comb begin
     new_entries = p_entries;
     if (pout.set_invalidate) new_entries = '0;
-    if (pout.vic_dir_write) new_entries[vic_way] = pout.vic_dir_entry;
     if (pout.dir_write) new_entries[pout.dir_way] = pout.dir_entry;
     if (merge_poison) new_entries[merge_way].poison = 1'b1;
     if (w_patch && !pout.set_invalidate && !(pout.dir_write && (pout.dir_way == w_ctl.way))) begin
@@ -257,7 +255,7 @@ module eyd_pipe_p
   assign lb_array_write = pout.array_write && (pout.array_dsrc inside {DSRC_LBUF, DSRC_FMRG});
 
   assign tag_write  = pout.set_invalidate ||
-                      ((pout.dir_write || pout.vic_dir_write || p_tag_single ||
+                      ((pout.dir_write || p_tag_single ||
                         (merge_write && hit) || lb_array_write) && !p_tag_double);
   assign rrip_write = alloc_way || (pout.rrip_touch && hit) || (new_loss != p_loss);
 
@@ -537,7 +535,7 @@ module eyd_pipe_p
   assign dir_rrip  = dir_rrip_buf[dir_way];
 
   // ==========================================================================
-  // Errors and fences
+  // Errors
   // ==========================================================================
 
   // set index at bits 16:6
@@ -580,11 +578,6 @@ module eyd_pipe_p
       ERR_UNEXPECTED: proto_err_ev.syndrome = {p_op.tid, p_op.opcode};
       default:        proto_err_ev.syndrome = '0;
     endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) fence_req <= '0;
-    else fence_req <= fire ? pout.fence_req : '0;
   end
 
   // ==========================================================================

@@ -227,8 +227,6 @@ module eyd_slice
   logic                                     dma_push;
   dma_line_rsp_t                            dma_push_msg;
 
-  logic          [NumAgents-1:0]            pipe_fence_req;
-
   // closing messages past their retired trackers, in W, D2 and the output queues
   localparam int unsigned StageClose = 2;
   localparam int unsigned OutClose = NumSliceClose - 2 * StageClose;
@@ -441,8 +439,7 @@ module eyd_slice
       .proto_err_valid  (err_src_valid[ErrSrcProto]),
       .proto_err_ev     (err_src_ev[ErrSrcProto]),
       .loss_err_valid   (err_src_valid[ErrSrcLoss]),
-      .loss_err_ev      (err_src_ev[ErrSrcLoss]),
-      .fence_req        (pipe_fence_req)
+      .loss_err_ev      (err_src_ev[ErrSrcLoss])
   );
 
   // ==========================================================================
@@ -692,7 +689,7 @@ module eyd_slice
   // Fences and errors
   // ==========================================================================
 
-  assign fence_req                = u_trk_if.fence_req | pipe_fence_req;
+  assign fence_req                = u_trk_if.fence_req;
 
   // The AXI read and writeback event streams are pulses, one cycle per
   // event, and are never held.

@@ -106,7 +106,6 @@ module proto_tb;
       o.dir_way   = '0;
       o.dir_entry = '0;
     end
-    if (!o.vic_dir_write) o.vic_dir_entry = '0;
     if (!o.fwd_valid) begin
       o.fwd_opcode = '0;
       o.fwd_dest   = '0;
