@@ -5,7 +5,8 @@
 SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim_replay \
                slice_victim_recall_wb slice_victim_stale_park slice_dma_mask slice_dma_shared \
                slice_dma_evict slice_dma_poison slice_buf_parity_poison slice_buf_parity_port3 \
-               slice_maint_flush slice_set_recall_data slice_set_recall_foreign
+               slice_maint_flush slice_set_recall_data slice_set_recall_foreign \
+               slice_proto_err_port3
 
 TESTS += $(SLICE_TESTS)
 
@@ -111,3 +112,6 @@ $(eval $(call slice_tb_run,slice_set_recall_data,))
 
 # Inv-Set data of a line of the same set index in another slice is dropped and logged
 $(eval $(call slice_tb_run,slice_set_recall_foreign,))
+
+# a coherent DMA read from port 3 whose completion misses on a tag double-bit error
+$(eval $(call slice_tb_run,slice_proto_err_port3,))

@@ -5,6 +5,7 @@
 module eyd_pipe_p
   import eyd_pkg::*;
   import eyd_pipe_pkg::*;
+  import eyd_proto_pkg::has_requester;
 #(
     parameter int unsigned              Sets    = SetsFull,
     parameter logic        [SliceW-1:0] SliceId = '0
@@ -568,7 +569,7 @@ module eyd_pipe_p
     proto_err_ev              = '0;
     proto_err_ev.cls          = pout.err_class;
     proto_err_ev.source       = p_op.source;
-    proto_err_ev.source_valid = (p_op.source != SourceNone);
+    proto_err_ev.source_valid = has_requester(p_op.kind, p_op.opcode);
     proto_err_ev.slice        = SliceId;
     proto_err_ev.slice_valid  = 1'b1;
     proto_err_ev.addr         = {p_op.line, LineOffW'(0)};

@@ -406,9 +406,7 @@ module eyd_pipe_wd
   assign array_word  = array_syndrome[DataCheckW+:DataWordIdxW];
   assign array_check = array_syndrome[DataCheckW-1:0];
 
-  // Home ops and victim recalls carry SourceNone, which is also the source
-  // number of DMA port 3, so they are told apart by their opcode.
-  assign err_has_source = !(d2_ctl.op.opcode inside {OpHome, OP_INV, OP_FWD_GETM});
+  assign err_has_source = has_requester(d2_ctl.op.kind, d2_ctl.op.opcode);
 
   always_comb begin
     data_err_valid          = fire && (array_corrected || array_double);

@@ -34,6 +34,13 @@ package eyd_proto_pkg;
     return source >= SourceW'(NumAgents);
   endfunction
 
+  // Home ops and victim recalls carry SourceNone, which is also the source
+  // number of DMA port 3, so they are told apart by kind and opcode.
+  function automatic logic has_requester(op_kind_e kind, logic [OpcodeW-1:0] opcode);
+    return (kind inside {OPK_REQ, OPK_DMA, OPK_ERR_RSP}) ||
+        !(opcode inside {OpHome, OP_INV, OP_FWD_GETM});
+  endfunction
+
   // ==========================================================================
   // Output builders
   // ==========================================================================

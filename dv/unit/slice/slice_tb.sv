@@ -311,7 +311,8 @@ module slice_tb;
       if (dma_rsp_valid && dma_rsp_ready) begin
         if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict",
                               "slice_dma_poison", "slice_buf_parity_poison",
-                              "slice_buf_parity_port3", "slice_victim_replay"})
+                              "slice_buf_parity_port3", "slice_victim_replay",
+                              "slice_proto_err_port3"})
           dma_rsp_q.push_back(dma_rsp_msg);
         else fail("unexpected DMA response");
       end
@@ -329,6 +330,16 @@ module slice_tb;
           if (!err_ev.source_valid || (err_ev.source != SourceW'(NumAgents + buf_err_port)))
             fail($sformatf("ERR_BUF_PARITY source %0d valid %0d, expected DMA port %0d",
                            err_ev.source, err_ev.source_valid, buf_err_port));
+        end else if ((test_name == "slice_proto_err_port3") &&
+                     (err_ev.cls == ERR_UNEXPECTED) && (err_ev.addr == LineProtoErr)) begin
+          proto_err_events++;
+          // the event names DMA port 3 as its source
+          if (!err_ev.source_valid || (err_ev.source != SourceW'(NumAgents + 3)))
+            fail($sformatf("ERR_UNEXPECTED source %0d valid %0d, expected DMA port 3",
+                           err_ev.source, err_ev.source_valid));
+        end else if ((test_name == "slice_proto_err_port3") &&
+                     (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
+          // the corrupted way, seen by the completion
         end else if ((test_name inside {"slice_set_recall_data", "slice_set_recall_foreign"}) &&
                      (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
           if (err_ev.cls == ERR_SET_LOSS) set_loss_events++;
@@ -1610,6 +1621,77 @@ module slice_tb;
     if (stale_meets == 0) fail("no op reached P in the cycle in which a victim of its line retired");
   endtask
 
+  // ==========================================================================
+  // Protocol error of DMA port 3
+  // ==========================================================================
+
+  // A coherent DMA read from port 3 waits on the M owner of its line. The
+  // directory way of the line then takes a double-bit error in its tag, so
+  // the completion misses at P and ends with an error response. Port 3 has
+  // source 15, the value that home ops carry as no source.
+  localparam logic [AddrW-1:0] LineProtoErr = AddrW'({26'd53, 8'd94, 6'd0});
+  localparam int unsigned ProtoErrSlot = 12;
+
+  int unsigned proto_err_events;
+
+  task automatic corrupt_tag(input logic [AddrW-1:0] addr);
+    logic       [NumWays*DirCodeW-1:0] row;
+    dir_entry_t                        entry;
+    bit                                found;
+    @(negedge clk);
+    row   = u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]];
+    found = 0;
+    for (int w = 0; w < NumWays; w++) begin
+      entry = row[w*DirCodeW+:DirEntryW];
+      if ((entry.state != DIR_I) && (entry.tag == TagW'(addr[AddrW-1:14]))) begin
+        row[w*DirCodeW+DirEntryW-1] = !row[w*DirCodeW+DirEntryW-1];
+        row[w*DirCodeW+DirEntryW-2] = !row[w*DirCodeW+DirEntryW-2];
+        found                       = 1;
+      end
+    end
+    if (!found) fail($sformatf("no directory way holds %h", addr));
+    u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]] = row;
+  endtask
+
+  task automatic run_proto_err_port3();
+    int unsigned          latency;
+    logic [LineAddrW-1:0] line;
+    dma_line_t            msg;
+    dma_line_rsp_t        rsp;
+    auto_copy = 1;
+    line      = line_of(LineProtoErr);
+    get("proto_err_getm", 2, OP_GETM, '0, LineProtoErr, GRANT_M, latency);
+    copy[2][line]       = agent_line(line, 36);
+    copy_dirty[2][line] = 1'b1;
+
+    hold_on[2]   = 1;
+    hold_line[2] = line;
+    msg          = '0;
+    msg.coherent = 1'b1;
+    msg.port     = 2'd3;
+    msg.slot     = DmaSlotW'(ProtoErrSlot);
+    msg.line     = line;
+    msg.mask     = '1;
+    dma_send(msg);
+    wait_held(2, 1, "proto_err_fwd");
+    corrupt_tag(LineProtoErr);
+    release_hold(2);
+
+    wait_dma_ack();
+    if (dma_rsp_q.size() == 0) begin
+      fail("proto_err: no DMA response");
+    end else begin
+      rsp = dma_rsp_q.pop_front();
+      if (rsp.write || !rsp.error || (rsp.port != 2'd3) || (rsp.slot != DmaSlotW'(ProtoErrSlot)))
+        fail($sformatf("proto_err: DMA response write %0d error %0d port %0d slot %0d",
+                       rsp.write, rsp.error, rsp.port, rsp.slot));
+    end
+    idle(20);
+    $display("[%0d] proto_err: %0d ERR_UNEXPECTED events", cycle, proto_err_events);
+    if (proto_err_events != 1)
+      fail($sformatf("proto_err: %0d ERR_UNEXPECTED events, expected 1", proto_err_events));
+  endtask
+
   initial begin
     int unsigned latency;
     int unsigned hit_latency;
@@ -1620,6 +1702,7 @@ module slice_tb;
     set_bypasses   = 0;
     axi_err_events = 0;
     buf_err_events = 0;
+    proto_err_events = 0;
     buf_err_line   = '1;
     buf_line_writes   = 0;
     buf_line_poisoned = 0;
@@ -1690,6 +1773,8 @@ module slice_tb;
       run_set_recall_data();
     end else if (test_name == "slice_set_recall_foreign") begin
       run_set_recall_foreign();
+    end else if (test_name == "slice_proto_err_port3") begin
+      run_proto_err_port3();
     end else begin
       run_directed();
     end
@@ -1713,6 +1798,7 @@ module slice_tb;
         (test_name != "slice_set_recall_foreign") &&
         (test_name != "slice_maint_flush") &&
         (test_name != "slice_buf_parity_poison") && (test_name != "slice_buf_parity_port3") &&
+        (test_name != "slice_proto_err_port3") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end
