@@ -405,7 +405,9 @@ Flow Control and Progress
 A slice accepts a new request only when a tracker is free for it and its
 source is below its quota. Completions and replays have priority over new
 work in the arbiter, and the age counters raise any source that has waited
-past a limit. Forward-plane messages leave a slice once with a destination
+past a limit. A raised source wins only in a cycle in which it can be taken,
+so a request that finds no free tracker never holds back the completions that
+would free one. Forward-plane messages leave a slice once with a destination
 mask.
 
 The forward timeout (1,024 cycles after reset) bounds how long a tracker

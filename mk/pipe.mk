@@ -6,7 +6,7 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_victim_recall_wb slice_victim_stale_park slice_dma_mask slice_dma_shared \
                slice_dma_evict slice_dma_poison slice_buf_parity_poison slice_buf_parity_port3 \
                slice_maint_flush slice_set_recall_data slice_set_recall_foreign \
-               slice_proto_err_port3
+               slice_proto_err_port3 slice_arb_aged_full
 
 TESTS += $(SLICE_TESTS)
 
@@ -115,3 +115,6 @@ $(eval $(call slice_tb_run,slice_set_recall_foreign,))
 
 # a coherent DMA read from port 3 whose completion misses on a tag double-bit error
 $(eval $(call slice_tb_run,slice_proto_err_port3,))
+
+# every request tracker waits on a held forward while one more request ages in A
+$(eval $(call slice_tb_run,slice_arb_aged_full,))

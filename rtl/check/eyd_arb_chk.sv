@@ -12,6 +12,9 @@ module eyd_arb_chk
     input logic                       pipe_adv,
     input logic                       sweep_busy,
     input logic      [NumClasses-1:0] grant,
+    input logic      [NumClasses-1:0] can_take,
+    input logic      [NumClasses-1:0] taken,
+    input logic      [NumClasses-1:0] urgent,
     input logic                       a_valid,
     input op_t                        a_op,
     input logic                       req_valid,
@@ -59,6 +62,13 @@ module eyd_arb_chk
     and (fill_ready |-> fill_valid) and (mnt_ready |-> mnt_valid));
   a_one_taken :
   assert property ($onehot0({req_ready, dma_ready, wake_ready, fill_ready, mnt_ready}));
+
+  // the take forecast used for aged classes matches the tracker file, and an
+  // aged class that can be taken is never passed over
+  a_take_forecast :
+  assert property ((grant & can_take) == (grant & taken));
+  a_urgent_wins :
+  assert property ((urgent != '0) && (grant != '0) |-> (grant & urgent) != '0);
 
   // a new request enters T1 with a request tracker, a duplicate without one
   a_new_trk :
@@ -151,6 +161,9 @@ bind eyd_arb eyd_arb_chk #(
     .pipe_adv       (pipe_adv),
     .sweep_busy     (sweep_busy),
     .grant          (grant),
+    .can_take       (can_take),
+    .taken          (taken),
+    .urgent         (urgent),
     .a_valid        (a_valid),
     .a_op           (a_op),
     .req_valid      (req_valid),

@@ -22,6 +22,11 @@ interface eyd_trk_if
   logic                         alloc_duplicate;
   logic        [NumSources-1:0] src_full;
 
+  // allocation limits seen before a class is picked
+  logic                         req_trk_free;
+  logic                         rsv_trk_free;
+  logic                         lb_claimed;
+
   // busy ways of one set, looked up in T1
   logic        [      SetW-1:0] busy_set;
   logic        [   NumWays-1:0] busy_ways;
@@ -98,6 +103,7 @@ interface eyd_trk_if
   modport trk(
       input alloc_valid, alloc_reserved, alloc_op, alloc_data, alloc_parity, alloc_mask,
       output alloc_ready, alloc_id, alloc_chained, alloc_duplicate, src_full,
+      output req_trk_free, rsv_trk_free, lb_claimed,
       input busy_set,
       output busy_ways,
       input upd_valid, upd_id, upd_action, upd_resource, upd_pending, upd_owner_valid,
@@ -122,6 +128,7 @@ interface eyd_trk_if
   modport arb(
       output alloc_valid, alloc_reserved, alloc_op, alloc_data, alloc_parity, alloc_mask,
       input alloc_ready, alloc_id, alloc_chained, alloc_duplicate, src_full,
+      input req_trk_free, rsv_trk_free, lb_claimed,
       input wake_valid, wake_op,
       output wake_ready
   );

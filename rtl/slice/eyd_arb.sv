@@ -56,6 +56,7 @@ module eyd_arb
   } merge_phase_e;
 
   logic         [NumClasses-1:0]           cls_valid;
+  logic         [NumClasses-1:0]           can_take;
   logic         [NumClasses-1:0]           urgent;
   logic         [NumClasses-1:0]           grant;
   logic         [NumClasses-1:0]           taken;
@@ -126,9 +127,22 @@ module eyd_arb
   assign starve_gap = fill_starved && (gap_wait == '0);
   assign can_issue = pipe_adv && !sweep_busy && (merge_phase == MERGE_IDLE) && !starve_gap;
 
+  // Whether a grant would be taken this cycle, from the same terms as the
+  // tracker file's alloc_ready. An aged class that cannot allocate does not
+  // hold the grant, because the completions it would block free trackers.
+  assign can_take[ClsWake] = 1'b1;
+  assign can_take[ClsFill] = 1'b1;
+  assign can_take[ClsReq] = req_dup || (trk.req_trk_free && !trk.src_full[req_op.source] &&
+                                        !(trk.lb_claimed && req_op.has_data));
+  assign can_take[ClsDma] = trk.req_trk_free && !trk.src_full[dma_op.source] &&
+                            !(trk.lb_claimed && dma_op.has_data);
+  assign can_take[ClsMaint] = !mnt_needs_trk ||
+                              (trk.rsv_trk_free &&
+                               !(trk.lb_claimed && (mnt.msg.has_data || mnt.msg.dma_write)));
+
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      urgent[c] = cls_valid[c] && (age[c] == AgeW'(AgeLimit));
+      urgent[c] = cls_valid[c] && can_take[c] && (age[c] == AgeW'(AgeLimit));
     end
   end
 

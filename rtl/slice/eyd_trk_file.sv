@@ -237,6 +237,10 @@ module eyd_trk_file
   assign trk.alloc_chained = alloc_tail || alloc_behind_vic;
   assign alloc_fire = trk.alloc_valid && trk.alloc_ready && !duplicate;
 
+  assign trk.req_trk_free = req_free_found;
+  assign trk.rsv_trk_free = rsv_alloc_ok;
+  assign trk.lb_claimed = lb_claim;
+
   // ==========================================================================
   // Victim lookup for the op in P
   // ==========================================================================

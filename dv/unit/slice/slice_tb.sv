@@ -1692,6 +1692,93 @@ module slice_tb;
       fail($sformatf("proto_err: %0d ERR_UNEXPECTED events, expected 1", proto_err_events));
   endtask
 
+  // ==========================================================================
+  // Aged request with no tracker free
+  // ==========================================================================
+
+  // Agents 0 to 3 own 60 lines in M and hold back their answers to the 60
+  // forwards of GetS requests from agents 4 to 11, so every request tracker
+  // waits. One more GetS then waits in A well past the age limit. Once the
+  // answers are let go, the completions must still get through the arbiter.
+  localparam int unsigned AgedLines = NumReqTrk;
+  localparam int unsigned AgedHold = 60;
+
+  // cycles in which the request class of the arbiter (class 2) is at its age
+  // limit (15) while no request tracker is free
+  int unsigned aged_blocked;
+
+  always @(posedge clk) begin
+    if (!rst_n) aged_blocked <= 0;
+    else if ((u_dut.u_arb.age[2] == 4'd15) && u_dut.u_arb.cls_valid[2] &&
+             !u_dut.u_trk_file.req_free_found)
+      aged_blocked <= aged_blocked + 1;
+  end
+
+  function automatic logic [AddrW-1:0] aged_line(int unsigned i);
+    return AddrW'({26'(60 + i / 64), 8'(128 + i % 64), 6'd0});
+  endfunction
+
+  task automatic run_arb_aged_full();
+    logic            [TagIdW-1:0] tids      [AgedLines];
+    logic            [TagIdW-1:0] extra_tid;
+    longint unsigned              accepted;
+    longint unsigned              extra_accepted;
+    longint unsigned              seen;
+    rsp_t                         rsp;
+    int unsigned                  held;
+    auto_copy = 1;
+
+    // owners take the lines in M, back to back
+    for (int i = 0; i < AgedLines; i++) begin
+      tids[i]  = next_tid;
+      next_tid = next_tid + 1;
+      send(make_msg(OP_GETM, i / 15, tids[i], '0, aged_line(i), 1'b0, 1'b0, '0), accepted);
+    end
+    for (int i = 0; i < AgedLines; i++) begin
+      wait_rsp(i / 15, tids[i], rsp, seen);
+      check_data($sformatf("aged_getm[%0d]", i), rsp, GRANT_M, expected(aged_line(i)));
+    end
+    idle(agent_turn);
+
+    // one forward per request tracker, all held by the owners
+    for (int a = 0; a < 4; a++) hold_all[a] = 1;
+    for (int i = 0; i < AgedLines; i++) begin
+      tids[i]  = next_tid;
+      next_tid = next_tid + 1;
+      send(make_msg(OP_GETS, 4 + i % 8, tids[i], '0, aged_line(i), 1'b0, 1'b0, '0), accepted);
+    end
+    held = 0;
+    for (int k = 0; k < RspWait && held < AgedLines; k++) begin
+      idle(1);
+      held = 0;
+      for (int a = 0; a < 4; a++) held += held_count(a);
+    end
+    $display("[%0d] aged: %0d forwards held, %0d trackers live", cycle, held, trk_live);
+    if (held != AgedLines) fail($sformatf("aged: %0d forwards held, expected %0d", held, AgedLines));
+
+    extra_tid = next_tid;
+    next_tid  = next_tid + 1;
+    fork
+      send(make_msg(OP_GETS, 4, extra_tid, '0, aged_line(AgedLines), 1'b0, 1'b0, '0),
+           extra_accepted);
+      begin
+        idle(AgedHold);
+        for (int a = 0; a < 4; a++) release_hold(a);
+      end
+    join
+    $display("[%0d] aged: extra GetS accepted, %0d cycles aged without a free tracker", cycle,
+             aged_blocked);
+    if (aged_blocked == 0) fail("aged: the extra GetS never reached the age limit");
+
+    for (int i = 0; i < AgedLines; i++) begin
+      wait_rsp(4 + i % 8, tids[i], rsp, seen);
+      check_data($sformatf("aged_gets[%0d]", i), rsp, GRANT_S, expected(aged_line(i)));
+    end
+    wait_rsp(4, extra_tid, rsp, seen);
+    check_data("aged_extra", rsp, GRANT_E, expected(aged_line(AgedLines)));
+    idle(agent_turn);
+  endtask
+
   initial begin
     int unsigned latency;
     int unsigned hit_latency;
@@ -1775,6 +1862,8 @@ module slice_tb;
       run_set_recall_foreign();
     end else if (test_name == "slice_proto_err_port3") begin
       run_proto_err_port3();
+    end else if (test_name == "slice_arb_aged_full") begin
+      run_arb_aged_full();
     end else begin
       run_directed();
     end
@@ -1798,7 +1887,7 @@ module slice_tb;
         (test_name != "slice_set_recall_foreign") &&
         (test_name != "slice_maint_flush") &&
         (test_name != "slice_buf_parity_poison") && (test_name != "slice_buf_parity_port3") &&
-        (test_name != "slice_proto_err_port3") &&
+        (test_name != "slice_proto_err_port3") && (test_name != "slice_arb_aged_full") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end
