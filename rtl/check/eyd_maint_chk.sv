@@ -24,6 +24,7 @@ module eyd_maint_chk
     input logic                                  waiting,
     input logic                                  op_done,
     input logic                                  op_retry,
+    input logic                                  scrub_read,
     input logic                                  mnt_done,
     input logic                                  cmd_active,
     input logic                                  dir_valid,
@@ -54,6 +55,9 @@ module eyd_maint_chk
 
   a_result_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(op_done && op_retry));
+
+  a_scrub_read_done :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_read |-> op_done);
 
   // ==========================================================================
   // Command and status
@@ -115,6 +119,7 @@ bind eyd_maint eyd_maint_chk #(
     .waiting     (state == ST_WAIT),
     .op_done     (op_done),
     .op_retry    (op_retry),
+    .scrub_read  (scrub_read),
     .mnt_done    (mnt_done),
     .cmd_active  (cmd_active),
     .dir_valid   (dir_valid),

@@ -34,6 +34,7 @@ module eyd_maint
           eyd_chan_if.tx op_o,
     input logic          op_done,
     input logic          op_retry,
+    input logic          scrub_read,
 
     // directory read stream from the pipeline, and the copy for software
     input  logic                  dir_valid,
@@ -362,9 +363,10 @@ module eyd_maint
                 end
               end
               default: begin
+                // A scrub step whose line changed since the scan reads nothing.
                 if (step == STEP_LINE) begin
                   scrub_want[op_q.way] <= 1'b0;
-                  scrub_count          <= scrub_count + 1'b1;
+                  if (scrub_read) scrub_count <= scrub_count + 1'b1;
                 end
               end
             endcase

@@ -67,6 +67,7 @@ module eyd_pipe_p
     output logic [SetW-1:0] recall_set,
     output logic            maint_done,
     output logic            maint_retry,
+    output logic            scrub_read,
 
     // directory read, one way per cycle
     output logic                   dir_valid,
@@ -589,5 +590,6 @@ module eyd_pipe_p
   assign recall_set   = p_set;
   assign maint_done   = fire && pout.maint_done;
   assign maint_retry  = fire && pout.maint_retry;
+  assign scrub_read   = fire && (p_op.kind == OPK_SCRUB) && pout.array_read;
 
 endmodule

@@ -218,6 +218,7 @@ module eyd_slice
   logic          [     SetW-1:0]            recall_set;
   logic                                     maint_done;
   logic                                     maint_retry;
+  logic                                     scrub_read;
   logic                                     scan_valid;
 
   logic                                     fwd_push;
@@ -430,6 +431,7 @@ module eyd_slice
       .recall_set       (recall_set),
       .maint_done       (maint_done),
       .maint_retry      (maint_retry),
+      .scrub_read       (scrub_read),
       .dir_valid        (scan_valid),
       .dir_way          (dir_way),
       .dir_entry        (dir_entry),
@@ -673,6 +675,7 @@ module eyd_slice
       .op_o        (u_mnt_chan.tx),
       .op_done     (maint_done),
       .op_retry    (maint_retry),
+      .scrub_read  (scrub_read),
       .dir_valid   (scan_valid),
       .dir_way     (dir_way),
       .dir_entry   (dir_entry),

@@ -34,6 +34,7 @@ module maint_tb;
   logic                       mnt_done;
   logic                       op_done;
   logic                       op_retry;
+  logic                       scrub_read;
   logic                       dir_valid;
   logic       [     WayW-1:0] dir_way;
   dir_entry_t                 dir_entry;
@@ -71,6 +72,7 @@ module maint_tb;
       .op_o        (op_ch),
       .op_done     (op_done),
       .op_retry    (op_retry),
+      .scrub_read  (scrub_read),
       .dir_valid   (dir_valid),
       .dir_way     (dir_way),
       .dir_entry   (dir_entry),
@@ -89,6 +91,7 @@ module maint_tb;
 
   dir_entry_t  model     [Sets] [NumWays];
   op_t         done_ops  [   $];
+  int unsigned scrub_reads;
   int unsigned retry_pct;
   int unsigned sw_beats;
   string       test_name;
@@ -113,11 +116,13 @@ module maint_tb;
   end
 
   // The stand-in takes an op, answers it a few cycles later at "stage P" and
-  // streams the directory of the set after a directory read.
+  // streams the directory of the set after a directory read. One scrub in
+  // four finds its line changed since the scan and reads nothing.
   initial begin
     op_ch.ready = 1'b0;
     op_done     = 1'b0;
     op_retry    = 1'b0;
+    scrub_read  = 1'b0;
     dir_valid   = 1'b0;
     dir_way     = '0;
     dir_entry   = '0;
@@ -138,10 +143,13 @@ module maint_tb;
           @(negedge clk);
           op_retry = 1'b0;
         end else begin
-          op_done = 1'b1;
+          op_done    = 1'b1;
+          scrub_read = (op.kind == OPK_SCRUB) && ($urandom_range(0, 3) != 0);
+          if (scrub_read) scrub_reads++;
           done_ops.push_back(op);
           @(negedge clk);
-          op_done = 1'b0;
+          op_done    = 1'b0;
+          scrub_read = 1'b0;
           if (op.kind == OPK_MAINT && op.maint_op == MNT_DIR_READ) begin
             for (int w = 0; w < NumWays; w++) begin
               dir_valid = 1'b1;
@@ -390,6 +398,7 @@ module maint_tb;
     done_ops.delete();
     retry_pct   = 0;
     first_count = scrub_count;
+    scrub_reads = 0;
     @(negedge clk);
     cfg.scrub_enable   = 1'b1;
     cfg.scrub_interval = 16'd8;
@@ -418,9 +427,13 @@ module maint_tb;
         fail("scrubber issued an op that is neither a scrub nor a directory read");
       end
     end
-    $display("scrub: %0d scrubs, %0d ops", scrubs, done_ops.size());
+    $display("scrub: %0d scrubs, %0d of them read, %0d ops", scrubs, scrub_reads,
+             done_ops.size());
     if (scrubs < 50) fail($sformatf("only %0d scrubs in 3000 cycles", scrubs));
-    if (scrub_count - first_count != scrubs) fail("scrub counter does not match the scrubs done");
+    if (scrub_reads == scrubs) fail("every scrub read its line, so the count was not tested");
+    if (scrub_count - first_count != scrub_reads)
+      fail($sformatf("scrub counter moved by %0d for %0d scrub reads",
+                     scrub_count - first_count, scrub_reads));
   endtask
 
   // ==========================================================================
