@@ -234,6 +234,15 @@ built, with its reason. `dv/known_failures.txt` is empty.
 - The release of a fence never finishes for an agent reset in the middle of
   a request-plane message (for example during a PutM), because the partly
   received message keeps the agent counted as busy.
+- A completion whose own directory way takes a double-bit tag error while
+  its tracker waits misses at P and ends with an error response and
+  ERR_UNEXPECTED. Owner data that came back with it is dropped, and only the
+  set loss flag then covers the line. The completion itself requests no set
+  recall. `slice_proto_err_port3` runs this case from DMA port 3.
+- The arbiter still grants a class that has not aged when it cannot be
+  taken. A request that finds no free request tracker then holds back a
+  maintenance step that could take a reserved tracker, until a request
+  tracker frees. This was found by reading `eyd_arb` and has no test.
 - `make test` on 2 cores is not measured.
 
 ### Limits of the checks
