@@ -116,5 +116,6 @@ $(eval $(call slice_tb_run,slice_set_recall_foreign,))
 # a coherent DMA read from port 3 whose completion misses on a tag double-bit error
 $(eval $(call slice_tb_run,slice_proto_err_port3,))
 
-# every request tracker waits on a held forward while one more request ages in A
+# every request tracker waits on a held forward while a request of a source at its
+# quota ages in A, and 44 completions must pass at the rate of their answers
 $(eval $(call slice_tb_run,slice_arb_aged_full,))

@@ -1693,24 +1693,30 @@ module slice_tb;
   endtask
 
   // ==========================================================================
-  // Aged request with no tracker free
+  // Aged request that cannot be taken
   // ==========================================================================
 
   // Agents 0 to 3 own 60 lines in M and hold back their answers to the 60
-  // forwards of GetS requests from agents 4 to 11, so every request tracker
-  // waits. One more GetS then waits in A well past the age limit. Once the
-  // answers are let go, the completions must still get through the arbiter.
+  // forwards of GetS requests, so every request tracker waits. Agent 4 sends
+  // 16 of them (its quota), all to lines of agent 0. One more GetS of agent 4
+  // then waits in A past the age limit. Agents 1 to 3 let their 44 answers
+  // go first, and their completions must pass the arbiter at the rate the
+  // answers arrive (one per three cycles, 132 cycles for 44). Completions
+  // that each waited out the age limit of 15 cycles would take at least
+  // 44 x 16 = 704 cycles. Agent 0 answers last, which frees the quota of
+  // agent 4.
   localparam int unsigned AgedLines = NumReqTrk;
+  localparam int unsigned AgedQuota = 16;
   localparam int unsigned AgedHold = 60;
+  localparam int unsigned AgedBudget = 300;
 
   // cycles in which the request class of the arbiter (class 2) is at its age
-  // limit (15) while no request tracker is free
+  // limit (15) while its request is not taken
   int unsigned aged_blocked;
 
   always @(posedge clk) begin
     if (!rst_n) aged_blocked <= 0;
-    else if ((u_dut.u_arb.age[2] == 4'd15) && u_dut.u_arb.cls_valid[2] &&
-             !u_dut.u_trk_file.req_free_found)
+    else if ((u_dut.u_arb.age[2] == 4'd15) && req_valid && !req_ready)
       aged_blocked <= aged_blocked + 1;
   end
 
@@ -1718,12 +1724,22 @@ module slice_tb;
     return AddrW'({26'(60 + i / 64), 8'(128 + i % 64), 6'd0});
   endfunction
 
+  function automatic int unsigned aged_owner(int unsigned i);
+    return (i < AgedQuota) ? 0 : 1 + (i - AgedQuota) / 15;
+  endfunction
+
+  function automatic int unsigned aged_reader(int unsigned i);
+    return (i < AgedQuota) ? 4 : 5 + (i - AgedQuota) % 7;
+  endfunction
+
   task automatic run_arb_aged_full();
     logic            [TagIdW-1:0] tids      [AgedLines];
     logic            [TagIdW-1:0] extra_tid;
     longint unsigned              accepted;
     longint unsigned              extra_accepted;
+    longint unsigned              released;
     longint unsigned              seen;
+    longint unsigned              last_seen;
     rsp_t                         rsp;
     int unsigned                  held;
     auto_copy = 1;
@@ -1732,10 +1748,11 @@ module slice_tb;
     for (int i = 0; i < AgedLines; i++) begin
       tids[i]  = next_tid;
       next_tid = next_tid + 1;
-      send(make_msg(OP_GETM, i / 15, tids[i], '0, aged_line(i), 1'b0, 1'b0, '0), accepted);
+      send(make_msg(OP_GETM, aged_owner(i), tids[i], '0, aged_line(i), 1'b0, 1'b0, '0),
+           accepted);
     end
     for (int i = 0; i < AgedLines; i++) begin
-      wait_rsp(i / 15, tids[i], rsp, seen);
+      wait_rsp(aged_owner(i), tids[i], rsp, seen);
       check_data($sformatf("aged_getm[%0d]", i), rsp, GRANT_M, expected(aged_line(i)));
     end
     idle(agent_turn);
@@ -1745,7 +1762,8 @@ module slice_tb;
     for (int i = 0; i < AgedLines; i++) begin
       tids[i]  = next_tid;
       next_tid = next_tid + 1;
-      send(make_msg(OP_GETS, 4 + i % 8, tids[i], '0, aged_line(i), 1'b0, 1'b0, '0), accepted);
+      send(make_msg(OP_GETS, aged_reader(i), tids[i], '0, aged_line(i), 1'b0, 1'b0, '0),
+           accepted);
     end
     held = 0;
     for (int k = 0; k < RspWait && held < AgedLines; k++) begin
@@ -1763,15 +1781,27 @@ module slice_tb;
            extra_accepted);
       begin
         idle(AgedHold);
-        for (int a = 0; a < 4; a++) release_hold(a);
+        released  = cycle;
+        last_seen = cycle;
+        for (int a = 1; a < 4; a++) release_hold(a);
+        for (int i = AgedQuota; i < AgedLines; i++) begin
+          wait_rsp(aged_reader(i), tids[i], rsp, seen);
+          check_data($sformatf("aged_gets[%0d]", i), rsp, GRANT_S, expected(aged_line(i)));
+          if (seen > last_seen) last_seen = seen;
+        end
+        $display("[%0d] aged: %0d completions in %0d cycles, request aged and refused for %0d",
+                 cycle, AgedLines - AgedQuota, last_seen - released, aged_blocked);
+        if (last_seen - released > AgedBudget)
+          fail($sformatf("aged: %0d completions took %0d cycles, budget %0d",
+                         AgedLines - AgedQuota, last_seen - released, AgedBudget));
+        release_hold(0);
       end
     join
-    $display("[%0d] aged: extra GetS accepted, %0d cycles aged without a free tracker", cycle,
-             aged_blocked);
+    $display("[%0d] aged: extra GetS accepted", cycle);
     if (aged_blocked == 0) fail("aged: the extra GetS never reached the age limit");
 
-    for (int i = 0; i < AgedLines; i++) begin
-      wait_rsp(4 + i % 8, tids[i], rsp, seen);
+    for (int i = 0; i < AgedQuota; i++) begin
+      wait_rsp(4, tids[i], rsp, seen);
       check_data($sformatf("aged_gets[%0d]", i), rsp, GRANT_S, expected(aged_line(i)));
     end
     wait_rsp(4, extra_tid, rsp, seen);
