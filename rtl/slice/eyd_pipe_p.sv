@@ -5,6 +5,7 @@
 module eyd_pipe_p
   import eyd_pkg::*;
   import eyd_pipe_pkg::*;
+  import eyd_proto_pkg::has_requester;
 #(
     parameter int unsigned              Sets    = SetsFull,
     parameter logic        [SliceW-1:0] SliceId = '0
@@ -66,6 +67,7 @@ module eyd_pipe_p
     output logic [SetW-1:0] recall_set,
     output logic            maint_done,
     output logic            maint_retry,
+    output logic            scrub_read,
 
     // directory read, one way per cycle
     output logic                   dir_valid,
@@ -73,14 +75,13 @@ module eyd_pipe_p
     output dir_entry_t             dir_entry,
     output logic       [RripW-1:0] dir_rrip,
 
-    // errors and fences
+    // errors
     output logic                       tag_err_valid,
     output err_event_t                 tag_err_ev,
     output logic                       proto_err_valid,
     output err_event_t                 proto_err_ev,
     output logic                       loss_err_valid,
-    output err_event_t                 loss_err_ev,
-    output logic       [NumAgents-1:0] fence_req
+    output err_event_t                 loss_err_ev
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
@@ -231,7 +232,6 @@ module eyd_pipe_p
   always_comb begin
     new_entries = p_entries;
     if (pout.set_invalidate) new_entries = '0;
-    if (pout.vic_dir_write) new_entries[vic_way] = pout.vic_dir_entry;
     if (pout.dir_write) new_entries[pout.dir_way] = pout.dir_entry;
     if (merge_poison) new_entries[merge_way].poison = 1'b1;
     if (w_patch && !pout.set_invalidate && !(pout.dir_write && (pout.dir_way == w_ctl.way))) begin
@@ -257,7 +257,7 @@ module eyd_pipe_p
   assign lb_array_write = pout.array_write && (pout.array_dsrc inside {DSRC_LBUF, DSRC_FMRG});
 
   assign tag_write  = pout.set_invalidate ||
-                      ((pout.dir_write || pout.vic_dir_write || p_tag_single ||
+                      ((pout.dir_write || p_tag_single ||
                         (merge_write && hit) || lb_array_write) && !p_tag_double);
   assign rrip_write = alloc_way || (pout.rrip_touch && hit) || (new_loss != p_loss);
 
@@ -537,7 +537,7 @@ module eyd_pipe_p
   assign dir_rrip  = dir_rrip_buf[dir_way];
 
   // ==========================================================================
-  // Errors and fences
+  // Errors
   // ==========================================================================
 
   // set index at bits 16:6
@@ -570,7 +570,7 @@ module eyd_pipe_p
     proto_err_ev              = '0;
     proto_err_ev.cls          = pout.err_class;
     proto_err_ev.source       = p_op.source;
-    proto_err_ev.source_valid = (p_op.source != SourceNone);
+    proto_err_ev.source_valid = has_requester(p_op.kind, p_op.opcode);
     proto_err_ev.slice        = SliceId;
     proto_err_ev.slice_valid  = 1'b1;
     proto_err_ev.addr         = {p_op.line, LineOffW'(0)};
@@ -582,11 +582,6 @@ module eyd_pipe_p
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) fence_req <= '0;
-    else fence_req <= fire ? pout.fence_req : '0;
-  end
-
   // ==========================================================================
   // Maintenance
   // ==========================================================================
@@ -595,5 +590,6 @@ module eyd_pipe_p
   assign recall_set   = p_set;
   assign maint_done   = fire && pout.maint_done;
   assign maint_retry  = fire && pout.maint_retry;
+  assign scrub_read   = fire && (p_op.kind == OPK_SCRUB) && pout.array_read;
 
 endmodule

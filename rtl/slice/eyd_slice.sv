@@ -218,6 +218,7 @@ module eyd_slice
   logic          [     SetW-1:0]            recall_set;
   logic                                     maint_done;
   logic                                     maint_retry;
+  logic                                     scrub_read;
   logic                                     scan_valid;
 
   logic                                     fwd_push;
@@ -226,8 +227,6 @@ module eyd_slice
   rsp_t                                     rsp_push_msg;
   logic                                     dma_push;
   dma_line_rsp_t                            dma_push_msg;
-
-  logic          [NumAgents-1:0]            pipe_fence_req;
 
   // closing messages past their retired trackers, in W, D2 and the output queues
   localparam int unsigned StageClose = 2;
@@ -432,6 +431,7 @@ module eyd_slice
       .recall_set       (recall_set),
       .maint_done       (maint_done),
       .maint_retry      (maint_retry),
+      .scrub_read       (scrub_read),
       .dir_valid        (scan_valid),
       .dir_way          (dir_way),
       .dir_entry        (dir_entry),
@@ -441,8 +441,7 @@ module eyd_slice
       .proto_err_valid  (err_src_valid[ErrSrcProto]),
       .proto_err_ev     (err_src_ev[ErrSrcProto]),
       .loss_err_valid   (err_src_valid[ErrSrcLoss]),
-      .loss_err_ev      (err_src_ev[ErrSrcLoss]),
-      .fence_req        (pipe_fence_req)
+      .loss_err_ev      (err_src_ev[ErrSrcLoss])
   );
 
   // ==========================================================================
@@ -676,6 +675,7 @@ module eyd_slice
       .op_o        (u_mnt_chan.tx),
       .op_done     (maint_done),
       .op_retry    (maint_retry),
+      .scrub_read  (scrub_read),
       .dir_valid   (scan_valid),
       .dir_way     (dir_way),
       .dir_entry   (dir_entry),
@@ -692,7 +692,7 @@ module eyd_slice
   // Fences and errors
   // ==========================================================================
 
-  assign fence_req                = u_trk_if.fence_req | pipe_fence_req;
+  assign fence_req                = u_trk_if.fence_req;
 
   // The AXI read and writeback event streams are pulses, one cycle per
   // event, and are never held.

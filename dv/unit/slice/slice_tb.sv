@@ -311,7 +311,8 @@ module slice_tb;
       if (dma_rsp_valid && dma_rsp_ready) begin
         if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict",
                               "slice_dma_poison", "slice_buf_parity_poison",
-                              "slice_buf_parity_port3", "slice_victim_replay"})
+                              "slice_buf_parity_port3", "slice_victim_replay",
+                              "slice_proto_err_port3"})
           dma_rsp_q.push_back(dma_rsp_msg);
         else fail("unexpected DMA response");
       end
@@ -329,6 +330,16 @@ module slice_tb;
           if (!err_ev.source_valid || (err_ev.source != SourceW'(NumAgents + buf_err_port)))
             fail($sformatf("ERR_BUF_PARITY source %0d valid %0d, expected DMA port %0d",
                            err_ev.source, err_ev.source_valid, buf_err_port));
+        end else if ((test_name == "slice_proto_err_port3") &&
+                     (err_ev.cls == ERR_UNEXPECTED) && (err_ev.addr == LineProtoErr)) begin
+          proto_err_events++;
+          // the event names DMA port 3 as its source
+          if (!err_ev.source_valid || (err_ev.source != SourceW'(NumAgents + 3)))
+            fail($sformatf("ERR_UNEXPECTED source %0d valid %0d, expected DMA port 3",
+                           err_ev.source, err_ev.source_valid));
+        end else if ((test_name == "slice_proto_err_port3") &&
+                     (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
+          // the corrupted way, seen by the completion
         end else if ((test_name inside {"slice_set_recall_data", "slice_set_recall_foreign"}) &&
                      (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
           if (err_ev.cls == ERR_SET_LOSS) set_loss_events++;
@@ -1610,6 +1621,194 @@ module slice_tb;
     if (stale_meets == 0) fail("no op reached P in the cycle in which a victim of its line retired");
   endtask
 
+  // ==========================================================================
+  // Protocol error of DMA port 3
+  // ==========================================================================
+
+  // A coherent DMA read from port 3 waits on the M owner of its line. The
+  // directory way of the line then takes a double-bit error in its tag, so
+  // the completion misses at P and ends with an error response. Port 3 has
+  // source 15, the value that home ops carry as no source.
+  localparam logic [AddrW-1:0] LineProtoErr = AddrW'({26'd53, 8'd94, 6'd0});
+  localparam int unsigned ProtoErrSlot = 12;
+
+  int unsigned proto_err_events;
+
+  task automatic corrupt_tag(input logic [AddrW-1:0] addr);
+    logic       [NumWays*DirCodeW-1:0] row;
+    dir_entry_t                        entry;
+    bit                                found;
+    @(negedge clk);
+    row   = u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]];
+    found = 0;
+    for (int w = 0; w < NumWays; w++) begin
+      entry = row[w*DirCodeW+:DirEntryW];
+      if ((entry.state != DIR_I) && (entry.tag == TagW'(addr[AddrW-1:14]))) begin
+        row[w*DirCodeW+DirEntryW-1] = !row[w*DirCodeW+DirEntryW-1];
+        row[w*DirCodeW+DirEntryW-2] = !row[w*DirCodeW+DirEntryW-2];
+        found                       = 1;
+      end
+    end
+    if (!found) fail($sformatf("no directory way holds %h", addr));
+    u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]] = row;
+  endtask
+
+  task automatic run_proto_err_port3();
+    int unsigned          latency;
+    logic [LineAddrW-1:0] line;
+    dma_line_t            msg;
+    dma_line_rsp_t        rsp;
+    auto_copy = 1;
+    line      = line_of(LineProtoErr);
+    get("proto_err_getm", 2, OP_GETM, '0, LineProtoErr, GRANT_M, latency);
+    copy[2][line]       = agent_line(line, 36);
+    copy_dirty[2][line] = 1'b1;
+
+    hold_on[2]   = 1;
+    hold_line[2] = line;
+    msg          = '0;
+    msg.coherent = 1'b1;
+    msg.port     = 2'd3;
+    msg.slot     = DmaSlotW'(ProtoErrSlot);
+    msg.line     = line;
+    msg.mask     = '1;
+    dma_send(msg);
+    wait_held(2, 1, "proto_err_fwd");
+    corrupt_tag(LineProtoErr);
+    release_hold(2);
+
+    wait_dma_ack();
+    if (dma_rsp_q.size() == 0) begin
+      fail("proto_err: no DMA response");
+    end else begin
+      rsp = dma_rsp_q.pop_front();
+      if (rsp.write || !rsp.error || (rsp.port != 2'd3) || (rsp.slot != DmaSlotW'(ProtoErrSlot)))
+        fail($sformatf("proto_err: DMA response write %0d error %0d port %0d slot %0d",
+                       rsp.write, rsp.error, rsp.port, rsp.slot));
+    end
+    idle(20);
+    $display("[%0d] proto_err: %0d ERR_UNEXPECTED events", cycle, proto_err_events);
+    if (proto_err_events != 1)
+      fail($sformatf("proto_err: %0d ERR_UNEXPECTED events, expected 1", proto_err_events));
+  endtask
+
+  // ==========================================================================
+  // Aged request that cannot be taken
+  // ==========================================================================
+
+  // Agents 0 to 3 own 60 lines in M and hold back their answers to the 60
+  // forwards of GetS requests, so every request tracker waits. Agent 4 sends
+  // 16 of them (its quota), all to lines of agent 0. One more GetS of agent 4
+  // then waits in A past the age limit. Agents 1 to 3 let their 44 answers
+  // go first, and their completions must pass the arbiter at the rate the
+  // answers arrive (one per three cycles, 132 cycles for 44). Completions
+  // that each waited out the age limit of 15 cycles would take at least
+  // 44 x 16 = 704 cycles. Agent 0 answers last, which frees the quota of
+  // agent 4.
+  localparam int unsigned AgedLines = NumReqTrk;
+  localparam int unsigned AgedQuota = 16;
+  localparam int unsigned AgedHold = 60;
+  localparam int unsigned AgedBudget = 300;
+
+  // cycles in which the request class of the arbiter (class 2) is at its age
+  // limit (15) while its request is not taken
+  int unsigned aged_blocked;
+
+  always @(posedge clk) begin
+    if (!rst_n) aged_blocked <= 0;
+    else if ((u_dut.u_arb.age[2] == 4'd15) && req_valid && !req_ready)
+      aged_blocked <= aged_blocked + 1;
+  end
+
+  function automatic logic [AddrW-1:0] aged_line(int unsigned i);
+    return AddrW'({26'(60 + i / 64), 8'(128 + i % 64), 6'd0});
+  endfunction
+
+  function automatic int unsigned aged_owner(int unsigned i);
+    return (i < AgedQuota) ? 0 : 1 + (i - AgedQuota) / 15;
+  endfunction
+
+  function automatic int unsigned aged_reader(int unsigned i);
+    return (i < AgedQuota) ? 4 : 5 + (i - AgedQuota) % 7;
+  endfunction
+
+  task automatic run_arb_aged_full();
+    logic            [TagIdW-1:0] tids      [AgedLines];
+    logic            [TagIdW-1:0] extra_tid;
+    longint unsigned              accepted;
+    longint unsigned              extra_accepted;
+    longint unsigned              released;
+    longint unsigned              seen;
+    longint unsigned              last_seen;
+    rsp_t                         rsp;
+    int unsigned                  held;
+    auto_copy = 1;
+
+    // owners take the lines in M, back to back
+    for (int i = 0; i < AgedLines; i++) begin
+      tids[i]  = next_tid;
+      next_tid = next_tid + 1;
+      send(make_msg(OP_GETM, aged_owner(i), tids[i], '0, aged_line(i), 1'b0, 1'b0, '0),
+           accepted);
+    end
+    for (int i = 0; i < AgedLines; i++) begin
+      wait_rsp(aged_owner(i), tids[i], rsp, seen);
+      check_data($sformatf("aged_getm[%0d]", i), rsp, GRANT_M, expected(aged_line(i)));
+    end
+    idle(agent_turn);
+
+    // one forward per request tracker, all held by the owners
+    for (int a = 0; a < 4; a++) hold_all[a] = 1;
+    for (int i = 0; i < AgedLines; i++) begin
+      tids[i]  = next_tid;
+      next_tid = next_tid + 1;
+      send(make_msg(OP_GETS, aged_reader(i), tids[i], '0, aged_line(i), 1'b0, 1'b0, '0),
+           accepted);
+    end
+    held = 0;
+    for (int k = 0; k < RspWait && held < AgedLines; k++) begin
+      idle(1);
+      held = 0;
+      for (int a = 0; a < 4; a++) held += held_count(a);
+    end
+    $display("[%0d] aged: %0d forwards held, %0d trackers live", cycle, held, trk_live);
+    if (held != AgedLines) fail($sformatf("aged: %0d forwards held, expected %0d", held, AgedLines));
+
+    extra_tid = next_tid;
+    next_tid  = next_tid + 1;
+    fork
+      send(make_msg(OP_GETS, 4, extra_tid, '0, aged_line(AgedLines), 1'b0, 1'b0, '0),
+           extra_accepted);
+      begin
+        idle(AgedHold);
+        released  = cycle;
+        last_seen = cycle;
+        for (int a = 1; a < 4; a++) release_hold(a);
+        for (int i = AgedQuota; i < AgedLines; i++) begin
+          wait_rsp(aged_reader(i), tids[i], rsp, seen);
+          check_data($sformatf("aged_gets[%0d]", i), rsp, GRANT_S, expected(aged_line(i)));
+          if (seen > last_seen) last_seen = seen;
+        end
+        $display("[%0d] aged: %0d completions in %0d cycles, request aged and refused for %0d",
+                 cycle, AgedLines - AgedQuota, last_seen - released, aged_blocked);
+        if (last_seen - released > AgedBudget)
+          fail($sformatf("aged: %0d completions took %0d cycles, budget %0d",
+                         AgedLines - AgedQuota, last_seen - released, AgedBudget));
+        release_hold(0);
+      end
+    join
+    $display("[%0d] aged: extra GetS accepted", cycle);
+    if (aged_blocked == 0) fail("aged: the extra GetS never reached the age limit");
+
+    for (int i = 0; i < AgedQuota; i++) begin
+      wait_rsp(4, tids[i], rsp, seen);
+      check_data($sformatf("aged_gets[%0d]", i), rsp, GRANT_S, expected(aged_line(i)));
+    end
+    wait_rsp(4, extra_tid, rsp, seen);
+    check_data("aged_extra", rsp, GRANT_E, expected(aged_line(AgedLines)));
+    idle(agent_turn);
+  endtask
+
   initial begin
     int unsigned latency;
     int unsigned hit_latency;
@@ -1620,6 +1819,7 @@ module slice_tb;
     set_bypasses   = 0;
     axi_err_events = 0;
     buf_err_events = 0;
+    proto_err_events = 0;
     buf_err_line   = '1;
     buf_line_writes   = 0;
     buf_line_poisoned = 0;
@@ -1690,6 +1890,10 @@ module slice_tb;
       run_set_recall_data();
     end else if (test_name == "slice_set_recall_foreign") begin
       run_set_recall_foreign();
+    end else if (test_name == "slice_proto_err_port3") begin
+      run_proto_err_port3();
+    end else if (test_name == "slice_arb_aged_full") begin
+      run_arb_aged_full();
     end else begin
       run_directed();
     end
@@ -1713,6 +1917,7 @@ module slice_tb;
         (test_name != "slice_set_recall_foreign") &&
         (test_name != "slice_maint_flush") &&
         (test_name != "slice_buf_parity_poison") && (test_name != "slice_buf_parity_port3") &&
+        (test_name != "slice_proto_err_port3") && (test_name != "slice_arb_aged_full") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end

@@ -238,6 +238,15 @@ failing tests are those of `dv/known_failures.txt`.
   while a fenced agent held the line in M, and with SEED=1 it reports DMA
   write acks as early after dropping orders at its limits. Whether the
   model or the design is wrong has not been decided.
+- A completion whose own directory way takes a double-bit tag error while
+  its tracker waits misses at P and ends with an error response and
+  ERR_UNEXPECTED. Owner data that came back with it is dropped, and only the
+  set loss flag then covers the line. The completion itself requests no set
+  recall. `slice_proto_err_port3` runs this case from DMA port 3.
+- The arbiter still grants a class that has not aged when it cannot be
+  taken. A request that finds no free request tracker then holds back a
+  maintenance step that could take a reserved tracker, until a request
+  tracker frees. This was found by reading `eyd_arb` and has no test.
 
 ### Limits of the checks
 
