@@ -315,7 +315,9 @@ from that write until the sweep has finished in every slice. In the cycle the
 bit clears, FENCE.FENCED[a] clears and FENCE.RELEASED[a] is set. A 1 written
 for an agent that is not fenced, or whose sweep is already running, is
 ignored. Requests for several agents are gathered into one sweep when they
-are written before it starts.
+are written before it starts. A 1 written while a sweep runs, including in
+the cycle in which it starts, for an agent outside that sweep starts the next
+sweep when the running one ends.
 
 ======= ========== ==== ========== ============================================
 Bits    Field      Type Reset      Description

@@ -461,6 +461,9 @@ module eyd_regs
   logic [NumAgents-1:0] fence_raise;
   logic                 rel_start;
   logic                 rel_finish;
+  logic [NumAgents-1:0] rel_running;
+  logic [NumAgents-1:0] rel_written;
+  logic [NumAgents-1:0] rel_req_next;
 
   always_comb begin
     fence_raise = drain_fence;
@@ -469,6 +472,13 @@ module eyd_regs
   end
 
   assign rel_start  = !rel_active_q && (rel_req_q != '0);
+
+  // A write in the cycle a sweep starts is kept for the next sweep. Agents
+  // whose sweep starts in that cycle count as running and are ignored.
+  assign rel_running  = rel_start ? rel_req_q : rel_run_q;
+  assign rel_written  = wr_at(wr, paddr, REG_FENCE_RELEASE) ? pwdata[NumAgents-1:0] : '0;
+  assign rel_req_next = (rel_start ? '0 : rel_req_q) | (rel_written & fence_q & ~rel_running);
+
   // A release also waits until no request or message of its agents is left,
   // so nothing sent before the agent's reset reaches it afterwards.
   assign rel_finish = rel_active_q && (rel_slice_done_q == '1) && ((agent_busy & rel_run_q) == '0);
@@ -498,11 +508,7 @@ module eyd_regs
       end
 
       rel_begin <= rel_start ? rel_req_q : '0;
-
-      if (rel_start) rel_req_q <= '0;
-      else if (wr_at(wr, paddr, REG_FENCE_RELEASE)) begin
-        rel_req_q <= rel_req_q | (pwdata[NumAgents-1:0] & fence_q & ~rel_run_q);
-      end
+      rel_req_q <= rel_req_next;
 
       for (int unsigned s = 0; s < NumSlices; s++) begin
         if (mnt_done[s] && run_q[s] && run_kind_q[s] == KIND_RELEASE) begin
