@@ -1026,11 +1026,12 @@ An agent is fenced by a forward timeout, an egress timeout or a write of
 * Every later request of the agent gets an error response with ERR_FENCED.
   Its responses are dropped with ERR_FENCED.
 * The forward-plane egress of the agent discards its messages, including
-  those still queued. The response-plane egress delivers error responses
-  while the agent takes them and discards a message that finds its queue
-  full, so it never stalls a slice. Whether a message queued before the fence
-  is delivered is free, but a message is always delivered whole or not at
-  all.
+  those still queued, except a message already offered on ``fwd``, which
+  stays offered until it is taken (`Handshake`_). The response-plane egress
+  delivers error responses while the agent takes them and discards a message
+  that finds its queue full, so it never stalls a slice. Whether a message
+  queued before the fence is delivered is free, but a message is always
+  delivered whole or not at all.
 
 A fence stays until software releases it through ``FENCE_RELEASE``, after the
 agent has been reset with an empty cache. The release sweep runs in every

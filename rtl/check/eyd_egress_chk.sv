@@ -21,7 +21,6 @@ module eyd_egress_chk
     input logic       [   BeatW-1:0] out_data,
     input logic       [BeatParW-1:0] out_parity,
     input logic                      out_last,
-    input logic                      fenced,
     input logic       [         1:0] beat_q,
     input logic                      flush,
     input logic                      head_has_data,
@@ -34,18 +33,17 @@ module eyd_egress_chk
     input err_event_t                err_ev
 );
 
-  // a beat on the port stays until taken; only a fenced forward plane may
-  // withdraw a header that has not been taken
+  // a beat on the port stays until taken, also when its agent is fenced
   a_beat_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid && !out_ready |=>
-                   (out_valid && $stable(
+                   out_valid && $stable(
       out_data
   ) && $stable(
       out_parity
   ) && $stable(
       out_last
-  )) || (fenced && !Plane && beat_q == 2'd0));
+  ));
 
   // a started message is always finished
   a_atomic :
@@ -109,7 +107,6 @@ bind eyd_egress eyd_egress_chk #(
     .out_data     (out_data),
     .out_parity   (out_parity),
     .out_last     (out_last),
-    .fenced       (fenced),
     .beat_q       (beat_q),
     .flush        (flush),
     .head_has_data(head.has_data),

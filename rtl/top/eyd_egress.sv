@@ -155,13 +155,14 @@ module eyd_egress
   // ==========================================================================
 
   logic [      1:0] beat_q;
+  logic             offered_q;
   logic             beat_taken;
   logic             flush;
   logic [BeatW-1:0] hdr_beat;
 
-  // queued forwards of a fenced agent are dropped unless already started,
-  // so a message always leaves whole or not at all
-  assign flush      = fwd_drop && head_valid && (beat_q == 2'd0);
+  // Queued forwards of a fenced agent are dropped unless already offered.
+  // A header on the port stays until taken, so a fence never withdraws it.
+  assign flush      = fwd_drop && head_valid && (beat_q == 2'd0) && !offered_q;
   assign hdr_beat   = BeatW'(hdr_of(head));
   assign out_valid  = head_valid && !flush;
   assign out_last   = !head.has_data || (beat_q == 2'd2);
@@ -187,9 +188,11 @@ module eyd_egress
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_q <= '0;
-    end else if (beat_taken) begin
-      beat_q <= out_last ? 2'd0 : beat_q + 2'd1;
+      beat_q    <= '0;
+      offered_q <= 1'b0;
+    end else begin
+      if (beat_taken) beat_q <= out_last ? 2'd0 : beat_q + 2'd1;
+      offered_q <= out_valid && !out_ready;
     end
   end
 

@@ -339,9 +339,10 @@ module tb_top_egress;
   // Sequence
   // ==========================================================================
 
-  logic [NumIn-1:0] r_drive;
-  int               r_count        [NumIn];
-  int               ready_mode = 0;
+  logic [    NumIn-1:0] r_drive;
+  int                   r_count        [NumIn];
+  int                   ready_mode = 0;
+  logic [NumAgents-1:0] a_hold = '0;
 
   always @(negedge clk) begin
     for (int i = 0; i < NumIn; i++) begin
@@ -358,7 +359,7 @@ module tb_top_egress;
       default: r_ready = 1'b1;
     endcase
     r_err_ready = 1'($urandom);
-    a_ready = 12'($urandom);
+    a_ready = 12'($urandom) & ~a_hold;
   end
 
   logic [NumIn-1:0] r_in_ready_seen;
@@ -460,6 +461,39 @@ module tb_top_egress;
     a_fenced = '0;
     f_drive  = 1'b1;
     repeat (3000) @(negedge clk);
+
+    // a forward offered to agent 0 before its fence stays offered, unchanged,
+    // until taken, and the copies queued behind it are dropped
+    f_drive = 1'b0;
+    repeat (300) @(negedge clk);
+    a_hold  = 12'h001;
+    f_drive = 1'b1;
+    for (int waited = 0; waited < 200 && !a_valid[0]; waited++) @(negedge clk);
+    f_drive = 1'b0;
+    if (!a_valid[0]) begin
+      fail("held forward: nothing offered to agent 0");
+    end else begin
+      logic [255:0] offered;
+      int           queued;
+      offered = a_data[0];
+      @(negedge clk);
+      a_fenced[0] = 1'b1;
+      repeat (40) begin
+        @(negedge clk);
+        if (!a_valid[0] || a_data[0] != offered) fail("held forward: withdrawn or changed");
+      end
+      queued = f_exp[0].size();
+      a_hold = '0;
+      repeat (100) @(negedge clk);
+      if (f_exp[0].size() != queued - 1) begin
+        fail($sformatf("held forward: %0d copies delivered after the fence, expected 1",
+                       queued - f_exp[0].size()));
+      end
+      f_exp[0].delete();
+    end
+    a_fenced = '0;
+    f_drive  = 1'b1;
+    repeat (1000) @(negedge clk);
 
     r_drive = '0;
     f_drive = 1'b0;
