@@ -308,9 +308,14 @@ module eyd_pipe_wd
 
     // a Put-Ack answers the agent's own request, so it echoes the agent's tag
     if (d2_ctl.fwd_opcode == OP_PUT_ACK) fwd_msg.tid = d2_ctl.op.tid;
-    fwd_msg.addr      = {d2_ctl.fwd_victim ? d2_ctl.vic_line : d2_ctl.op.line, LineOffW'(0)};
-    fwd_msg.inv_slice = SliceId;
-    fwd_msg.inv_set   = d2_ctl.set;
+
+    // an Inv-Set names its slice and set and no line
+    if (d2_ctl.fwd_opcode == OP_INV_SET) begin
+      fwd_msg.inv_slice = SliceId;
+      fwd_msg.inv_set   = d2_ctl.set;
+    end else begin
+      fwd_msg.addr = {d2_ctl.fwd_victim ? d2_ctl.vic_line : d2_ctl.op.line, LineOffW'(0)};
+    end
   end
 
   always_comb begin
