@@ -471,12 +471,12 @@ module eyd_regs
     if (wr_at(wr, paddr, REG_FENCE_SET)) fence_raise |= pwdata[NumAgents-1:0];
   end
 
-  assign rel_start  = !rel_active_q && (rel_req_q != '0);
+  assign rel_start = !rel_active_q && (rel_req_q != '0);
 
   // A write in the cycle a sweep starts is kept for the next sweep. Agents
   // whose sweep starts in that cycle count as running and are ignored.
-  assign rel_running  = rel_start ? rel_req_q : rel_run_q;
-  assign rel_written  = wr_at(wr, paddr, REG_FENCE_RELEASE) ? pwdata[NumAgents-1:0] : '0;
+  assign rel_running = rel_start ? rel_req_q : rel_run_q;
+  assign rel_written = wr_at(wr, paddr, REG_FENCE_RELEASE) ? pwdata[NumAgents-1:0] : '0;
   assign rel_req_next = (rel_start ? '0 : rel_req_q) | (rel_written & fence_q & ~rel_running);
 
   // A release also waits until no request or message of its agents is left,
