@@ -215,16 +215,6 @@ Every item below is a test that fails, a target that is not met or a
 sign-off check without a result on the current RTL, with its reason. The
 failing tests are those of `dv/known_failures.txt`.
 
-- `top_regs_release_queue` fails. A FENCE_RELEASE write whose access phase
-  falls in the cycle in which a waiting release starts is lost, because
-  `eyd_regs` clears its request register on the start and drops the write,
-  so that agent stays fenced.
-- `release_put_ack_held` fails. `fwd_valid` of agent 1 falls while its
-  Put-Ack is offered and not taken when the agent is fenced, against the
-  handshake rule.
-- `set_recall_inv_set_fields` fails. The Inv-Set of a set recall carries a
-  nonzero address field (0xffffffd6c0 for set 91 of slice 2), where an
-  unused field of an outbound message must be zero.
 - `make pnr` does not pass. No block has reached the report step, so
   `syn/pnr/pnr_check.py` has judged none (`syn/README.rst` section 8.5).
 - The top-level logic misses 333 MHz at WC by 18.3 ps in `make synth-top`
@@ -233,6 +223,11 @@ failing tests are those of `dv/known_failures.txt`.
   ingresses as well as the crossbar's (`syn/README.rst` section 11.4). The
   RTL now gives the ingresses a copy of their own, and no `make synth-top`
   run includes that change.
+- The synthesis figures are of commit 1125b62. The slice RTL changed after
+  it (arbiter take forecast, scrub read flag, Inv-Set address field, removal
+  of unused pipeline fields), as did the egress, the registers and the
+  closing registers of the top, and no `make synth-256`, `make synth-2048`
+  or `make synth-top` run includes these changes.
 - `fence_release_random` fails. With SEED=3 the reference model rejects a
   clean Data(E) that carries the data of a full-line coherent DMA write made
   while a fenced agent held the line in M, and with SEED=1 it reports DMA
