@@ -215,8 +215,30 @@ Every item below is a test that fails, a target that is not met or a
 sign-off check without a result on the current RTL, with its reason. The
 failing tests are those of `dv/known_failures.txt`.
 
-- `make pnr` does not pass. No block has reached the report step, so
-  `syn/pnr/pnr_check.py` has judged none (`syn/README.rst` section 8.5).
+- `make pnr` does not pass after two attempts per block. No block has
+  reached the report step, so `syn/pnr/pnr_check.py` has judged none
+  (`syn/README.rst` section 8.5). The best figures per block, at WC for
+  setup and BC for hold, are these:
+  - `arb_maint` (19,310 cells): detailed route, 3,673 violations open in
+    iteration 1, setup +464.5 ps and hold +16.1 ps after global routing.
+  - `trk_file` (8 trackers, 27,412 cells): detailed route stopped with
+    3,476 violations open in iteration 0, setup +395.0 ps, hold +2.0 ps.
+  - `wb_buf` (24 entries, 29,413 cells): stopped for memory at the start of
+    detailed routing, setup +908.7 ps, hold -0.8 ps at six macro data pins.
+  - `tag_pipe` (25,732 cells, 30 macros): cts passed with setup +1,283.3 ps
+    and no hold violation, stopped in global routing.
+  - `axi_master`: an earlier run passed cts (setup +415 ps, hold -15.8 ps),
+    and its detailed route of the run before that left 7,779 violations
+    after iteration 0.
+  - `pipe_wd` and `out_err`: earlier runs reached global routing without a
+    report.
+  - `data_array`: has not passed cts. The macro clock pins see the clock up
+    to 1.14 ns later than the flip-flops, and hold misses by 664 ps at the
+    macro data pins.
+  - `pipe_p`: its floorplan missed setup by 74 ps at 871 `prod_entries`
+    outputs, on the set bypass from stage P back into the tag pipeline,
+    which the two 600 ps port budgets cut in two. That needs a change of
+    the partition or the RTL, which was not made.
 - The top-level logic misses 333 MHz at WC by 18.3 ps in `make synth-top`
   of 1125b62, at one end (`req_dup` of slice 3), because the register of the
   closing messages fed the duplicate compares of all twelve request
