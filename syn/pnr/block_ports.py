@@ -45,6 +45,9 @@ renamed_ports = {}
 renamed = 0
 for name, port in ports.items():
     plain = re.sub(r"_+", "_", re.sub(r"[^A-Za-z0-9_]", "_", name)).strip("_")
+    # a name that starts with a digit breaks the SPEF reader of the report step
+    if plain[:1].isdigit():
+        plain = f"net_{plain}"
     if plain != name:
         base = plain
         index = 1
