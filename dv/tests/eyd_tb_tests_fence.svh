@@ -718,6 +718,9 @@
       rounds++;
     end
     env.agent[churn].stop = 1;
+    // The run has failed, and the traffic left behind a mismatch only keeps
+    // the model busy until the watchdog.
+    if (errors != 0) return;
     while (joined != conforming.size()) @(negedge env.clk_vif.clk);
     while (!churn_joined) @(negedge env.clk_vif.clk);
     env.agent[churn].stop = 0;

@@ -195,7 +195,7 @@ and `doc/protocol_model.rst` the model runs.
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +67.6 ps, TNS 0, 0 failing ends of 76,271, 416,911 std cells, 50,943.8 um2, 509 macros | `make synth-2048` | 1125b62 |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +148.6 ps, TNS 0, 0 failing ends of 48,919, 368,014 std cells, 46,569.6 um2, 89 macros | `make synth-256` | 1125b62 |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS -18.3 ps, TNS -18.3 ps, 1 failing end (`req_dup` of slice 3), 818,074 std cells, 108,530.7 um2, 76 macros | `make synth-top` | 1125b62 |
-| Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | no block has reached the report step | `make pnr` | none |
+| Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
 | Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | 1125b62 |
 | Generic gates per slice at Sets=256, hierarchy kept | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` | 847543c |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
@@ -215,12 +215,10 @@ Every item below is a test that fails, a target that is not met or a
 sign-off check without a result on the current RTL, with its reason. The
 failing tests are those of `dv/known_failures.txt`.
 
-- `make pnr` does not pass after two attempts per block. No block has
-  reached the report step, so `syn/pnr/pnr_check.py` has judged none
-  (`syn/README.rst` section 8.5). The best figures per block, at WC for
-  setup and BC for hold, are these:
-  - `arb_maint` (19,310 cells): detailed route, 3,673 violations open in
-    iteration 1, setup +464.5 ps and hold +16.1 ps after global routing.
+- `make pnr` does not pass after two attempts per block. Of the nine
+  blocks only `arb_maint` (arbiter, maintenance sequencer, lost-line table)
+  passes `syn/pnr/pnr_check.py` (`syn/README.rst` section 8.5). The best
+  figures of the others, at WC for setup and BC for hold, are these:
   - `trk_file` (8 trackers, 27,412 cells): detailed route stopped with
     3,476 violations open in iteration 0, setup +395.0 ps, hold +2.0 ps.
   - `wb_buf` (24 entries, 29,413 cells): stopped for memory at the start of
