@@ -17,10 +17,10 @@ model found. The specification that results is
 ``doc/interface.rst``, and the microarchitecture is ``doc/architecture.rst``.
 
 The last column names the tests and runs that cover each case. Every named
-test is registered in ``make test`` (``make test-plan`` lists them). Each
-passed in a run of its own at commit 1125b62 (``make test TEST=<name>``,
-seed 1), except the known failures named in DR-26. A run outside CI is named
-by its make target, and its result and commit are given in the README. Where
+test is registered in ``make test`` (``make test-plan`` lists them), and each
+passed in the ``bash .ci/run`` of commit d818370 (seed 1). A run outside CI
+is named by its make target, and its result and commit are given in the
+README. Where
 a named test cannot show the fault of its row, a run is not of the current
 RTL, or no test covers the case, the row says so.
 
@@ -308,9 +308,8 @@ The following table lists the findings.
      - protocol model (``make model``, run ``protocol_drain`` without the
        wait must fail), ``release_queued_response``,
        ``release_queued_request`` (passes without the wait too, so it does
-       not show the fault), assertion ``a_release_idle``. Two other release
-       cases are known failures (``release_put_ack_held``,
-       ``top_regs_release_queue``)
+       not show the fault), assertion ``a_release_idle``,
+       ``release_put_ack_held``, ``top_regs_release_queue``
 
 Loss Flag Test
 ==============

@@ -186,12 +186,12 @@ and `doc/protocol_model.rst` the model runs.
 
 | Measurement | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Unloaded GetS hit, header to first data beat at the ports | 12 cycles | 11 cycles | `make test TEST=perf_hit_latency` | 1125b62 |
-| Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.955 | `make test TEST=perf_hit_throughput` | 1125b62 |
-| Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` | 1125b62 |
-| Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` | 1125b62 |
-| Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, one dirty writeback per miss | `make test TEST=perf_stream_dirty` | 1125b62 |
-| Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | 1125b62 |
+| Unloaded GetS hit, header to first data beat at the ports | 12 cycles | 11 cycles | `make test TEST=perf_hit_latency` | d818370 |
+| Random GetS hits, eight agents | 0.45 lines/cycle/slice | 0.955 | `make test TEST=perf_hit_throughput` | d818370 |
+| Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` | d818370 |
+| Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` | d818370 |
+| Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, 1,500 dirty writebacks in 3,000 cycles, at most 41 writes awaiting a response | `make test TEST=perf_stream_dirty` | d818370 |
+| Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | d818370 |
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +67.6 ps, TNS 0, 0 failing ends of 76,271, 416,911 std cells, 50,943.8 um2, 509 macros | `make synth-2048` | 1125b62 |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +148.6 ps, TNS 0, 0 failing ends of 48,919, 368,014 std cells, 46,569.6 um2, 89 macros | `make synth-256` | 1125b62 |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS -18.3 ps, TNS -18.3 ps, 1 failing end (`req_dup` of slice 3), 818,074 std cells, 108,530.7 um2, 76 macros | `make synth-top` | 1125b62 |
@@ -203,11 +203,12 @@ and `doc/protocol_model.rst` the model runs.
 | Tracker completion bound, two agents (6-tracker package copy) | proved | 40-step BMC of the 32-cycle life bound passes | `make formal` | c30f5d5 |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes, its cover reaches the meeting in step 16 | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes` and `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
-| Mutants in CI | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r03 killed (r04 and r05 not yet in this test) | `make test TEST=mutants` | c30f5d5 |
-| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.5% (753/757) | `make test` (test `coverage`) | not recorded |
-| RTL branch points, with the exclusions | 90% | 98.6% (1,181/1,198) | `make test` (test `coverage`) | not recorded |
-| Cover points of `rtl/check` hit | all | 31 of 31 | `make test` (test `coverage`) | not recorded |
-| `make test` on 8 cores, clean clone, empty HOME | about 30 minutes | 1,665 s wall, 6,074 CPU-seconds, 147 passed, 0 failed, with other jobs at a load average of about 17 | `make test` | c30f5d5 |
+| Mutants in CI | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed | `make test TEST=mutants` | d818370 |
+| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.5% (771/775) | `make test` (test `coverage`) | d818370 |
+| RTL branch points, with the exclusions | 90% | 98.7% (1,210/1,226) | `make test` (test `coverage`) | d818370 |
+| Cover points of `rtl/check` hit | all | 31 of 31 | `make test` (test `coverage`) | d818370 |
+| `make test`, clean clone, empty HOME, 6 job slots | about 30 minutes on 8 cores | 2,832 s wall, 9,220 CPU-seconds, 168 passed, 0 failed, on cores 0 to 5 beside the two-core run, a layout and a synthesis; 992 s of it was `fence_release_random` running on after its first mismatch until stopped by hand (it now ends there) | `bash .ci/run` | d818370 |
+| `make test` on 2 cores, clean clone, empty HOME | within the 120-minute CI limit | 4,482 s wall, 8,584 CPU-seconds, 163 passed, 0 failed, `taskset -c 6,7` and `JOBS=2`, while other jobs ran on cores 0 to 5 | `bash .ci/run` | 5113da9 |
 
 ## Known issues
 
@@ -248,6 +249,10 @@ failing tests are those of `dv/known_failures.txt`.
   of unused pipeline fields), as did the egress, the registers and the
   closing registers of the top, and no `make synth-256`, `make synth-2048`
   or `make synth-top` run includes these changes.
+- `make test` has not been timed on an idle 8-core machine for the final
+  tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
+  30 minutes aimed at, of which 992 s went to `fence_release_random` running
+  on after its first mismatch, which it no longer does.
 - `fence_release_random` fails. With SEED=3 the reference model rejects a
   clean Data(E) that carries the data of a full-line coherent DMA write made
   while a fenced agent held the line in M, and with SEED=1 it reports DMA
