@@ -20,9 +20,8 @@ The last column names the tests and runs that cover each case. Every named
 test is registered in ``make test`` (``make test-plan`` lists them), and each
 passed in the ``bash .ci/run`` of commit d818370 (seed 1). A run outside CI
 is named by its make target, and its result and commit are given in the
-README. Where
-a named test cannot show the fault of its row, a run is not of the current
-RTL, or no test covers the case, the row says so.
+README. Where a named test cannot show the fault of its row, a run is not of
+the current RTL, or no test covers the case, the row says so.
 
 Review Table
 ============
