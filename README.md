@@ -8,6 +8,10 @@ and an AXI4 master toward one DDR channel. One APB4 port serves the registers.
 The home contains agents that send malformed, stale or unexpected messages or
 stop answering.
 
+This tree is not yet release 1.0. Its features are built and `make test`
+passes, but the layout sign-off passes for one block of nine and
+`fence_release_random` fails (see Known issues).
+
 The design is specified in `doc/interface.rst` (ports, messages, protocol
 tables, ordering, DMA, errors, reset, performance) and `doc/registers.rst`
 (APB map). `doc/architecture.rst` describes the microarchitecture,
