@@ -7,6 +7,11 @@ SEED       ?= 1
 # n times longer, and TIMEOUT=n moves the watchdog from 150,000 cycles
 LENGTH     ?=
 TIMEOUT    ?=
+
+# The reference model of fence_release_random keeps up to 32 hypotheses per
+# line under its load and runs below 100 cycles per second, so its watchdog
+# comes at 15,000 cycles to keep the run within minutes.
+TIMEOUT_fence_release_random := 15000
 DV_BUILD   := $(BUILD)/dv
 DV_RTL     ?= -f rtl/eyd_llc.f
 # a build against other RTL (DV_RTL=file) is kept apart from the block's own
@@ -92,7 +97,7 @@ $(addprefix run-,$(DV_TESTS)): run-%:
 	@mkdir -p $(COV_DATA)
 	@log=$(DV_OBJ)-$*-$(SEED).txt; \
 	  $(DV_BIN) +TEST=$* +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    $(if $(LENGTH),+LENGTH=$(LENGTH)) $(if $(TIMEOUT),+TIMEOUT=$(TIMEOUT)) \
+	    $(if $(LENGTH),+LENGTH=$(LENGTH)) $(if $(or $(TIMEOUT),$(TIMEOUT_$*)),+TIMEOUT=$(or $(TIMEOUT),$(TIMEOUT_$*))) \
 	    $(call COV_RUN,$*-$(SEED)) > $$log 2>&1; \
 	  status=$$?; \
 	  grep -E '^RESULT ' $$log; \
