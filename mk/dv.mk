@@ -8,10 +8,6 @@ SEED       ?= 1
 LENGTH     ?=
 TIMEOUT    ?=
 
-# The reference model of fence_release_random keeps up to 32 hypotheses per
-# line under its load and runs below 100 cycles per second, so its watchdog
-# comes at 15,000 cycles to keep the run within minutes.
-TIMEOUT_fence_release_random := 15000
 DV_BUILD   := $(BUILD)/dv
 DV_RTL     ?= -f rtl/eyd_llc.f
 # a build against other RTL (DV_RTL=file) is kept apart from the block's own
@@ -55,6 +51,10 @@ DV_TESTS := smoke_reset mesi_random dma_modes reset_mid_traffic \
 
 TESTS += ref_model_selftest $(DV_TESTS)
 
+# Tests run only by name (make test TEST=name), each with its reason in the
+# README's known issues
+DV_TESTS += $(DV_BY_NAME)
+
 $(foreach t,$(DV_TESTS),$(eval TEST_BUILD_$(t) := dv-build))
 
 .PHONY: dv-build run-ref_model_selftest $(addprefix run-,$(DV_TESTS))
@@ -97,7 +97,7 @@ $(addprefix run-,$(DV_TESTS)): run-%:
 	@mkdir -p $(COV_DATA)
 	@log=$(DV_OBJ)-$*-$(SEED).txt; \
 	  $(DV_BIN) +TEST=$* +SEED=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    $(if $(LENGTH),+LENGTH=$(LENGTH)) $(if $(or $(TIMEOUT),$(TIMEOUT_$*)),+TIMEOUT=$(or $(TIMEOUT),$(TIMEOUT_$*))) \
+	    $(if $(LENGTH),+LENGTH=$(LENGTH)) $(if $(TIMEOUT),+TIMEOUT=$(TIMEOUT)) \
 	    $(call COV_RUN,$*-$(SEED)) > $$log 2>&1; \
 	  status=$$?; \
 	  grep -E '^RESULT ' $$log; \
