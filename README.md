@@ -198,7 +198,7 @@ and `doc/protocol_model.rst` the model runs.
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | d818370 |
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +67.6 ps, TNS 0, 0 failing ends of 76,271, 416,911 std cells, 50,943.8 um2, 509 macros | `make synth-2048` | 1125b62 |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +148.6 ps, TNS 0, 0 failing ends of 48,919, 368,014 std cells, 46,569.6 um2, 89 macros | `make synth-256` | 1125b62 |
-| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS -18.3 ps, TNS -18.3 ps, 1 failing end (`req_dup` of slice 3), 818,074 std cells, 108,530.7 um2, 76 macros | `make synth-top` | 1125b62 |
+| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +85.3 ps, TNS 0, 0 failing ends, 808,524 std cells, 107,837.2 um2, 76 macros | `make synth-top` | bfd4cdc |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
 | Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | 1125b62 |
 | Generic gates per slice at Sets=256, hierarchy kept | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` | 847543c |
@@ -243,17 +243,12 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
     outputs, on the set bypass from stage P back into the tag pipeline,
     which the two 600 ps port budgets cut in two. That needs a change of
     the partition or the RTL, which was not made.
-- The top-level logic misses 333 MHz at WC by 18.3 ps in `make synth-top`
-  of 1125b62, at one end (`req_dup` of slice 3), because the register of the
-  closing messages fed the duplicate compares of all twelve request
-  ingresses as well as the crossbar's (`syn/README.rst` section 11.4). The
-  RTL now gives the ingresses a copy of their own, and no `make synth-top`
-  run includes that change.
-- The synthesis figures are of commit 1125b62. The slice RTL changed after
-  it (arbiter take forecast, scrub read flag, Inv-Set address field, removal
-  of unused pipeline fields), as did the egress, the registers and the
-  closing registers of the top, and no `make synth-256`, `make synth-2048`
-  or `make synth-top` run includes these changes.
+- The slice synthesis figures are of commit 1125b62 and the top-level
+  figures of bfd4cdc. The slice RTL changed after 1125b62 (arbiter take
+  forecast, scrub read flag, Inv-Set address field, removal of unused
+  pipeline fields), and the egress and registers after bfd4cdc (offered
+  forward kept through a fence, release write kept), and no synthesis run
+  includes these changes.
 - `make test` has not been timed on an idle 8-core machine for the final
   tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
   30 minutes aimed at, of which 992 s went to `fence_release_random`, which
