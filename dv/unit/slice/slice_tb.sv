@@ -1086,7 +1086,9 @@ module slice_tb;
   localparam logic [AddrW-1:0] LineSetForeign = AddrW'({26'd48, 8'd90, 6'd0});
   localparam logic [AddrW-1:0] LineSetPeer = AddrW'({26'd49, 8'd90, 6'd0});
 
-  task automatic corrupt_way(input logic [AddrW-1:0] addr);
+  // Flips bits first and first + 1 of the directory entry that holds a
+  // line, in the tag RAM model, so that its check bits see a double error.
+  task automatic corrupt_entry(input logic [AddrW-1:0] addr, input int unsigned first);
     logic       [NumWays*DirCodeW-1:0] row;
     dir_entry_t                        entry;
     bit                                found;
@@ -1096,9 +1098,9 @@ module slice_tb;
     for (int w = 0; w < NumWays; w++) begin
       entry = row[w*DirCodeW+:DirEntryW];
       if ((entry.state != DIR_I) && (entry.tag == TagW'(addr[AddrW-1:14]))) begin
-        row[w*DirCodeW]   = !row[w*DirCodeW];
-        row[w*DirCodeW+1] = !row[w*DirCodeW+1];
-        found             = 1;
+        row[w*DirCodeW+first]   = !row[w*DirCodeW+first];
+        row[w*DirCodeW+first+1] = !row[w*DirCodeW+first+1];
+        found                   = 1;
       end
     end
     if (!found) fail($sformatf("no directory way holds %h", addr));
@@ -1117,7 +1119,7 @@ module slice_tb;
     data                = agent_line(line, 33);
     copy[2][line]       = data;
     copy_dirty[2][line] = 1'b1;
-    corrupt_way(LineSetData);
+    corrupt_entry(LineSetData, 0);
 
     // a miss in the set finds the error, waits for the recall and is then
     // filled poisoned because the set is marked lost
@@ -1634,25 +1636,6 @@ module slice_tb;
 
   int unsigned proto_err_events;
 
-  task automatic corrupt_tag(input logic [AddrW-1:0] addr);
-    logic       [NumWays*DirCodeW-1:0] row;
-    dir_entry_t                        entry;
-    bit                                found;
-    @(negedge clk);
-    row   = u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]];
-    found = 0;
-    for (int w = 0; w < NumWays; w++) begin
-      entry = row[w*DirCodeW+:DirEntryW];
-      if ((entry.state != DIR_I) && (entry.tag == TagW'(addr[AddrW-1:14]))) begin
-        row[w*DirCodeW+DirEntryW-1] = !row[w*DirCodeW+DirEntryW-1];
-        row[w*DirCodeW+DirEntryW-2] = !row[w*DirCodeW+DirEntryW-2];
-        found                       = 1;
-      end
-    end
-    if (!found) fail($sformatf("no directory way holds %h", addr));
-    u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]] = row;
-  endtask
-
   task automatic run_proto_err_port3();
     int unsigned          latency;
     logic [LineAddrW-1:0] line;
@@ -1674,7 +1657,7 @@ module slice_tb;
     msg.mask     = '1;
     dma_send(msg);
     wait_held(2, 1, "proto_err_fwd");
-    corrupt_tag(LineProtoErr);
+    corrupt_entry(LineProtoErr, DirEntryW - 2);
     release_hold(2);
 
     wait_dma_ack();
