@@ -6,7 +6,8 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_victim_recall_wb slice_victim_stale_park slice_dma_mask slice_dma_shared \
                slice_dma_evict slice_dma_poison slice_buf_parity_poison slice_buf_parity_port3 \
                slice_maint_flush slice_set_recall_data slice_set_recall_foreign \
-               slice_proto_err_port3 slice_arb_aged_full
+               slice_proto_err_port3 slice_arb_aged_full \
+               slice_arb_maint_full
 
 TESTS += $(SLICE_TESTS)
 
@@ -119,3 +120,7 @@ $(eval $(call slice_tb_run,slice_proto_err_port3,))
 # every request tracker waits on a held forward while a request of a source at its
 # quota ages in A, and 44 completions must pass at the rate of their answers
 $(eval $(call slice_tb_run,slice_arb_aged_full,))
+
+# every request tracker waits on a held forward and a GetS waits in A for one,
+# while a line flush offers a step that needs a reserved tracker
+$(eval $(call slice_tb_run,slice_arb_maint_full,))

@@ -1715,37 +1715,35 @@ module slice_tb;
     return (i < AgedQuota) ? 4 : 5 + (i - AgedQuota) % 7;
   endfunction
 
-  task automatic run_arb_aged_full();
-    logic            [TagIdW-1:0] tids      [AgedLines];
-    logic            [TagIdW-1:0] extra_tid;
-    longint unsigned              accepted;
-    longint unsigned              extra_accepted;
-    longint unsigned              released;
-    longint unsigned              seen;
-    longint unsigned              last_seen;
-    rsp_t                         rsp;
-    int unsigned                  held;
-    auto_copy = 1;
+  // tags of the GetS requests that hold the request trackers
+  logic [TagIdW-1:0] aged_tids[AgedLines];
+
+  // every request tracker waits on a forward that its owner holds
+  task automatic fill_request_trackers(input string what);
+    longint unsigned accepted;
+    longint unsigned seen;
+    rsp_t            rsp;
+    int unsigned     held;
 
     // owners take the lines in M, back to back
     for (int i = 0; i < AgedLines; i++) begin
-      tids[i]  = next_tid;
-      next_tid = next_tid + 1;
-      send(make_msg(OP_GETM, aged_owner(i), tids[i], '0, aged_line(i), 1'b0, 1'b0, '0),
+      aged_tids[i] = next_tid;
+      next_tid     = next_tid + 1;
+      send(make_msg(OP_GETM, aged_owner(i), aged_tids[i], '0, aged_line(i), 1'b0, 1'b0, '0),
            accepted);
     end
     for (int i = 0; i < AgedLines; i++) begin
-      wait_rsp(aged_owner(i), tids[i], rsp, seen);
-      check_data($sformatf("aged_getm[%0d]", i), rsp, GRANT_M, expected(aged_line(i)));
+      wait_rsp(aged_owner(i), aged_tids[i], rsp, seen);
+      check_data($sformatf("%s_getm[%0d]", what, i), rsp, GRANT_M, expected(aged_line(i)));
     end
     idle(agent_turn);
 
     // one forward per request tracker, all held by the owners
     for (int a = 0; a < 4; a++) hold_all[a] = 1;
     for (int i = 0; i < AgedLines; i++) begin
-      tids[i]  = next_tid;
-      next_tid = next_tid + 1;
-      send(make_msg(OP_GETS, aged_reader(i), tids[i], '0, aged_line(i), 1'b0, 1'b0, '0),
+      aged_tids[i] = next_tid;
+      next_tid     = next_tid + 1;
+      send(make_msg(OP_GETS, aged_reader(i), aged_tids[i], '0, aged_line(i), 1'b0, 1'b0, '0),
            accepted);
     end
     held = 0;
@@ -1754,8 +1752,20 @@ module slice_tb;
       held = 0;
       for (int a = 0; a < 4; a++) held += held_count(a);
     end
-    $display("[%0d] aged: %0d forwards held, %0d trackers live", cycle, held, trk_live);
-    if (held != AgedLines) fail($sformatf("aged: %0d forwards held, expected %0d", held, AgedLines));
+    $display("[%0d] %s: %0d forwards held, %0d trackers live", cycle, what, held, trk_live);
+    if (held != AgedLines)
+      fail($sformatf("%s: %0d forwards held, expected %0d", what, held, AgedLines));
+  endtask
+
+  task automatic run_arb_aged_full();
+    logic            [TagIdW-1:0] extra_tid;
+    longint unsigned              extra_accepted;
+    longint unsigned              released;
+    longint unsigned              seen;
+    longint unsigned              last_seen;
+    rsp_t                         rsp;
+    auto_copy = 1;
+    fill_request_trackers("aged");
 
     extra_tid = next_tid;
     next_tid  = next_tid + 1;
@@ -1768,7 +1778,7 @@ module slice_tb;
         last_seen = cycle;
         for (int a = 1; a < 4; a++) release_hold(a);
         for (int i = AgedQuota; i < AgedLines; i++) begin
-          wait_rsp(aged_reader(i), tids[i], rsp, seen);
+          wait_rsp(aged_reader(i), aged_tids[i], rsp, seen);
           check_data($sformatf("aged_gets[%0d]", i), rsp, GRANT_S, expected(aged_line(i)));
           if (seen > last_seen) last_seen = seen;
         end
@@ -1784,11 +1794,112 @@ module slice_tb;
     if (aged_blocked == 0) fail("aged: the extra GetS never reached the age limit");
 
     for (int i = 0; i < AgedQuota; i++) begin
-      wait_rsp(4, tids[i], rsp, seen);
+      wait_rsp(4, aged_tids[i], rsp, seen);
       check_data($sformatf("aged_gets[%0d]", i), rsp, GRANT_S, expected(aged_line(i)));
     end
     wait_rsp(4, extra_tid, rsp, seen);
     check_data("aged_extra", rsp, GRANT_E, expected(aged_line(AgedLines)));
+    idle(agent_turn);
+  endtask
+
+  // ==========================================================================
+  // Maintenance step beside a refused request
+  // ==========================================================================
+
+  // Every request tracker waits as above, and a GetS of agent 5, which is
+  // below its quota, waits in A for a request tracker. A flush of one line
+  // that is dirty in the LLC then offers its step, which needs a reserved
+  // tracker. The step must be taken within MaintBound cycles of its offer,
+  // well inside the age limit of 15 cycles, while the GetS still waits and
+  // before any request tracker frees.
+  localparam int unsigned MaintBound = 2;
+  localparam int unsigned MaintHold = 30;
+  localparam logic [AddrW-1:0] LineMaintBase = AddrW'({26'd54, 8'd96, 6'd0});
+
+  // maintenance steps at the arbiter, with the longest wait from offer to take
+  bit              maint_waiting;
+  longint unsigned maint_offered;
+  int unsigned     maint_steps;
+  int unsigned     maint_longest;
+  int unsigned     maint_beside_request;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      maint_waiting        = 0;
+      maint_offered        = 0;
+      maint_steps          = 0;
+      maint_longest        = 0;
+      maint_beside_request = 0;
+    end else if (u_dut.u_mnt_chan.valid) begin
+      if (!maint_waiting) maint_offered = cycle;
+      if (u_dut.u_mnt_chan.ready) begin
+        maint_steps++;
+        if (int'(cycle - maint_offered) > maint_longest)
+          maint_longest = int'(cycle - maint_offered);
+        if (req_valid && !req_ready && !u_dut.u_trk_if.req_trk_free) maint_beside_request++;
+        maint_waiting = 0;
+      end else begin
+        maint_waiting = 1;
+      end
+    end
+  end
+
+  task automatic run_arb_maint_full();
+    logic            [   AddrW-1:0] flush_addr;
+    logic            [  TagIdW-1:0] extra_tid;
+    longint unsigned                extra_accepted;
+    longint unsigned                seen;
+    rsp_t                           rsp;
+    int unsigned                    latency;
+    int unsigned                    writes;
+    auto_copy = 1;
+
+    // a line of this slice, dirty in the LLC
+    flush_addr = LineMaintBase;
+    while (slice_of(flush_addr) != '0) flush_addr = flush_addr + AddrW'(64);
+    get("maint_getm", 8, OP_GETM, '0, flush_addr, GRANT_M, latency);
+    put_m("maint_putm", 8, '0, flush_addr, 41);
+
+    fill_request_trackers("maint");
+
+    extra_tid = next_tid;
+    next_tid  = next_tid + 1;
+    fork
+      send(make_msg(OP_GETS, 5, extra_tid, '0, aged_line(AgedLines), 1'b0, 1'b0, '0),
+           extra_accepted);
+      begin
+        idle(MaintHold);
+        if (!req_valid || u_dut.u_trk_if.req_trk_free || src_full[5])
+          fail("maint: the GetS of agent 5 does not wait for a request tracker");
+
+        maint_longest        = 0;
+        maint_beside_request = 0;
+        flush_range("maint_flush", flush_addr, flush_addr);
+        $display("[%0d] maint: %0d steps, longest wait %0d cycles (bound %0d), %0d beside the GetS",
+                 cycle, maint_steps, maint_longest, MaintBound, maint_beside_request);
+        if (maint_beside_request == 0)
+          fail("maint: no maintenance step was taken while the GetS waited for a tracker");
+        if (maint_longest > MaintBound)
+          fail($sformatf("maint: a maintenance step waited %0d cycles, bound %0d", maint_longest,
+                         MaintBound));
+        if (!req_valid) fail("maint: the GetS was taken while every request tracker was held");
+        writes = u_mem.write_count(line_of(flush_addr));
+        if (writes != 1) fail($sformatf("maint: %0d writes of the flushed line, expected 1", writes));
+        else if (u_mem.peek(line_of(flush_addr)) != expected(flush_addr))
+          fail("maint: flushed line written with the wrong data");
+
+        for (int a = 0; a < 4; a++) release_hold(a);
+      end
+    join
+    $display("[%0d] maint: GetS of agent 5 accepted", cycle);
+
+    for (int i = 0; i < AgedLines; i++) begin
+      wait_rsp(aged_reader(i), aged_tids[i], rsp, seen);
+      check_data($sformatf("maint_gets[%0d]", i), rsp, GRANT_S, expected(aged_line(i)));
+    end
+    wait_rsp(5, extra_tid, rsp, seen);
+    check_data("maint_extra", rsp, GRANT_E, expected(aged_line(AgedLines)));
+    get("maint_reread", 9, OP_GETS, '0, flush_addr, GRANT_E, latency);
     idle(agent_turn);
   endtask
 
@@ -1877,6 +1988,8 @@ module slice_tb;
       run_proto_err_port3();
     end else if (test_name == "slice_arb_aged_full") begin
       run_arb_aged_full();
+    end else if (test_name == "slice_arb_maint_full") begin
+      run_arb_maint_full();
     end else begin
       run_directed();
     end
@@ -1901,6 +2014,7 @@ module slice_tb;
         (test_name != "slice_maint_flush") &&
         (test_name != "slice_buf_parity_poison") && (test_name != "slice_buf_parity_port3") &&
         (test_name != "slice_proto_err_port3") && (test_name != "slice_arb_aged_full") &&
+        (test_name != "slice_arb_maint_full") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end

@@ -218,7 +218,7 @@ and `doc/protocol_model.rst` the model runs.
 
 Every item below is a test that fails, a target that is not met or a
 sign-off check without a result on the current RTL, with its reason. The
-failing tests are those of `dv/known_failures.txt`, which is empty, and
+failing tests are those of `dv/known_failures.txt` and
 `fence_release_random`, which runs only by name.
 
 - `make pnr` does not pass after two attempts per block. Of the nine
@@ -268,8 +268,9 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   recall. `slice_proto_err_port3` runs this case from DMA port 3.
 - The arbiter still grants a class that has not aged when it cannot be
   taken. A request that finds no free request tracker then holds back a
-  maintenance step that could take a reserved tracker, until a request
-  tracker frees. This was found by reading `eyd_arb` and has no test.
+  maintenance step that could take a reserved tracker until the step
+  reaches the age limit of 15 cycles. `slice_arb_maint_full` shows it
+  (15 cycles against its bound of 2) and fails.
 
 ### Limits of the checks
 
