@@ -417,10 +417,12 @@ Flow Control and Progress
 A slice accepts a new request only when a tracker is free for it and its
 source is below its quota. Completions and replays have priority over new
 work in the arbiter, and the age counters raise any source that has waited
-past a limit. A raised source wins only in a cycle in which it can be taken,
-so a request that finds no free tracker never holds back the completions that
-would free one. Forward-plane messages leave a slice once with a destination
-mask.
+15 cycles. A raised source that can be taken in the cycle wins over the
+others. A source that cannot be taken is granted only in a cycle in which no
+waiting source can be. A request that finds no free request tracker therefore
+never holds back the completions that would free one, nor a maintenance step
+that takes a reserved tracker. Forward-plane messages leave a slice once with
+a destination mask.
 
 The forward timeout (1,024 cycles after reset) bounds how long a tracker
 waits for an agent, and the egress timeout (512 after reset) bounds how long

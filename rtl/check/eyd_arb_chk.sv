@@ -11,6 +11,7 @@ module eyd_arb_chk
     input logic                       rst_n,
     input logic                       pipe_adv,
     input logic                       sweep_busy,
+    input logic      [NumClasses-1:0] cls_valid,
     input logic      [NumClasses-1:0] grant,
     input logic      [NumClasses-1:0] can_take,
     input logic      [NumClasses-1:0] taken,
@@ -69,6 +70,10 @@ module eyd_arb_chk
   assert property ((grant & can_take) == (grant & taken));
   a_urgent_wins :
   assert property ((urgent != '0) && (grant != '0) |-> (grant & urgent) != '0);
+
+  // a class that cannot be taken is granted only when no waiting class can be
+  a_takeable_first :
+  assert property ((grant != '0) && ((cls_valid & can_take) != '0) |-> (grant & can_take) != '0);
 
   // a new request enters T1 with a request tracker, a duplicate without one
   a_new_trk :
@@ -160,6 +165,7 @@ bind eyd_arb eyd_arb_chk #(
     .rst_n          (rst_n),
     .pipe_adv       (pipe_adv),
     .sweep_busy     (sweep_busy),
+    .cls_valid      (cls_valid),
     .grant          (grant),
     .can_take       (can_take),
     .taken          (taken),

@@ -57,7 +57,11 @@ module eyd_arb
 
   logic         [NumClasses-1:0]           cls_valid;
   logic         [NumClasses-1:0]           can_take;
+  logic         [NumClasses-1:0]           takeable;
   logic         [NumClasses-1:0]           urgent;
+  logic         [NumClasses-1:0]           first_urgent;
+  logic         [NumClasses-1:0]           first_takeable;
+  logic         [NumClasses-1:0]           first_valid;
   logic         [NumClasses-1:0]           grant;
   logic         [NumClasses-1:0]           taken;
   logic         [NumClasses-1:0][AgeW-1:0] age;
@@ -128,8 +132,10 @@ module eyd_arb
   assign can_issue = pipe_adv && !sweep_busy && (merge_phase == MERGE_IDLE) && !starve_gap;
 
   // Whether a grant would be taken this cycle, from the same terms as the
-  // tracker file's alloc_ready. An aged class that cannot allocate does not
-  // hold the grant, because the completions it would block free trackers.
+  // tracker file's alloc_ready. A class that cannot allocate does not hold
+  // the grant while another class can be taken, so a request that finds no
+  // free request tracker passes neither the completions that free one nor a
+  // maintenance step that takes a reserved tracker.
   assign can_take[ClsWake] = 1'b1;
   assign can_take[ClsFill] = 1'b1;
   assign can_take[ClsReq] = req_dup || (trk.req_trk_free && !trk.src_full[req_op.source] &&
@@ -140,25 +146,38 @@ module eyd_arb
                               (trk.rsv_trk_free &&
                                !(trk.lb_claimed && (mnt.msg.has_data || mnt.msg.dma_write)));
 
+  assign takeable = cls_valid & can_take;
+
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      urgent[c] = cls_valid[c] && can_take[c] && (age[c] == AgeW'(AgeLimit));
+      urgent[c] = takeable[c] && (age[c] == AgeW'(AgeLimit));
     end
   end
 
-  // completions first, unless a waiting class has aged out
+  // lowest class first, which puts completions ahead of new work
+  function automatic logic [NumClasses-1:0] first_class(logic [NumClasses-1:0] classes);
+    logic [NumClasses-1:0] first;
+    first = '0;
+    for (int c = NumClasses - 1; c >= 0; c--) begin
+      if (classes[c]) first = NumClasses'(1) << c;
+    end
+    return first;
+  endfunction
+
+  // Aged classes first, then the others that can be taken. When none can be
+  // taken the plain order still grants one, so that a_take_forecast also
+  // sees the tracker file refuse what can_take refuses. The three picks run
+  // side by side ahead of two selects, to keep the path from can_take short.
+  assign first_urgent   = first_class(urgent);
+  assign first_takeable = first_class(takeable);
+  assign first_valid    = first_class(cls_valid);
+
   always_comb begin
     grant = '0;
     if (can_issue) begin
-      for (int c = NumClasses - 1; c >= 0; c--) begin
-        if (cls_valid[c]) grant = NumClasses'(1) << c;
-      end
-      if (urgent != '0) begin
-        grant = '0;
-        for (int c = NumClasses - 1; c >= 0; c--) begin
-          if (urgent[c]) grant = NumClasses'(1) << c;
-        end
-      end
+      if (urgent != '0) grant = first_urgent;
+      else if (takeable != '0) grant = first_takeable;
+      else grant = first_valid;
     end
   end
 

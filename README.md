@@ -218,7 +218,7 @@ and `doc/protocol_model.rst` the model runs.
 
 Every item below is a test that fails, a target that is not met or a
 sign-off check without a result on the current RTL, with its reason. The
-failing tests are those of `dv/known_failures.txt` and
+failing tests are those of `dv/known_failures.txt`, which is empty, and
 `fence_release_random`, which runs only by name.
 
 - `make pnr` does not pass after two attempts per block. Of the nine
@@ -245,10 +245,10 @@ failing tests are those of `dv/known_failures.txt` and
     the partition or the RTL, which was not made.
 - The slice synthesis figures are of commit 1125b62 and the top-level
   figures of bfd4cdc. The slice RTL changed after 1125b62 (arbiter take
-  forecast, scrub read flag, Inv-Set address field, removal of unused
-  pipeline fields), and the egress and registers after bfd4cdc (offered
-  forward kept through a fence, release write kept), and no synthesis run
-  includes these changes.
+  forecast and grant order, scrub read flag, Inv-Set address field, removal
+  of unused pipeline fields), and the egress and registers after bfd4cdc
+  (offered forward kept through a fence, release write kept), and no
+  synthesis run includes these changes.
 - `make test` has not been timed on an idle 8-core machine for the final
   tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
   30 minutes aimed at, of which 992 s went to `fence_release_random`, which
@@ -266,11 +266,6 @@ failing tests are those of `dv/known_failures.txt` and
   ERR_UNEXPECTED. Owner data that came back with it is dropped, and only the
   set loss flag then covers the line. The completion itself requests no set
   recall. `slice_proto_err_port3` runs this case from DMA port 3.
-- The arbiter still grants a class that has not aged when it cannot be
-  taken. A request that finds no free request tracker then holds back a
-  maintenance step that could take a reserved tracker until the step
-  reaches the age limit of 15 cycles. `slice_arb_maint_full` shows it
-  (15 cycles against its bound of 2) and fails.
 
 ### Limits of the checks
 
