@@ -1845,13 +1845,13 @@ module slice_tb;
   end
 
   task automatic run_arb_maint_full();
-    logic            [   AddrW-1:0] flush_addr;
-    logic            [  TagIdW-1:0] extra_tid;
-    longint unsigned                extra_accepted;
-    longint unsigned                seen;
-    rsp_t                           rsp;
-    int unsigned                    latency;
-    int unsigned                    writes;
+    logic            [ AddrW-1:0] flush_addr;
+    logic            [TagIdW-1:0] extra_tid;
+    longint unsigned              extra_accepted;
+    longint unsigned              seen;
+    rsp_t                         rsp;
+    int unsigned                  latency;
+    int unsigned                  writes;
     auto_copy = 1;
 
     // a line of this slice, dirty in the LLC
@@ -1884,7 +1884,8 @@ module slice_tb;
                          MaintBound));
         if (!req_valid) fail("maint: the GetS was taken while every request tracker was held");
         writes = u_mem.write_count(line_of(flush_addr));
-        if (writes != 1) fail($sformatf("maint: %0d writes of the flushed line, expected 1", writes));
+        if (writes != 1)
+          fail($sformatf("maint: %0d writes of the flushed line, expected 1", writes));
         else if (u_mem.peek(line_of(flush_addr)) != expected(flush_addr))
           fail("maint: flushed line written with the wrong data");
 
