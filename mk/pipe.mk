@@ -9,12 +9,20 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_proto_err_port3 slice_arb_aged_full \
                slice_arb_maint_full
 
-TESTS += $(SLICE_TESTS)
+# tests that flip bits in the tag RAM model, which the macro build lacks
+SLICE_TAG_ERR_TESTS := slice_set_recall_data slice_set_recall_foreign slice_proto_err_port3
+
+SLICE_MACRO_TESTS := $(addsuffix _macro,$(filter-out $(SLICE_TAG_ERR_TESTS),$(SLICE_TESTS)))
+
+TESTS += $(SLICE_TESTS) $(SLICE_MACRO_TESTS)
 
 SLICE_TB_DIR := $(BUILD)/slice/slice_tb
 SLICE_TB_BIN := $(SLICE_TB_DIR)/Vslice_tb
+SLICE_MACRO_DIR := $(BUILD)/slice/slice_macro
+SLICE_MACRO_BIN := $(SLICE_MACRO_DIR)/Vslice_tb
 
 $(foreach t,$(SLICE_TESTS),$(eval TEST_BUILD_$(t) := $(SLICE_TB_BIN)))
+$(foreach t,$(SLICE_MACRO_TESTS),$(eval TEST_BUILD_$(t) := $(SLICE_MACRO_BIN)))
 
 # the package files first, then interfaces, primitives, units and checkers
 SLICE_TB_SRC := rtl/pkg/eyd_pkg.sv \
@@ -34,93 +42,114 @@ SLICE_TB_WAIVE := -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ
 # testbench functions are split over files that compile side by side.
 SLICE_TB_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
-$(SLICE_TB_BIN): $(SLICE_TB_SRC) $(COV_VLT)
-	@mkdir -p $(SLICE_TB_DIR)
-	@{ $(VERILATE) --main --exe --timing --timescale 1ns/1ps --assert -Wall $(SLICE_TB_WAIVE) \
-	     $(COV_VFLAGS) \
+# slice_tb_build: $(1) binary, $(2) extra sources and defines
+define slice_tb_build
+$(1): $(SLICE_TB_SRC) $(filter %.sv,$(2)) $(COV_VLT)
+	@mkdir -p $$(@D)
+	@{ $$(VERILATE) --main --exe --timing --timescale 1ns/1ps --assert -Wall $$(SLICE_TB_WAIVE) \
+	     $$(COV_VFLAGS) \
 	     --output-split-cfuncs 200 \
 	     --x-initial unique --x-assign unique \
-	     --Mdir $(SLICE_TB_DIR) -o Vslice_tb --top-module slice_tb $(SLICE_TB_SRC) \
-	   && $(call VL_MAKE,$(SLICE_TB_DIR),slice_tb,$(SLICE_TB_OPT)); } \
-	  > $(SLICE_TB_DIR)/build.txt 2>&1 \
-	  || { cat $(SLICE_TB_DIR)/build.txt; rm -f $@; exit 1; }
+	     --Mdir $$(@D) -o $$(@F) --top-module slice_tb $(2) $$(SLICE_TB_SRC) \
+	   && $$(call VL_MAKE,$$(@D),slice_tb,$$(SLICE_TB_OPT)); } \
+	  > $$(@D)/build.txt 2>&1 \
+	  || { cat $$(@D)/build.txt; rm -f $$@; exit 1; }
+endef
 
-# run-slice_<name>: one directed run of the slice testbench, extra plusargs in $(2)
+$(eval $(call slice_tb_build,$(SLICE_TB_BIN),))
+
+# The same testbench with the RAM wrappers tiled from the ASAP7 macro
+# models, as synthesis maps them at 256 sets
+SLICE_MACRO_SRC := +define+EYD_ASAP7_MACROS dv/unit/mem/fakeram7_2048x39.sv dv/unit/mem/fakeregfile_128x64.sv
+
+$(eval $(call slice_tb_build,$(SLICE_MACRO_BIN),$(SLICE_MACRO_SRC)))
+
+# run-<test>: one directed run of a slice testbench binary, with the extra
+# plusargs $(2), the binary $(3) and the testbench's own test name $(4)
 define slice_tb_run
 run-$(1):
-	@$$(MAKE) -s --no-print-directory $(SLICE_TB_BIN) || { echo "TEST FAILED $(1): build error"; exit 1; }
+	@$$(MAKE) -s --no-print-directory $(3) || { echo "TEST FAILED $(1): build error"; exit 1; }
 	@mkdir -p $(COV_DATA)
-	@$(SLICE_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$$(SEED) +seed=$$(SEED) \
-	  +test=$(1) $(2) $$(call COV_RUN,$(1)-$$(SEED)) > $(SLICE_TB_DIR)/$(1).txt 2>&1; \
+	@$(3) +verilator+rand+reset+2 +verilator+seed+$$(SEED) +seed=$$(SEED) \
+	  +test=$(4) $(2) $$(call COV_RUN,$(1)-$$(SEED)) > $(dir $(3))$(1).txt 2>&1; \
 	  status=$$$$?; \
-	  grep -v '^TEST ' $(SLICE_TB_DIR)/$(1).txt; \
-	  result=$$$$(grep '^TEST ' $(SLICE_TB_DIR)/$(1).txt | tail -n 1); \
-	  if [ $$$$status -eq 0 ] && [ "$$$$result" = "TEST PASSED $(1)" ]; then \
-	    echo "$$$$result"; exit 0; \
+	  grep -v '^TEST ' $(dir $(3))$(1).txt; \
+	  result=$$$$(grep '^TEST ' $(dir $(3))$(1).txt | tail -n 1); \
+	  if [ $$$$status -eq 0 ] && [ "$$$$result" = "TEST PASSED $(4)" ]; then \
+	    echo "TEST PASSED $(1)"; exit 0; \
 	  fi; \
 	  case "$$$$result" in \
-	    "TEST FAILED $(1)"*) echo "$$$$result" ;; \
-	    *) reason=$$$$(grep -m1 -E '%Error|Assertion failed' $(SLICE_TB_DIR)/$(1).txt); \
+	    "TEST FAILED $(4)"*) echo "TEST FAILED $(1)$$$${result#TEST FAILED $(4)}" ;; \
+	    *) reason=$$$$(grep -m1 -E '%Error|Assertion failed' $(dir $(3))$(1).txt); \
 	       echo "TEST FAILED $(1): no result line (exit $$$$status) $$$${reason}" ;; \
 	  esac; \
 	  exit 1
 endef
 
-$(eval $(call slice_tb_run,slice_smoke,))
-$(eval $(call slice_tb_run,slice_stall,+stall))
+# a test of the behavioral build
+slice_test = $(call slice_tb_run,$(1),$(2),$(SLICE_TB_BIN),$(1))
+
+# a test of the macro build, named after the behavioral test with _macro
+slice_macro_test = $(call slice_tb_run,$(1)_macro,$(2),$(SLICE_MACRO_BIN),$(1))
+
+# a test of the behavioral build, and of the macro build unless it corrupts the tag RAM model
+slice_both = $(eval $(call slice_test,$(1),$(2)))$(if $(filter $(1),$(SLICE_TAG_ERR_TESTS)),,$(eval $(call slice_macro_test,$(1),$(2))))
+
+$(call slice_both,slice_smoke,)
+$(call slice_both,slice_stall,+stall)
 
 # reads of line 0xc28 are answered with SLVERR
-$(eval $(call slice_tb_run,slice_axi_err,+axi_err +rd_err_line=c28))
+$(call slice_both,slice_axi_err,+axi_err +rd_err_line=c28)
 
 # the agent answers in the cycle after its data leaves the slice
-$(eval $(call slice_tb_run,slice_put_race,+turn=0))
+$(call slice_both,slice_put_race,+turn=0)
 
 # a woken GetM meets a victim picked in the cycle before, over +-10 cycles, with
 # a masked DMA write whose merge slots hold the replay back by two cycles
-$(eval $(call slice_tb_run,slice_victim_replay,))
+$(call slice_both,slice_victim_replay,)
 
 # an op behind a victim whose owner answers the recall at once, with 0 to 6
 # cycles between requests, then a GetM from the replay queue that reaches P
 # in the cycle in which the victim of its line retires
-$(eval $(call slice_tb_run,slice_victim_stale_park,))
+$(call slice_both,slice_victim_stale_park,)
 
 # coherent byte-masked DMA writes over an M copy and into a one-way partition
-$(eval $(call slice_tb_run,slice_dma_mask,))
+$(call slice_both,slice_dma_mask,)
 
 # a coherent masked DMA write to a line shared by two agents
-$(eval $(call slice_tb_run,slice_dma_shared,))
+$(call slice_both,slice_dma_shared,)
 
 # a masked DMA write at offset 16, evicted from a one-way partition 4 cycles later
-$(eval $(call slice_tb_run,slice_dma_evict,))
+$(call slice_both,slice_dma_evict,)
 
 # a masked DMA write miss whose memory read returns SLVERR (line 0x3056)
-$(eval $(call slice_tb_run,slice_dma_poison,+axi_err +rd_err_line=3056))
+$(call slice_both,slice_dma_poison,+axi_err +rd_err_line=3056)
 
 # a masked DMA write miss with a clean fill and a line buffer group that fails parity
-$(eval $(call slice_tb_run,slice_buf_parity_poison,))
+$(call slice_both,slice_buf_parity_poison,)
 
 # the same write from DMA port 3, whose source number is also the no-source value
-$(eval $(call slice_tb_run,slice_buf_parity_port3,))
+$(call slice_both,slice_buf_parity_port3,)
 
 # a range flush over a line dirty in the LLC, a line owned in M and a clean line
-$(eval $(call slice_tb_run,slice_maint_flush,))
+$(call slice_both,slice_maint_flush,)
 
 # a dirty victim held in M by its owner is written once, after the recall
-$(eval $(call slice_tb_run,slice_victim_recall_wb,))
+$(call slice_both,slice_victim_recall_wb,)
 
 # Inv-Set data of an M line in a set with an unreadable way reaches memory
-$(eval $(call slice_tb_run,slice_set_recall_data,))
+$(call slice_both,slice_set_recall_data,)
 
 # Inv-Set data of a line of the same set index in another slice is dropped and logged
-$(eval $(call slice_tb_run,slice_set_recall_foreign,))
+$(call slice_both,slice_set_recall_foreign,)
 
 # a coherent DMA read from port 3 whose completion misses on a tag double-bit error
-$(eval $(call slice_tb_run,slice_proto_err_port3,))
+$(call slice_both,slice_proto_err_port3,)
 
 # every request tracker waits on a held forward while a request of a source at its
 # quota ages in A, and 44 completions must pass at the rate of their answers
-$(eval $(call slice_tb_run,slice_arb_aged_full,))
+$(call slice_both,slice_arb_aged_full,)
 
 # every request tracker waits on a held forward and a GetS waits in A for one,
 # while a line flush offers a step that needs a reserved tracker
-$(eval $(call slice_tb_run,slice_arb_maint_full,))
+$(call slice_both,slice_arb_maint_full,)

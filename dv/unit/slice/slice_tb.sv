@@ -1093,7 +1093,13 @@ module slice_tb;
     dir_entry_t                        entry;
     bit                                found;
     @(negedge clk);
+`ifdef EYD_ASAP7_MACROS
+    // the macro build keeps the tag RAM in register file macros
+    row = '0;
+    fail("the tag RAM of the macro build has no model to corrupt");
+`else
     row   = u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]];
+`endif
     found = 0;
     for (int w = 0; w < NumWays; w++) begin
       entry = row[w*DirCodeW+:DirEntryW];
@@ -1104,7 +1110,9 @@ module slice_tb;
       end
     end
     if (!found) fail($sformatf("no directory way holds %h", addr));
+`ifndef EYD_ASAP7_MACROS
     u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]] = row;
+`endif
   endtask
 
   task automatic run_set_recall_data();

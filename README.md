@@ -290,9 +290,12 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
 - The protocol model never runs fence release together with DMA, a third
   request or a set recall, because those runs exceed or come close to the
   five-minute limit of a model run (`doc/protocol_model.rst`).
-- The tag and RRIP arrays and the multi-row data array in their macro form
-  have run only in testbenches built by hand, which are not make targets
-  (`syn/README.rst` section 4).
+- The multi-row data array of Sets=2048 in its macro form has run only in
+  testbenches built by hand, which are not make targets (`syn/README.rst`
+  section 4). The slice tests that flip bits in the tag RAM model
+  (`slice_set_recall_data`, `slice_set_recall_foreign`,
+  `slice_proto_err_port3`) do not run on the macro build of the slice
+  testbench.
 - The carved synthesis netlist is compared with the flat elaboration
   structurally only, without a formal equivalence check.
 - Each layout block is timed alone against port budgets, and the assembled
