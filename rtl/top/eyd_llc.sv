@@ -265,7 +265,7 @@ module eyd_llc
   logic     [  NumAgents-1:0]                    req_held;
   logic     [  NumAgents-1:0]                    xbar_held;
   logic     [  NumAgents-1:0]                    agent_queued;
-  logic     [  NumSlices-1:0][      NumAgents-1:0] slice_busy;
+  logic     [  NumSlices-1:0][    NumAgents-1:0] slice_busy;
 
   // closing messages toward each agent, held in and taken by its egress
   close_t   [  NumAgents-1:0][ NumHeldClose-1:0] held_close;

@@ -100,17 +100,17 @@ module eyd_outbound
   localparam int unsigned RspW = $bits(rsp_t);
   localparam int unsigned NumQueueClose = 2 * BoundaryDepth;
 
-  logic   [NumSlices-1:0]                    queued_fwd_valid;
-  logic   [NumSlices-1:0]                    queued_fwd_ready;
-  fwd_t                                      queued_fwd_msg   [NumSlices];
-  logic   [NumSlices-1:0]                    queued_rsp_valid;
-  logic   [NumSlices-1:0]                    queued_rsp_ready;
-  rsp_t                                      queued_rsp_msg   [NumSlices];
-  close_t [NumSlices-1:0][NumQueueClose-1:0] queue_close;
-  logic   [NumSlices-1:0][    NumAgents-1:0] boundary_agents;
+  logic   [NumSlices-1:0]                                   queued_fwd_valid;
+  logic   [NumSlices-1:0]                                   queued_fwd_ready;
+  fwd_t                                                     queued_fwd_msg   [NumSlices];
+  logic   [NumSlices-1:0]                                   queued_rsp_valid;
+  logic   [NumSlices-1:0]                                   queued_rsp_ready;
+  rsp_t                                                     queued_rsp_msg   [NumSlices];
+  close_t [NumSlices-1:0][NumQueueClose-1:0]                queue_close;
+  logic   [NumSlices-1:0][    NumAgents-1:0]                boundary_agents;
 
-  logic [NumSlices-1:0][1:0][NumAgents-1:0] taken_agents_q;
-  logic [NumSlices-1:0][1:0][LineAddrW-1:0] taken_line_q;
+  logic   [NumSlices-1:0][              1:0][NumAgents-1:0] taken_agents_q;
+  logic   [NumSlices-1:0][              1:0][LineAddrW-1:0] taken_line_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // only the opcode and the duplicate flag decide
@@ -225,14 +225,13 @@ module eyd_outbound
     close_t [1:0] close_now;
 
     always_comb begin
-      close_now[0].valid = slice_rsp_valid[s] && slice_rsp_ready[s] &&
-          rsp_closes(slice_rsp_msg[s]);
+      close_now[0].valid = slice_rsp_valid[s] && slice_rsp_ready[s] && rsp_closes(slice_rsp_msg[s]);
       close_now[0].agent = slice_rsp_msg[s].dest;
-      close_now[0].line  = slice_rsp_msg[s].addr[AddrW-1:LineOffW];
+      close_now[0].line = slice_rsp_msg[s].addr[AddrW-1:LineOffW];
       close_now[1].valid = slice_fwd_valid[s] && slice_fwd_ready[s] &&
           (slice_fwd_msg[s].opcode == OP_PUT_ACK);
       close_now[1].agent = agent_of_mask(slice_fwd_msg[s].dest);
-      close_now[1].line  = slice_fwd_msg[s].addr[AddrW-1:LineOffW];
+      close_now[1].line = slice_fwd_msg[s].addr[AddrW-1:LineOffW];
     end
 
     // The slice outputs come too late in the cycle for the duplicate
@@ -316,7 +315,7 @@ module eyd_outbound
     close_t                     rsp_taken;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign held_close[a]  = {queue_close, fwd_held, rsp_held};
+    assign held_close[a] = {queue_close, fwd_held, rsp_held};
     always_comb begin
       for (int s = 0; s < NumSlices; s++) begin
         for (int k = 0; k < 2; k++) begin

@@ -137,11 +137,11 @@ module eyd_regs
 
   // Reads take the slice status from registers, one cycle old, because the
   // slice outputs leave too little of the cycle for the read mux.
-  logic [NumSlices-1:0]           sweep_q;
-  logic [NumSlices-1:0][  TrkW:0] trk_live_q;
-  logic [NumSlices-1:0][ WbIdW:0] wb_live_q;
-  logic [NumSlices-1:0][  TrkW:0] reads_live_q;
-  logic [NumSlices-1:0][    31:0] scrub_count_q;
+  logic [NumSlices-1:0]          sweep_q;
+  logic [NumSlices-1:0][ TrkW:0] trk_live_q;
+  logic [NumSlices-1:0][WbIdW:0] wb_live_q;
+  logic [NumSlices-1:0][ TrkW:0] reads_live_q;
+  logic [NumSlices-1:0][   31:0] scrub_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
