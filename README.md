@@ -301,6 +301,3 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   structurally only, without a formal equivalence check.
 - Each layout block is timed alone against port budgets, and the assembled
   slice has no timing run (`syn/README.rst` section 8.4).
-- No checker is bound to `eyd_outbound`. Its boundary queues are `eyd_fifo`
-  and `eyd_fifo_peek`, which are proved in `make formal` but carry no
-  assertions of their own.
