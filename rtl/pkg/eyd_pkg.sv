@@ -122,11 +122,6 @@ package eyd_pkg;
     GRANT_M    = 2'd3
   } grant_e;
 
-  typedef enum logic {
-    DMA_LLC_COHERENT = 1'b0,
-    DMA_COHERENT     = 1'b1
-  } dma_mode_e;
-
   // ==========================================================================
   // Header beat layout
   // ==========================================================================
@@ -152,16 +147,6 @@ package eyd_pkg;
     logic [SourceW-1:0]        source;
     logic [OpcodeW-1:0]        opcode;
   } hdr_t;
-
-  // ==========================================================================
-  // Port beat
-  // ==========================================================================
-
-  typedef struct packed {
-    logic [BeatW-1:0]    data;
-    logic [BeatParW-1:0] parity;
-    logic                last;
-  } beat_t;
 
   // ==========================================================================
   // Message-wide channels inside the block
