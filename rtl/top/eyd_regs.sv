@@ -72,7 +72,7 @@ module eyd_regs
     input  err_event_t                           err_first,
     input  logic                                 err_log_valid,
     input  err_event_t                           err_log_head,
-    input  logic       [              4:0]       err_log_count,
+    input  logic       [ ErrLogCountW-1:0]       err_log_count,
     input  logic                                 err_log_overflow
 );
 
@@ -80,13 +80,13 @@ module eyd_regs
   // Constants
   // ==========================================================================
 
-  localparam logic [ApbAddrW-1:0] RegScrubCount = 16'h00F0;
-  localparam logic [ApbAddrW-1:0] RegIrqEnable = 16'h0234;
   localparam logic [ApbAddrW-1:0] RegMapEnd = 16'h0400;
 
   localparam int unsigned SetBits = $clog2(Sets);
   localparam int unsigned MaxQuota = 60;
-  localparam int unsigned MinScrub = 16;
+  localparam logic [TimeoutW-1:0] MinScrub = 16;
+  localparam logic [TimeoutW-1:0] ScrubIntervalReset = 256;
+  localparam int unsigned NumIrq = 4;
   localparam logic [31:0] ConfigValue = {
     4'd0, 4'(NumAgents), 4'(NumDmaPorts), 1'b0, 3'(NumSlices), 3'd0, 5'(NumWays), 3'd0, 5'(SetBits)
   };
@@ -163,50 +163,50 @@ module eyd_regs
   // Register state
   // ==========================================================================
 
-  logic  [NumPartitions-1:0][      NumWays-1:0]       part_ways_q;
-  logic  [   NumSources-1:0][NumPartitions-1:0]       src_parts_q;
-  logic  [   NumSources-1:0][           TrkW:0]       src_quota_q;
-  logic  [     TimeoutW-1:0]                          fwd_timeout_q;
-  logic  [     TimeoutW-1:0]                          egress_timeout_q;
-  logic  [    NumAgents-1:0]                          fence_q;
-  logic  [    NumAgents-1:0]                          released_q;
-  logic  [    NumAgents-1:0]                          rel_req_q;
-  logic  [    NumAgents-1:0]                          rel_run_q;
-  logic                                               rel_active_q;
-  logic  [    NumSlices-1:0]                          rel_slice_done_q;
-  logic  [             15:0]                          scrub_interval_q;
-  logic                                               scrub_enable_q;
-  logic  [             10:0]                          mcmd_set_q;
-  logic  [    NumSlices-1:0]                          mcmd_slices_q;
-  logic                                               mcmd_all_q;
-  logic  [              2:0]                          mcmd_op_q;
-  logic  [        AddrW-1:0]                          mstart_q;
-  logic  [        AddrW-1:0]                          mend_q;
-  logic  [    LineAddrW-1:0]                          run_start_q;
-  logic  [    LineAddrW-1:0]                          run_end_q;
-  logic  [    NumSlices-1:0]                          maint_busy_q;
-  logic  [    NumSlices-1:0]                          maint_done_q;
-  logic  [              1:0]                          dir_slice_q;
-  logic  [             10:0]                          dir_set_q;
-  logic                                               dir_busy_q;
-  logic                                               dir_done_q;
-  logic  [      NumWays-1:0][              1:0][31:0] dir_data_q;
-  logic  [              3:0]                          irq_enable_q;
-  logic  [NumErrClasses-1:0]                          err_mask_q;
-  kind_e                                              offer_kind_q     [NumSlices];
-  kind_e                                              run_kind_q       [NumSlices];
+  logic  [    NumPartitions-1:0][      NumWays-1:0]       part_ways_q;
+  logic  [       NumSources-1:0][NumPartitions-1:0]       src_parts_q;
+  logic  [       NumSources-1:0][           TrkW:0]       src_quota_q;
+  logic  [         TimeoutW-1:0]                          fwd_timeout_q;
+  logic  [         TimeoutW-1:0]                          egress_timeout_q;
+  logic  [        NumAgents-1:0]                          fence_q;
+  logic  [        NumAgents-1:0]                          released_q;
+  logic  [        NumAgents-1:0]                          rel_req_q;
+  logic  [        NumAgents-1:0]                          rel_run_q;
+  logic                                                   rel_active_q;
+  logic  [        NumSlices-1:0]                          rel_slice_done_q;
+  logic  [         TimeoutW-1:0]                          scrub_interval_q;
+  logic                                                   scrub_enable_q;
+  logic  [             SetW-1:0]                          mcmd_set_q;
+  logic  [        NumSlices-1:0]                          mcmd_slices_q;
+  logic                                                   mcmd_all_q;
+  logic  [$bits(maint_op_e)-1:0]                          mcmd_op_q;
+  logic  [            AddrW-1:0]                          mstart_q;
+  logic  [            AddrW-1:0]                          mend_q;
+  logic  [        LineAddrW-1:0]                          run_start_q;
+  logic  [        LineAddrW-1:0]                          run_end_q;
+  logic  [        NumSlices-1:0]                          maint_busy_q;
+  logic  [        NumSlices-1:0]                          maint_done_q;
+  logic  [           SliceW-1:0]                          dir_slice_q;
+  logic  [             SetW-1:0]                          dir_set_q;
+  logic                                                   dir_busy_q;
+  logic                                                   dir_done_q;
+  logic  [          NumWays-1:0][              1:0][31:0] dir_data_q;
+  logic  [           NumIrq-1:0]                          irq_enable_q;
+  logic  [    NumErrClasses-1:0]                          err_mask_q;
+  kind_e                                                  offer_kind_q     [NumSlices];
+  kind_e                                                  run_kind_q       [NumSlices];
 
   // ==========================================================================
   // Address decode
   // ==========================================================================
 
-  logic                                               access;
-  logic                                               mapped;
-  logic                                               read_only;
-  logic                                               refused;
-  logic  [             31:0]                          rdata;
-  logic  [              3:0]                          index4;
-  logic  [              4:0]                          index5;
+  logic                                                   access;
+  logic                                                   mapped;
+  logic                                                   read_only;
+  logic                                                   refused;
+  logic  [                 31:0]                          rdata;
+  logic  [                  3:0]                          index4;
+  logic  [                  4:0]                          index5;
 
   assign access = psel && penable && pready;
   assign index4 = paddr[5:2];
@@ -236,7 +236,7 @@ module eyd_regs
 
   logic [NumSlices-1:0] scrub_running;
   logic [NumSlices-1:0] run_q;
-  logic [          3:0] irq_status;
+  logic [   NumIrq-1:0] irq_status;
 
   assign scrub_running = scrub_enable_q ? ~sweep_q : '0;
 
@@ -256,7 +256,7 @@ module eyd_regs
     end else if (in_range(paddr, REG_SRC_QUOTA, NumSources)) begin
       rdata   = 32'(src_quota_q[index4]);
       refused = (pwdata[TrkW:0] == '0) || (pwdata[TrkW:0] > (TrkW + 1)'(MaxQuota));
-    end else if (in_range(paddr, RegScrubCount, NumSlices)) begin
+    end else if (in_range(paddr, REG_SCRUB_COUNT, NumSlices)) begin
       rdata     = scrub_count_q[index4[1:0]];
       read_only = 1'b1;
     end else if (in_range(paddr, REG_DIR_READ_DATA, 2 * NumWays)) begin
@@ -287,11 +287,11 @@ module eyd_regs
         end
         REG_FWD_TIMEOUT: begin
           rdata   = 32'(fwd_timeout_q);
-          refused = (pwdata[15:0] == '0);
+          refused = (pwdata[TimeoutW-1:0] == '0);
         end
         REG_EGRESS_TIMEOUT: begin
           rdata   = 32'(egress_timeout_q);
-          refused = (pwdata[15:0] == '0);
+          refused = (pwdata[TimeoutW-1:0] == '0);
         end
         REG_FENCE:          rdata = {4'd0, released_q, 4'd0, fence_q};
         REG_FENCE_SET:      rdata = 32'(fence_q);
@@ -353,7 +353,7 @@ module eyd_regs
           rdata     = 32'(irq_status);
           read_only = 1'b1;
         end
-        RegIrqEnable:       rdata = 32'(irq_enable_q);
+        REG_IRQ_ENABLE:     rdata = 32'(irq_enable_q);
         default:            mapped = 1'b0;
       endcase
     end
@@ -399,11 +399,11 @@ module eyd_regs
       for (int unsigned n = 0; n < NumSources; n++) src_quota_q[n] <= (TrkW + 1)'(QuotaReset);
       fwd_timeout_q    <= TimeoutW'(FwdTimeoutReset);
       egress_timeout_q <= TimeoutW'(EgressTimeoutReset);
-      scrub_interval_q <= 16'd256;
+      scrub_interval_q <= ScrubIntervalReset;
       scrub_enable_q   <= 1'b0;
       mstart_q         <= '0;
       mend_q           <= '0;
-      irq_enable_q     <= 4'h1;
+      irq_enable_q     <= NumIrq'(1);
       err_mask_q       <= MaskReset & MaskWritable;
     end else if (wr) begin
       if (in_range(paddr, REG_PART_WAYS, NumPartitions)) begin
@@ -425,7 +425,7 @@ module eyd_regs
       if (paddr == REG_MAINT_START_HI) mstart_q[AddrW-1:32] <= pwdata[AddrW-33:0];
       if (paddr == REG_MAINT_END_LO) mend_q[31:0] <= pwdata;
       if (paddr == REG_MAINT_END_HI) mend_q[AddrW-1:32] <= pwdata[AddrW-33:0];
-      if (paddr == RegIrqEnable) irq_enable_q <= pwdata[3:0];
+      if (paddr == REG_IRQ_ENABLE) irq_enable_q <= pwdata[NumIrq-1:0];
       if (paddr == REG_ERR_MASK) err_mask_q <= pwdata[NumErrClasses-1:0] & MaskWritable;
     end
   end
@@ -441,7 +441,7 @@ module eyd_regs
       for (int unsigned n = 0; n < NumSources; n++) cfg.quota[n] <= (TrkW + 1)'(QuotaReset);
       cfg.fwd_timeout    <= TimeoutW'(FwdTimeoutReset);
       cfg.egress_timeout <= TimeoutW'(EgressTimeoutReset);
-      cfg.scrub_interval <= 16'd256;
+      cfg.scrub_interval <= ScrubIntervalReset;
     end else begin
       cfg.way_mask       <= part_ways_q;
       cfg.allowed_parts  <= src_parts_q;
@@ -450,7 +450,7 @@ module eyd_regs
       cfg.egress_timeout <= egress_timeout_q;
       cfg.fence          <= fence_q;
       cfg.scrub_enable   <= scrub_enable_q;
-      cfg.scrub_interval <= (scrub_interval_q < 16'(MinScrub)) ? 16'(MinScrub) : scrub_interval_q;
+      cfg.scrub_interval <= (scrub_interval_q < MinScrub) ? MinScrub : scrub_interval_q;
     end
   end
 
