@@ -72,6 +72,7 @@ module eyd_ingress
 
   localparam int unsigned MsgW = $bits(msg_t);
   localparam int unsigned DmaW = $bits(dma_in_t);
+  localparam int unsigned QueueDepth = 2;
 
   // ==========================================================================
   // Opcode rules per plane
@@ -358,11 +359,11 @@ module eyd_ingress
   // Output queue and port ready
   // ==========================================================================
 
-  logic       push;
-  logic       push_ready;
+  logic                            push;
+  logic                            push_ready;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker
-  logic [1:0] queue_count;
+  logic [$clog2(QueueDepth+1)-1:0] queue_count;
   // verilator lint_on UNUSEDSIGNAL
 
   if (Plane == PLANE_DMA) begin : g_dma
@@ -388,7 +389,7 @@ module eyd_ingress
 
     eyd_fifo #(
         .Width(DmaW),
-        .Depth(2)
+        .Depth(QueueDepth)
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -405,19 +406,19 @@ module eyd_ingress
     assign msg       = '0;
     assign msg_dup   = 1'b0;
   end else begin : g_agent
-    msg_t                         entry;
-    logic [          1:0]         slot_valid;
-    logic [          1:0][MsgW:0] slot_data;
-    logic [          1:0][MsgW:0] slot_set;
+    msg_t                          entry;
+    logic [QueueDepth-1:0]         slot_valid;
+    logic [QueueDepth-1:0][MsgW:0] slot_data;
+    logic [QueueDepth-1:0][MsgW:0] slot_set;
     // verilator lint_off UNUSEDSIGNAL
     // only the address of a waiting entry is compared
-    msg_t                         slot_msg   [2];
+    msg_t                          slot_msg   [QueueDepth];
     // verilator lint_on UNUSEDSIGNAL
-    logic [LineAddrW-1:0]         hdr_line;
-    logic                         held_hit;
-    logic                         taken_hit;
-    logic                         dup_now;
-    logic                         dup_q;
+    logic [ LineAddrW-1:0]         hdr_line;
+    logic                          held_hit;
+    logic                          taken_hit;
+    logic                          dup_now;
+    logic                          dup_q;
 
     // ========================================================================
     // Duplicate marks
@@ -455,7 +456,7 @@ module eyd_ingress
     end
 
     always_comb begin
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < QueueDepth; i++) begin
         slot_msg[i] = msg_t'(slot_data[i][MsgW-1:0]);
         slot_set[i] = '0;
         slot_set[i][MsgW] = (Plane == PLANE_REQ) && slot_valid[i] &&
@@ -482,7 +483,7 @@ module eyd_ingress
 
     eyd_fifo_peek #(
         .Width(MsgW + 1),
-        .Depth(2)
+        .Depth(QueueDepth)
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),

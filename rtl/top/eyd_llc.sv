@@ -136,7 +136,7 @@ module eyd_llc
   err_event_t                                    err_first;
   logic                                          err_log_valid;
   err_event_t                                    err_log_head;
-  logic       [              4:0]                err_log_count;
+  logic       [ ErrLogCountW-1:0]                err_log_count;
   logic                                          err_log_overflow;
 
   logic       [    NumErrSrc-1:0]                ev_valid;
