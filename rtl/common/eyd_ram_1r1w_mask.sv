@@ -34,7 +34,7 @@ module eyd_ram_1r1w_mask #(
   localparam int unsigned LaneW = Width / MaskW;
   localparam int unsigned MacroDepth = 128;
   localparam int unsigned MacroWidth = 64;
-  localparam int unsigned MacroAddrW = 7;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
 
 `ifdef EYD_ASAP7_MACROS
   localparam bit Macros = 1'b1;

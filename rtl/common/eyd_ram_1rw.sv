@@ -25,7 +25,7 @@ module eyd_ram_1rw #(
 
   localparam int unsigned MacroDepth = 2048;
   localparam int unsigned MacroWidth = 39;
-  localparam int unsigned MacroAddrW = 11;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
 
 `ifdef EYD_ASAP7_MACROS
   localparam bit UseMacro = (Depth % MacroDepth) == 0;

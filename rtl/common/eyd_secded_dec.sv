@@ -36,9 +36,9 @@ module eyd_secded_dec #(
   localparam positions_t Positions = make_positions();
 
   // the recomputed overall bit is not needed, data and check bits are XORed whole
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
   logic [CheckW-1:0] recomputed;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
   logic [  HamW-1:0] ham_syndrome;
   logic              overall_bad;
 
