@@ -8,7 +8,6 @@ module eyd_egress_chk
   import eyd_pkg::*;
 #(
     parameter int unsigned NumIn = 4,
-    parameter bit          Plane = 1'b0,
     parameter int unsigned MsgW  = 8
 ) (
     input logic                      clk,
@@ -94,7 +93,6 @@ endmodule
 
 bind eyd_egress eyd_egress_chk #(
     .NumIn(NumIn),
-    .Plane(Plane),
     .MsgW (MsgW)
 ) u_egress_chk (
     .clk          (clk),
