@@ -112,12 +112,12 @@ module eyd_dma_port
   assign beat_line = cur_block_q[BlockW-1:1];
   assign beat_half = cur_block_q[0];
   assign beat_mask = byte_mask(
-      (beat_line == cur_first_q) ? cur_first_off_q : LineOffW'(0),
-      (beat_line == cur_final_q) ? cur_final_off_q : LineOffW'(LineBytes - 1)
+      (beat_line == cur_first_q) ? cur_first_off_q : 6'd0,
+      (beat_line == cur_final_q) ? cur_final_off_q : 6'd63
   );
   assign read_mask = byte_mask(
-      (cur_line_q == cur_first_q) ? cur_first_off_q : LineOffW'(0),
-      (cur_line_q == cur_final_q) ? cur_final_off_q : LineOffW'(LineBytes - 1)
+      (cur_line_q == cur_first_q) ? cur_first_off_q : 6'd0,
+      (cur_line_q == cur_final_q) ? cur_final_off_q : 6'd63
   );
 
   logic hdr_take;
