@@ -68,7 +68,7 @@ module eyd_axi_master
   localparam int unsigned OpDepth = 2;
   localparam int unsigned OpCountW = $clog2(OpDepth + 1);
   localparam int unsigned Slots = 4;
-  localparam int unsigned SlotCntW = $clog2(Slots + 1);
+  localparam int unsigned SlotCountW = $clog2(Slots + 1);
 
   // per-read context, kept until the fill leaves
   typedef struct packed {
@@ -553,21 +553,21 @@ module eyd_axi_master
   // the fill on in F1, to the op queue or to a response slot reserved at F0.
   // The fence is sampled in F0. A requester fenced later keeps its Data
   // response and is handled as a lost owner by the next use of the line.
-  logic [NumAgents-1:0] fence_q;
-  logic                 f0_poison;
-  logic                 f0_fenced;
-  logic                 f0_is_op;
-  logic                 f0_go;
-  logic                 f1_valid;
-  logic                 f1_is_op;
-  logic [     TrkW-1:0] f1_trk;
-  logic                 f1_poison;
-  logic                 f1_dirty;
-  logic                 f1_fenced;
-  logic [ SlotCntW-1:0] free_slots;
-  logic [ OpCountW-1:0] opq_count;
-  logic                 op_room;
-  logic                 slot_room;
+  logic [ NumAgents-1:0] fence_q;
+  logic                  f0_poison;
+  logic                  f0_fenced;
+  logic                  f0_is_op;
+  logic                  f0_go;
+  logic                  f1_valid;
+  logic                  f1_is_op;
+  logic [      TrkW-1:0] f1_trk;
+  logic                  f1_poison;
+  logic                  f1_dirty;
+  logic                  f1_fenced;
+  logic [SlotCountW-1:0] free_slots;
+  logic [  OpCountW-1:0] opq_count;
+  logic                  op_room;
+  logic                  slot_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) fence_q <= '0;
