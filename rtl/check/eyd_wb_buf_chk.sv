@@ -149,11 +149,12 @@ module eyd_wb_buf_chk
   // Writes use one ID, so each response belongs to the oldest open address.
   // The buffer takes responses from its own port queue.
   localparam int unsigned QDepth = 64;
+  localparam int unsigned QPtrW = $clog2(QDepth);
 
   logic [QDepth-1:0][LineAddrW-1:0] aw_q;
-  logic [       5:0]                q_wr;
-  logic [       5:0]                q_rd;
-  logic [       6:0]                q_count;
+  logic [ QPtrW-1:0]                q_wr;
+  logic [ QPtrW-1:0]                q_rd;
+  logic [   QPtrW:0]                q_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -166,7 +167,7 @@ module eyd_wb_buf_chk
         q_wr       <= q_wr + 1'b1;
       end
       if (b_take) q_rd <= q_rd + 1'b1;
-      q_count <= q_count + 7'(aw_valid && aw_ready) - 7'(b_take);
+      q_count <= q_count + (QPtrW + 1)'(aw_valid && aw_ready) - (QPtrW + 1)'(b_take);
     end
   end
 
@@ -175,7 +176,7 @@ module eyd_wb_buf_chk
   a_b_in_order :
   assert property (b_take |-> resp_line == aw_q[q_rd]);
   a_open_bound :
-  assert property (q_count <= 7'(NumWbEntries));
+  assert property (q_count <= (QPtrW + 1)'(NumWbEntries));
 
   // ==========================================================================
   // Entries

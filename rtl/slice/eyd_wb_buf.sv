@@ -23,6 +23,7 @@ module eyd_wb_buf
   localparam int unsigned Entries = NumWbEntries;
   localparam int unsigned EvDepth = 4;
   localparam int unsigned LostDepth = 4;
+  localparam int unsigned RespDepth = 2;
   localparam int unsigned RespW = 2;
   localparam logic [RespW-1:0] RespSlvErr = 2'b10;
   localparam logic [RespW-1:0] RespDecErr = 2'b11;
@@ -607,7 +608,7 @@ module eyd_wb_buf
 
   eyd_fifo #(
       .Width(RespW),
-      .Depth(2)
+      .Depth(RespDepth)
   ) u_b_q (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -623,7 +624,8 @@ module eyd_wb_buf
   assign wb.b_ready = b_in_ready && running;
   assign b_error    = (b_resp == RespSlvErr) || (b_resp == RespDecErr);
 
-  // an error response needs room in the retry, lost and event queues
+  // Every response waits for room in the retry, lost and event queues,
+  // because an error response may need any of them.
   assign b_take     = b_valid && out_valid && lost_q_ready && ev_in_ready && retry_in_ready;
 
   assign free_ok    = b_take && !b_error;
