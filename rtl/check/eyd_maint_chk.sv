@@ -37,43 +37,44 @@ module eyd_maint_chk
     input logic      [RecallSlots-1:0][SetW-1:0] rq_set
 );
 
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
   // ==========================================================================
   // Op channel
   // ==========================================================================
 
   a_op_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    op_valid && !op_ready |=> op_valid && $stable(
-      op_msg
-  ));
+  assert property (op_valid && !op_ready |=> op_valid && $stable(op_msg));
 
   a_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> !waiting);
+  assert property (op_valid |-> !waiting);
 
   a_result_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) (op_done || op_retry) |-> waiting);
+  assert property ((op_done || op_retry) |-> waiting);
 
   a_result_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(op_done && op_retry));
+  assert property (!(op_done && op_retry));
 
   a_scrub_read_done :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_read |-> op_done);
+  assert property (scrub_read |-> op_done);
 
   // ==========================================================================
   // Command and status
   // ==========================================================================
 
   a_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mnt_valid && !mnt_ready |=> mnt_valid && $stable(
+  assert property (mnt_valid && !mnt_ready |=> mnt_valid && $stable(
       {mnt_op, mnt_all, mnt_start, mnt_end, mnt_agents, mnt_set}
   ));
 
   a_done_active :
-  assert property (@(posedge clk) disable iff (!rst_n) mnt_done |-> $past(cmd_active));
+  assert property (mnt_done |-> $past(cmd_active));
 
   a_sw_dir :
-  assert property (@(posedge clk) disable iff (!rst_n) sw_dir_valid |-> dir_valid);
+  assert property (sw_dir_valid |-> dir_valid);
 
   // ==========================================================================
   // Set recall queue
@@ -81,10 +82,10 @@ module eyd_maint_chk
 
   // no request into a full queue, and the recall in flight keeps its slot
   a_recall_room :
-  assert property (@(posedge clk) disable iff (!rst_n) recall_valid |-> recall_ready);
+  assert property (recall_valid |-> recall_ready);
 
   a_recall_slot_held :
-  assert property (@(posedge clk) disable iff (!rst_n) recall_busy |-> rq_valid[recall_slot]);
+  assert property (recall_busy |-> rq_valid[recall_slot]);
 
   // one queue slot per set
   always_comb begin

@@ -13,7 +13,7 @@ module eyd_maint
     input logic clk,
     input logic rst_n,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // only the fences and scrub controls are read here
+    /* verilator lint_off UNUSEDSIGNAL */  // only the scrub controls are read here
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
