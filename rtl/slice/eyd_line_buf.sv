@@ -102,7 +102,7 @@ module eyd_line_buf
   // ==========================================================================
 
   // Held in flops, because response merging reads them in the write cycle.
-  // Each entry decodes both write numbers itself, a clear wins.
+  // Each entry decodes both write ids itself, and a clear wins.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NumTrackers; i++) begin
       if (mask_wr_valid && (mask_wr_id == TrkW'(i))) mask_mem[i] <= mask_wr_data;
