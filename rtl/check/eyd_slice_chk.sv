@@ -5,63 +5,77 @@
 module eyd_slice_chk
   import eyd_pkg::*;
   import eyd_pipe_pkg::*;
-(
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            sweep_busy,
-    input logic                            pipe_adv,
+#(
+    parameter int unsigned DupCountW = 4,
+    parameter int unsigned OutDepth  = 2,
+    parameter int unsigned RsvCountW = 3
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           sweep_busy,
+    input logic                                           pipe_adv,
     // ports
-    input logic                            req_valid,
-    input logic                            req_ready,
-    input msg_t                            req_msg,
-    input logic                            dma_valid,
-    input logic                            dma_ready,
-    input dma_line_t                       dma_msg,
-    input logic                            fwd_valid,
-    input logic                            fwd_ready,
-    input fwd_t                            fwd_msg,
-    input logic                            rsp_valid,
-    input logic                            rsp_ready,
-    input rsp_t                            rsp_msg,
-    input logic                            dma_rsp_valid,
-    input logic                            dma_rsp_ready,
-    input dma_line_rsp_t                   dma_rsp_msg,
-    input logic                            err_valid,
-    input logic                            err_ready,
-    input err_event_t                      err_ev,
-    input logic                            dir_valid,
-    input logic          [       WayW-1:0] dir_way,
+    input logic                                           req_valid,
+    input logic                                           req_ready,
+    input msg_t                                           req_msg,
+    input logic                                           dma_valid,
+    input logic                                           dma_ready,
+    input dma_line_t                                      dma_msg,
+    input logic                                           fwd_valid,
+    input logic                                           fwd_ready,
+    input fwd_t                                           fwd_msg,
+    input logic                                           rsp_valid,
+    input logic                                           rsp_ready,
+    input rsp_t                                           rsp_msg,
+    input logic                                           dma_rsp_valid,
+    input logic                                           dma_rsp_ready,
+    input dma_line_rsp_t                                  dma_rsp_msg,
+    input logic                                           err_valid,
+    input logic                                           err_ready,
+    input err_event_t                                     err_ev,
+    input logic                                           dir_valid,
+    input logic          [       WayW-1:0]                dir_way,
     // pipeline
-    input logic                            w_valid,
-    input pipe_ctl_t                       w_ctl,
-    input logic                            fwd_push,
-    input logic                            fwd_push_ready,
-    input logic                            rsp_push,
-    input logic                            rsp_push_ready,
-    input logic                            dma_push,
-    input logic                            dma_push_ready,
-    input logic                            err_lost,
-    input logic                            err_q_push,
-    input logic                            err_q_room,
+    input logic                                           w_valid,
+    input pipe_ctl_t                                      w_ctl,
+    input logic                                           fwd_push,
+    input logic                                           fwd_push_ready,
+    input logic                                           rsp_push,
+    input logic                                           rsp_push_ready,
+    input logic                                           dma_push,
+    input logic                                           dma_push_ready,
+    input logic                                           err_lost,
+    input logic                                           err_q_push,
+    input logic                                           err_q_room,
+    input logic                                           trk_err_valid,
+    input logic                                           trk_err_ready,
+    input err_event_t                                     trk_err_ev,
     // tracker file
-    input logic                            trk_upd_valid,
-    input trk_action_e                     trk_upd_action,
-    input logic          [       TrkW-1:0] trk_upd_id,
-    input logic          [NumTrackers-1:0] trk_pred_valid_next,
+    input logic                                           trk_upd_valid,
+    input trk_action_e                                    trk_upd_action,
+    input logic          [       TrkW-1:0]                trk_upd_id,
+    input logic          [NumTrackers-1:0]                trk_pred_valid_next,
+    // reserved trackers held by maintenance ops and victim recalls
+    input logic          [  RsvCountW-1:0]                home_live,
+    input logic                                           home_alloc,
+    input logic                                           home_retire,
+    input logic          [  RsvCountW-1:0]                victim_live,
+    input logic                                           victim_alloc,
+    input logic                                           victim_retire,
     // duplicate error responses per agent, and the stages that hold them
-    input logic          [  NumAgents-1:0] dup_enter_q,
-    input logic          [  NumAgents-1:0] dup_leave_q,
-    input logic     [NumAgents-1:0][3:0]   dup_count,
-    input logic                            t1_valid,
-    input op_t                             t1_op,
-    input logic                            t2_valid,
-    input op_t                             t2_op,
-    input logic                            p_valid,
-    input op_t                             p_op,
-    input logic                            d2_valid,
-    input pipe_ctl_t                       d2_ctl,
-    input logic          [            1:0] rsp_slot_valid,
-    input rsp_t          [            1:0] rsp_slot
+    input logic          [  NumAgents-1:0]                dup_enter_q,
+    input logic          [  NumAgents-1:0]                dup_leave_q,
+    input logic          [  NumAgents-1:0][DupCountW-1:0] dup_count,
+    input logic                                           t1_valid,
+    input op_t                                            t1_op,
+    input logic                                           t2_valid,
+    input op_t                                            t2_op,
+    input logic                                           p_valid,
+    input op_t                                            p_op,
+    input logic                                           d2_valid,
+    input pipe_ctl_t                                      d2_ctl,
+    input logic          [   OutDepth-1:0]                rsp_slot_valid,
+    input rsp_t          [   OutDepth-1:0]                rsp_slot
 );
 
   default clocking cb @(posedge clk);
@@ -110,6 +124,8 @@ module eyd_slice_chk
   assert property (dma_push |-> dma_push_ready && pipe_adv);
   a_err_q_room :
   assert property (err_q_push |-> err_q_room);
+  a_trk_err_hold :
+  assert property (trk_err_valid && !trk_err_ready |=> trk_err_valid && $stable(trk_err_ev));
 
   // a directory read streams all ways in order
   a_dir_start :
@@ -127,6 +143,24 @@ module eyd_slice_chk
                    trk_pred_valid_next[trk_upd_id]);
 
   // ==========================================================================
+  // Reserved tracker counts
+  // ==========================================================================
+
+  // neither count may wrap
+  a_home_live_bound :
+  assert property (home_live <= RsvCountW'(NumRsvTrk));
+  a_home_no_overflow :
+  assert property (home_alloc && !home_retire |-> home_live != RsvCountW'(NumRsvTrk));
+  a_home_no_underflow :
+  assert property (home_retire && !home_alloc |-> home_live != '0);
+  a_victim_live_bound :
+  assert property (victim_live <= RsvCountW'(NumRsvTrk));
+  a_victim_no_overflow :
+  assert property (victim_alloc && !victim_retire |-> victim_live != RsvCountW'(NumRsvTrk));
+  a_victim_no_underflow :
+  assert property (victim_retire && !victim_alloc |-> victim_live != '0);
+
+  // ==========================================================================
   // Duplicate error responses held per agent
   // ==========================================================================
 
@@ -141,10 +175,9 @@ module eyd_slice_chk
 
   always_comb begin
     for (int a = 0; a < NumAgents; a++) begin
-      dup_held[a] = held_at(t1_valid, t1_op, a) + held_at(t2_valid, t2_op, a) +
-          held_at(p_valid, p_op, a) + held_at(w_valid, w_ctl.op, a) +
-          held_at(d2_valid, d2_ctl.op, a);
-      for (int i = 0; i < 2; i++) begin
+      dup_held[a] = held_at(t1_valid, t1_op, a) + held_at(t2_valid, t2_op, a) + held_at(
+          p_valid, p_op, a) + held_at(w_valid, w_ctl.op, a) + held_at(d2_valid, d2_ctl.op, a);
+      for (int i = 0; i < OutDepth; i++) begin
         dup_held[a] += int'(rsp_slot_valid[i] && rsp_slot[i].dup_err &&
                             (rsp_slot[i].dest == AgentW'(a)));
       end
@@ -164,7 +197,11 @@ module eyd_slice_chk
 
 endmodule
 
-bind eyd_slice eyd_slice_chk u_slice_chk (
+bind eyd_slice eyd_slice_chk #(
+    .DupCountW(DupCountW),
+    .OutDepth (OutClose / 2),
+    .RsvCountW(RsvCountW)
+) u_slice_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .sweep_busy         (sweep_busy),
@@ -200,10 +237,19 @@ bind eyd_slice eyd_slice_chk u_slice_chk (
     .err_lost           (err_lost),
     .err_q_push         (u_err.push),
     .err_q_room         (u_err.fifo_in_ready),
+    .trk_err_valid      (u_trk_err.valid),
+    .trk_err_ready      (u_trk_err.ready),
+    .trk_err_ev         (u_trk_err.ev),
     .trk_upd_valid      (u_trk_file.upd_q_valid),
     .trk_upd_action     (u_trk_file.upd_q_action),
     .trk_upd_id         (u_trk_file.upd_q_id),
     .trk_pred_valid_next(u_trk_file.u_state.pred_valid_d),
+    .home_live          (home_live),
+    .home_alloc         (home_alloc),
+    .home_retire        (home_retire),
+    .victim_live        (victim_live),
+    .victim_alloc       (u_trk_if.vic_valid),
+    .victim_retire      (victim_retire),
     .dup_enter_q        (dup_enter_q),
     .dup_leave_q        (dup_leave_q),
     .dup_count          (dup_count),

@@ -298,6 +298,10 @@ module eyd_slice
     else agent_busy <= busy_now;
   end
 
+  // ==========================================================================
+  // Error sources
+  // ==========================================================================
+
   // error event sources of the slice, in the order of their pick
   localparam int unsigned ErrSrcTag = 0;
   localparam int unsigned ErrSrcProto = 1;
