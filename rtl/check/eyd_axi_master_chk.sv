@@ -138,12 +138,16 @@ module eyd_axi_master_chk
   // Fixed AXI attributes
   // ==========================================================================
 
+  // two 32-byte beats per line, incrementing bursts
+  localparam logic [2:0] BeatSize = 3'd5;
+  localparam logic [1:0] BurstIncr = 2'b01;
+
   a_ar_shape :
   assert property (
-    arvalid |-> arlen == 8'(AxiLen) && arsize == 3'd5 && arburst == 2'b01 &&
+    arvalid |-> arlen == 8'(AxiLen) && arsize == BeatSize && arburst == BurstIncr &&
                 araddr[LineOffW-1:0] == '0);
   a_aw_shape :
-  assert property (awvalid |-> awlen == 8'(AxiLen) && awsize == 3'd5 && awburst == 2'b01);
+  assert property (awvalid |-> awlen == 8'(AxiLen) && awsize == BeatSize && awburst == BurstIncr);
   a_w_strobes :
   assert property (wvalid |-> wstrb == '1);
   a_b_id :

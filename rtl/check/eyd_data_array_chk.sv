@@ -53,6 +53,8 @@ module eyd_data_array_chk
   // Read return and starvation flag
   // ==========================================================================
 
+  localparam int unsigned StarveLimit = 16;
+
   // controls a cycle ahead of the access, data a cycle after it
   a_read_or_write :
   assert property (!(pipe_read && pipe_write));
@@ -62,8 +64,8 @@ module eyd_data_array_chk
   assert property (!(pipe_valid && pipe_read) |-> ##2 !rd_valid);
   a_starved_needs_fill :
   assert property (fill_starved |-> fill_valid);
-  a_starved_after_16 :
-  assert property (fill_valid && !fill_ready [* 17] |-> fill_starved);
+  a_starved_after_limit :
+  assert property (fill_valid && !fill_ready [* StarveLimit + 1] |-> fill_starved);
 
 endmodule
 
