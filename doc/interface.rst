@@ -1214,7 +1214,10 @@ base, which is widened to the smallest aligned power-of-two block covering
 both. A miss on a line that any record covers reads memory as usual, and its
 fill is poisoned whatever the response. False
 poison is safe and stale data is not, so records are only widened. Software
-clears the table of a slice with the LOST_CLEAR maintenance command.
+clears the table of a slice with the LOST_CLEAR maintenance command. A line
+whose record is being placed or widened when the clear takes effect, from
+the failed retry's response until its writeback entry is freed, stays
+recorded, and it is then the only record of the table.
 
 Memory Interface
 ================

@@ -38,20 +38,15 @@ module eyd_lost_lines_chk
   assert property (done_valid && !done_ready |=> done_valid && $stable(done_id));
   a_count_bound :
   assert property (count <= CountW'(NumRecords));
-  a_clear :
-  assert property (clear |=> count == '0);
+  a_clear_idle :
+  assert property (clear && ins_ready |=> count == '0);
 
-  // once done is raised, the line is covered unless software cleared the table
-  logic cleared;
+  a_clear_insert :
+  assert property (clear |=> count <= CountW'(1));
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) cleared <= 1'b0;
-    else if (ins_valid && ins_ready) cleared <= 1'b0;
-    else if (clear) cleared <= 1'b1;
-  end
-
+  // once done is raised the line is covered, also after a clear
   a_done_covers :
-  assert property (done_valid && !cleared && !clear |-> covered);
+  assert property (done_valid |-> covered);
 
 endmodule
 

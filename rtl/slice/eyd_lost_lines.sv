@@ -77,16 +77,23 @@ module eyd_lost_lines
   logic   [LineAddrW-1:0] line_q;
   logic   [      IdW-1:0] id_q;
 
+  logic   [     RecW-1:0] record_q;
+
   logic                   covered;
+  logic   [     RecW-1:0] cover_idx;
   logic                   has_free;
   logic   [     RecW-1:0] free_idx;
 
   always_comb begin
-    covered  = 1'b0;
-    has_free = 1'b0;
-    free_idx = '0;
+    covered   = 1'b0;
+    cover_idx = '0;
+    has_free  = 1'b0;
+    free_idx  = '0;
     for (int r = NumRecords - 1; r >= 0; r--) begin
-      if (valid[r] && covers(base[r], mask[r], line_q)) covered = 1'b1;
+      if (valid[r] && covers(base[r], mask[r], line_q)) begin
+        covered   = 1'b1;
+        cover_idx = RecW'(r);
+      end
       if (!valid[r]) begin
         has_free = 1'b1;
         free_idx = RecW'(r);
@@ -132,6 +139,7 @@ module eyd_lost_lines
       valid      <= '0;
       line_q     <= '0;
       id_q       <= '0;
+      record_q   <= '0;
       scan_idx   <= '0;
       dist_valid <= 1'b0;
       dist_idx   <= '0;
@@ -151,11 +159,13 @@ module eyd_lost_lines
 
         ST_PLACE: begin
           if (covered) begin
-            state <= ST_DONE;
+            record_q <= cover_idx;
+            state    <= ST_DONE;
           end else if (has_free) begin
             valid[free_idx] <= 1'b1;
             base[free_idx]  <= line_q;
             mask[free_idx]  <= '1;
+            record_q        <= free_idx;
             state           <= ST_DONE;
           end else begin
             scan_idx   <= '0;
@@ -182,6 +192,7 @@ module eyd_lost_lines
         ST_MERGE: begin
           base[best_idx] <= base[best_idx] & merge_mask;
           mask[best_idx] <= merge_mask;
+          record_q       <= best_idx;
           state          <= ST_DONE;
         end
 
@@ -192,8 +203,15 @@ module eyd_lost_lines
         default: state <= ST_IDLE;
       endcase
 
-      // clear wins over a record written in the same cycle
-      if (clear) valid <= '0;
+      // A clear keeps the line of an insert in flight, because its
+      // writeback entry is not yet freed and no lookup has seen it lost.
+      // Records placed or widened in the clear's cycle are placed again in
+      // the emptied table, and a finished record stays as it is.
+      if (clear) begin
+        valid <= '0;
+        if (state == ST_DONE) valid[record_q] <= 1'b1;
+        else if (state != ST_IDLE) state <= ST_PLACE;
+      end
     end
   end
 

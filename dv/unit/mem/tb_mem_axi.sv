@@ -1040,6 +1040,62 @@ module tb_mem_axi;
     if (n_err_ops != 3 || n_fill_done != 3) fail("read after clear not served clean");
   endtask
 
+  // A software clear in the cycle in which the table holds the insert of a
+  // lost line in the given state. The line must stay recorded, and it must
+  // be the only record left.
+  task automatic clear_during_insert(logic [LineAddrW-1:0] line, logic [2:0] insert_state);
+    int unsigned waited;
+    u_mem.force_wr_err[line] = 2;
+    alloc_wb(line, 0);
+    waited = 0;
+    while (dut.u_wb.u_lost.state != insert_state) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail($sformatf("insert of %h never reached state %0d", line, insert_state));
+        return;
+      end
+    end
+    lost_clear = 1'b1;
+    @(negedge clk);
+    lost_clear = 1'b0;
+    ref_base.delete();
+    ref_size.delete();
+    ref_base.push_back(line);
+    ref_size.push_back(0);
+    lost_last_change = cycles;
+    wait_wb_idle();
+    repeat (40) @(negedge clk);
+    if (lost_count != 1)
+      fail($sformatf("lost count %0d after a clear in insert state %0d", lost_count, insert_state));
+    issue_read(line, K_AGENT, 1);
+    wait_reads_idle();
+  endtask
+
+  // a clear meets an insert that places, scans a full table and finishes
+  task automatic t_lost_clear();
+    logic [LineAddrW-1:0] far;
+    far = LineAddrW'(32'h0070_0000);
+
+    clear_during_insert(far, 3'd1);
+    if (n_err_ops != 1) fail("line placed in the clear's cycle read clean");
+
+    for (int i = 0; i < 15; i++) begin
+      logic [LineAddrW-1:0] l;
+      l = LineAddrW'(32'h0050_0000 + (i << 12));
+      u_mem.force_wr_err[l] = 2;
+      alloc_wb(l, 0);
+    end
+    wait_wb_idle();
+    repeat (20) @(negedge clk);
+    if (lost_count != 16) fail($sformatf("lost count %0d after 16 lines", lost_count));
+    clear_during_insert(far + 1, 3'd2);
+    if (n_err_ops != 2) fail("line scanned in the clear's cycle read clean");
+
+    clear_during_insert(far + 2, 3'd4);
+    if (n_err_ops != 3) fail("finished line read clean after the clear");
+  endtask
+
   // Reset in mid-traffic, then an access in the first cycle after it. The
   // testbench drops its own state with the reset and moves to fresh lines,
   // because writes caught by the reset leave memory undefined for theirs.
@@ -1264,6 +1320,7 @@ module tb_mem_axi;
       "mem_dr08":     t_dr08();
       "mem_retry":    t_retry();
       "mem_lost":     t_lost();
+      "mem_lost_clear": t_lost_clear();
       "mem_reset":    t_reset();
       "mem_fence":    t_fence();
       "mem_loss":     t_loss();
