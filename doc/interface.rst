@@ -1181,6 +1181,33 @@ unfenced agent. Each agent answers as `Agent Obligations`_ states. When every
 ack has arrived, or the forward timeout has fenced the missing agents, the set
 is rewritten as invalid with fresh check bits.
 
+A transaction whose own directory entry becomes unreadable while its tracker
+waits for answers cannot record its outcome in the set. Once its answers are
+in, it requests the recall of its set and logs ERR_TAG_DOUBLE (and
+ERR_SET_LOSS if the loss flag was clear), as every operation that reads the
+set does. It sends no response and logs no ERR_UNEXPECTED. Owner Data that the
+tracker received, dirty or clean, is first written to memory with ``wuser``
+equal to the poison flag of the Data, as the following table gives. The
+answers are then discarded, and the request waits for the recall and runs
+again from the start on the invalid set. It misses, and its memory read waits
+for that write. The fill is poisoned, because the loss flag of the set is
+set, so the request completes once with poisoned data. A full-mask DMA write
+reads no memory and completes without poison. A flush or invalidate step is
+issued again after the recall and finds the line absent.
+
+==================== ===============================================
+Waiting operation    Written to memory when owner Data has arrived
+==================== ===============================================
+GetS, GetM, DMA read the owner's Data
+DMA partial write    the owner's Data with the DMA bytes merged over it
+DMA full-mask write  nothing, the DMA bytes replace the whole line
+Flush                the owner's Data
+Invalidate           nothing
+==================== ===============================================
+
+Without owner Data nothing is written, and the LLC copy of the line is lost
+as for any unreadable way.
+
 Inv-Set data is accepted from an agent whose ack has not yet arrived, for a
 line of the recalled set, and is written to memory with ``wuser`` equal to its
 poison flag (set also when its parity fails). The write is issued after any

@@ -418,7 +418,8 @@ package eyd_pkg;
     TRK_PARK_SET  = 3'd3,  // no way free in the set
     TRK_PARK_RES  = 3'd4,  // resource missing, replay when it frees
     TRK_PARK_HEAD = 3'd5,  // victim tracker now heads the line
-    TRK_RETIRE    = 3'd6   // done, free and wake successor
+    TRK_RETIRE    = 3'd6,  // done, free and wake successor
+    TRK_RESTART   = 3'd7   // answers dropped, way freed, request waits on its set
   } trk_action_e;
 
   typedef enum logic [1:0] {

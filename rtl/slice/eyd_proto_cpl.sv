@@ -55,6 +55,11 @@ module eyd_proto_cpl
   assign data_bad = op.rsp.data_valid && op.rsp.data_poison;
   assign req_fenced = op.rsp.requester_fenced || ((req_bit & in_i.fence) != '0);
 
+  // owner Data still to be kept when the way of the line is unreadable
+  logic owner_line;
+
+  assign owner_line = op.rsp.data_valid && !(is_dma && op.dma_write && op.dma_full_mask);
+
   // an E or M copy that never answered is gone
   assign lost          = (entry.state inside {DIR_SD, DIR_MD, DIR_EID, DIR_MID})
                          && owner_missing && !op.rsp.data_valid;
@@ -98,6 +103,23 @@ module eyd_proto_cpl
           end else begin
             out = with_wb_release(out, 1'b1, DSRC_NONE,
                                   (op.opcode == OP_FWD_GETM) && (op.rsp.missing != '0));
+          end
+
+          // --------------------------------------------------------------------
+          // Own way unreadable: the request runs again after the set recall
+          // --------------------------------------------------------------------
+          // The set cannot take the outcome, so owner Data goes to memory,
+          // where the request finds it when it runs again. A full-mask DMA
+          // write replaces every byte and keeps nothing of the owner.
+        end else if (!in_i.hit && in_i.set_double_error) begin
+          if (!in_i.recall_ready) begin
+            out = with_park(out, TRK_PARK_RES, RES_VICTIM_TRK);
+          end else if (owner_line && !in_i.wb_avail) begin
+            out = with_park(out, TRK_PARK_RES, RES_WB_ENTRY);
+          end else begin
+            out.set_recall = 1'b1;
+            out.trk_action = TRK_RESTART;
+            if (owner_line) out = with_wb(out, 1'b0, DSRC_LBUF, op.rsp.data_poison);
           end
 
         end else if (!in_i.hit) begin
@@ -196,6 +218,20 @@ module eyd_proto_cpl
 
         end else begin
           out = with_error(out, op.source, op.trk_valid, ERR_UNEXPECTED);
+        end
+
+        // A readable way in a set with an unreadable one completes, but the
+        // set keeps its old copy until the recall, so the line written to
+        // the data array also goes to memory.
+        if (!victim_op && in_i.hit && in_i.set_double_error) begin
+          out.set_recall = in_i.recall_ready;
+          if (out.array_write && (out.array_dsrc == DSRC_LBUF)) begin
+            if (!in_i.wb_avail) begin
+              out = with_park(idle_out(in_i.hit_way, in_i.entry), TRK_PARK_RES, RES_WB_ENTRY);
+            end else begin
+              out = with_wb(out, 1'b0, DSRC_LBUF, out.dir_entry.poison);
+            end
+          end
         end
       end
 

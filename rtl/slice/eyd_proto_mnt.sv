@@ -113,7 +113,21 @@ module eyd_proto_mnt
       // Line flush and invalidate after the recall
       // ------------------------------------------------------------------------
     end else if (completion && (op.maint_op inside {MNT_FLUSH, MNT_INVALIDATE})) begin
-      if (!in_i.hit || !(entry.state inside {DIR_SIA, DIR_EID, DIR_MID})) begin
+      keep = flush && op.rsp.data_valid;
+      if (!in_i.hit && in_i.set_double_error) begin
+        // The way of the line is unreadable. A flush writes the owner Data to
+        // memory, and the step is issued again after the recall.
+        if (!in_i.recall_ready) begin
+          out = with_park(out, TRK_PARK_RES, RES_VICTIM_TRK);
+        end else if (keep && !in_i.wb_avail) begin
+          out = with_park(out, TRK_PARK_RES, RES_WB_ENTRY);
+        end else begin
+          if (keep) out = with_wb(out, 1'b0, DSRC_LBUF, op.rsp.data_poison);
+          out.set_recall  = 1'b1;
+          out.maint_retry = 1'b1;
+          out             = with_retire(out, op.trk_valid);
+        end
+      end else if (!in_i.hit || !(entry.state inside {DIR_SIA, DIR_EID, DIR_MID})) begin
         out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
       end else begin
         lost   = (entry.state != DIR_SIA) && ((op.rsp.missing & owner_bit) != '0)

@@ -216,7 +216,12 @@ module eyd_trk_state
   logic                    alloc_set_event;
   logic [        SetW-1:0] alloc_set;
 
-  assign freed_set_a_valid = upd_retire && valid_q[upd_id] && way_valid_q[upd_id];
+  // A restart frees the way of its tracker like a retire, so trackers parked
+  // on the set, the set recall among them, try again.
+  logic                    upd_restart;
+
+  assign upd_restart = upd_valid && (upd_action == TRK_RESTART);
+  assign freed_set_a_valid = (upd_retire || upd_restart) && valid_q[upd_id] && way_valid_q[upd_id];
   assign freed_set_a = set_q[upd_id];
   assign freed_set_b_valid = fill_valid && valid_q[fill_id] && way_valid_q[fill_id];
   assign freed_set_b = set_q[fill_id];
@@ -262,7 +267,8 @@ module eyd_trk_state
 
       clear = '0;
       still = '0;
-      set_event = (freed_set_a_valid && (freed_set_a == home_set[i]))
+      set_event = (freed_set_a_valid && (freed_set_a == home_set[i])
+                   && !(upd_restart && upd_sel[i]))
                   || (freed_set_b_valid && (freed_set_b == home_set[i]));
 
       // chain links
@@ -335,6 +341,10 @@ module eyd_trk_state
                          ? TS_REPLAY_Q : TS_PARK_RES;
           end
           TRK_PARK_HEAD: state_d[i] = pred_valid_d[i] ? TS_CHAIN : TS_REPLAY_Q;
+          TRK_RESTART: begin
+            state_d[i]   = (seen_set_q[i] || set_event) ? TS_REPLAY_Q : TS_PARK_SET;
+            missing_d[i] = '0;
+          end
           default: ;
         endcase
       end
@@ -430,9 +440,11 @@ module eyd_trk_state
           victim_q[i]    <= 1'b0;
         end
         if (take_sel[i] && (state_q[i] == TS_CMPL_Q)) completed_q[i] <= 1'b1;
-        if ((alloc_sel[i]) || (vic_sel[i]) || (upd_sel[i] && (upd_action == TRK_WAIT_RSP))) begin
+        if ((alloc_sel[i]) || (vic_sel[i]) ||
+            (upd_sel[i] && (upd_action inside {TRK_WAIT_RSP, TRK_RESTART}))) begin
           completed_q[i] <= 1'b0;
         end
+        if (upd_sel[i] && (upd_action == TRK_RESTART)) way_valid_q[i] <= 1'b0;
         if (upd_sel[i] && ((upd_action == TRK_WAIT_RSP) || (upd_action == TRK_WAIT_FILL))) begin
           way_valid_q[i] <= 1'b1;
         end
