@@ -6,7 +6,8 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_victim_recall_wb slice_victim_stale_park slice_dma_mask slice_dma_shared \
                slice_dma_evict slice_dma_poison slice_buf_parity_poison slice_buf_parity_port3 \
                slice_maint_flush slice_set_recall_data slice_set_recall_foreign \
-               slice_proto_err_port3 slice_arb_aged_full
+               slice_proto_err_port3 slice_cpl_tag_double slice_cpl_tag_double_peer \
+               slice_flush_tag_double slice_arb_aged_full
 
 TESTS += $(SLICE_TESTS)
 
@@ -114,7 +115,18 @@ $(eval $(call slice_tb_run,slice_set_recall_data,))
 $(eval $(call slice_tb_run,slice_set_recall_foreign,))
 
 # a coherent DMA read from port 3 whose completion misses on a tag double-bit error
+# writes the owner's data to memory, recalls the set and runs again
 $(eval $(call slice_tb_run,slice_proto_err_port3,))
+
+# the same for a GetS of an agent waiting on the owner's Fwd-GetS answer
+$(eval $(call slice_tb_run,slice_cpl_tag_double,))
+
+# the GetS again, with the error in another way of the set: it completes with the
+# owner's data, which also goes to memory
+$(eval $(call slice_tb_run,slice_cpl_tag_double_peer,))
+
+# the same for a range flush, whose step is issued again after the recall
+$(eval $(call slice_tb_run,slice_flush_tag_double,))
 
 # every request tracker waits on a held forward while a request of a source at its
 # quota ages in A, and 44 completions must pass at the rate of their answers

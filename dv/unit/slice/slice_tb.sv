@@ -330,17 +330,9 @@ module slice_tb;
           if (!err_ev.source_valid || (err_ev.source != SourceW'(NumAgents + buf_err_port)))
             fail($sformatf("ERR_BUF_PARITY source %0d valid %0d, expected DMA port %0d",
                            err_ev.source, err_ev.source_valid, buf_err_port));
-        end else if ((test_name == "slice_proto_err_port3") &&
-                     (err_ev.cls == ERR_UNEXPECTED) && (err_ev.addr == LineProtoErr)) begin
-          proto_err_events++;
-          // the event names DMA port 3 as its source
-          if (!err_ev.source_valid || (err_ev.source != SourceW'(NumAgents + 3)))
-            fail($sformatf("ERR_UNEXPECTED source %0d valid %0d, expected DMA port 3",
-                           err_ev.source, err_ev.source_valid));
-        end else if ((test_name == "slice_proto_err_port3") &&
-                     (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
-          // the corrupted way, seen by the completion
-        end else if ((test_name inside {"slice_set_recall_data", "slice_set_recall_foreign"}) &&
+        end else if ((test_name inside {"slice_set_recall_data", "slice_set_recall_foreign",
+                                        "slice_proto_err_port3", "slice_cpl_tag_double",
+                                        "slice_flush_tag_double", "slice_cpl_tag_double_peer"}) &&
                      (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
           if (err_ev.cls == ERR_SET_LOSS) set_loss_events++;
           else tag_double_events++;
@@ -1622,17 +1614,23 @@ module slice_tb;
   endtask
 
   // ==========================================================================
-  // Protocol error of DMA port 3
+  // Completion on an unreadable way
   // ==========================================================================
 
-  // A coherent DMA read from port 3 waits on the M owner of its line. The
-  // directory way of the line then takes a double-bit error in its tag, so
-  // the completion misses at P and ends with an error response. Port 3 has
-  // source 15, the value that home ops carry as no source.
+  // An owner holds a line in M with data of its own, and a request waits on
+  // the owner's answer. The directory way of the line then takes a
+  // double-bit error in its tag, so the completion misses at P. The owner's
+  // Data must reach memory once, the set is recalled by one Inv-Set to every
+  // agent, and the request runs again after the recall as a miss whose read
+  // finds the owner's data in memory. Its fill is poisoned, because the
+  // recall leaves the set loss flag set. Port 3 has source 15, the value
+  // that home ops carry as no source. LineCplAgent maps to this slice, so
+  // the owner's S copy is dropped by the Inv-Set.
   localparam logic [AddrW-1:0] LineProtoErr = AddrW'({26'd53, 8'd94, 6'd0});
+  localparam logic [AddrW-1:0] LineCplAgent = AddrW'({26'd53, 8'd96, 6'd0});
   localparam int unsigned ProtoErrSlot = 12;
-
-  int unsigned proto_err_events;
+  localparam int unsigned CplOwner = 2;
+  localparam int unsigned CplReader = 1;
 
   task automatic corrupt_tag(input logic [AddrW-1:0] addr);
     logic       [NumWays*DirCodeW-1:0] row;
@@ -1653,43 +1651,201 @@ module slice_tb;
     u_dut.u_tag_pipe.u_tag_ram.u_ram.g_model.mem[addr[13:6]] = row;
   endtask
 
+  // Inv-Set broadcasts and memory reads of the line once the request is sent
+  logic        [LineAddrW-1:0] cpl_line;
+  bit                          cpl_watch;
+  int unsigned                 cpl_inv_sets;
+  int unsigned                 cpl_reads;
+  int unsigned                 cpl_read_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_watch) begin
+      if (fwd_valid && fwd_ready && (fwd_msg.opcode == OP_INV_SET)) begin
+        cpl_inv_sets++;
+        if ((fwd_msg.dest != '1) || (fwd_msg.inv_set[7:0] != cpl_line[7:0]))
+          fail($sformatf("Inv-Set to agents %h for set %0d, expected every agent and set %0d",
+                         fwd_msg.dest, fwd_msg.inv_set, cpl_line[7:0]));
+      end
+      if (arvalid && arready && (araddr[AddrW-1:LineOffW] == cpl_line)) begin
+        if (cpl_reads == 0) cpl_read_writes = u_mem.write_count(cpl_line);
+        cpl_reads++;
+      end
+    end
+  end
+
+  task automatic check_cpl_outcome(input string what, input logic [LineW-1:0] owner_data,
+                                   input int unsigned reads = 1);
+    int unsigned waited;
+
+    // the recall can still run after the request has its answer
+    waited = 0;
+    while (((cpl_inv_sets == 0) || (trk_live != '0) || (wb_live != '0)) && (waited < RspWait)) begin
+      idle(1);
+      waited++;
+    end
+    idle(20);
+    $display("[%0d] %s: %0d Inv-Set, %0d ERR_TAG_DOUBLE, %0d ERR_SET_LOSS, %0d writes, %0d reads",
+             cycle, what, cpl_inv_sets, tag_double_events, set_loss_events,
+             u_mem.write_count(cpl_line), cpl_reads);
+    if (cpl_inv_sets != 1) fail($sformatf("%s: %0d Inv-Set broadcasts, expected 1", what,
+                                          cpl_inv_sets));
+    if (tag_double_events == 0) fail($sformatf("%s: no ERR_TAG_DOUBLE", what));
+    if (set_loss_events != 1)
+      fail($sformatf("%s: %0d ERR_SET_LOSS events, expected 1", what, set_loss_events));
+    if (u_mem.write_count(cpl_line) != 1)
+      fail($sformatf("%s: %0d writes of the line, expected 1", what, u_mem.write_count(cpl_line)));
+    else if (u_mem.peek(cpl_line) != owner_data)
+      fail($sformatf("%s: memory does not hold the owner's data", what));
+    else if (u_mem.peek_poison(cpl_line)) fail($sformatf("%s: owner's data written poisoned", what));
+    if (cpl_reads != reads)
+      fail($sformatf("%s: %0d reads of the line, expected %0d", what, cpl_reads, reads));
+    else if ((reads != 0) && (cpl_read_writes != 1))
+      fail($sformatf("%s: line read before the owner's data was written", what));
+  endtask
+
   task automatic run_proto_err_port3();
     int unsigned          latency;
-    logic [LineAddrW-1:0] line;
+    logic [    LineW-1:0] owner_data;
     dma_line_t            msg;
     dma_line_rsp_t        rsp;
-    auto_copy = 1;
-    line      = line_of(LineProtoErr);
-    get("proto_err_getm", 2, OP_GETM, '0, LineProtoErr, GRANT_M, latency);
-    copy[2][line]       = agent_line(line, 36);
-    copy_dirty[2][line] = 1'b1;
+    auto_copy  = 1;
+    cpl_line   = line_of(LineProtoErr);
+    owner_data = agent_line(cpl_line, 36);
+    get("proto_err_getm", CplOwner, OP_GETM, '0, LineProtoErr, GRANT_M, latency);
+    copy[CplOwner][cpl_line]       = owner_data;
+    copy_dirty[CplOwner][cpl_line] = 1'b1;
 
-    hold_on[2]   = 1;
-    hold_line[2] = line;
-    msg          = '0;
-    msg.coherent = 1'b1;
-    msg.port     = 2'd3;
-    msg.slot     = DmaSlotW'(ProtoErrSlot);
-    msg.line     = line;
-    msg.mask     = '1;
+    hold_on[CplOwner]   = 1;
+    hold_line[CplOwner] = cpl_line;
+    cpl_watch           = 1;
+    msg                 = '0;
+    msg.coherent        = 1'b1;
+    msg.port            = 2'd3;
+    msg.slot            = DmaSlotW'(ProtoErrSlot);
+    msg.line            = cpl_line;
+    msg.mask            = '1;
     dma_send(msg);
-    wait_held(2, 1, "proto_err_fwd");
+    wait_held(CplOwner, 1, "proto_err_fwd");
     corrupt_tag(LineProtoErr);
-    release_hold(2);
+    release_hold(CplOwner);
 
     wait_dma_ack();
     if (dma_rsp_q.size() == 0) begin
       fail("proto_err: no DMA response");
     end else begin
       rsp = dma_rsp_q.pop_front();
-      if (rsp.write || !rsp.error || (rsp.port != 2'd3) || (rsp.slot != DmaSlotW'(ProtoErrSlot)))
-        fail($sformatf("proto_err: DMA response write %0d error %0d port %0d slot %0d",
-                       rsp.write, rsp.error, rsp.port, rsp.slot));
+      if (rsp.write || rsp.error || !rsp.poison || (rsp.port != 2'd3) ||
+          (rsp.slot != DmaSlotW'(ProtoErrSlot)))
+        fail($sformatf("proto_err: DMA response write %0d error %0d poison %0d port %0d slot %0d",
+                       rsp.write, rsp.error, rsp.poison, rsp.port, rsp.slot));
     end
-    idle(20);
-    $display("[%0d] proto_err: %0d ERR_UNEXPECTED events", cycle, proto_err_events);
-    if (proto_err_events != 1)
-      fail($sformatf("proto_err: %0d ERR_UNEXPECTED events, expected 1", proto_err_events));
+    check_cpl_outcome("proto_err", owner_data);
+    if (dma_rsp_q.size() != 0)
+      fail($sformatf("proto_err: %0d more DMA responses", dma_rsp_q.size()));
+  endtask
+
+  // The same with a GetS from an agent, whose Fwd-GetS leaves the owner a
+  // clean S copy
+  task automatic run_cpl_tag_double();
+    int unsigned                     latency;
+    logic            [    LineW-1:0] owner_data;
+    logic            [ TagIdW-1:0]   tid;
+    longint unsigned                 accepted;
+    longint unsigned                 seen;
+    rsp_t                            rsp;
+    auto_copy  = 1;
+    cpl_line   = line_of(LineCplAgent);
+    owner_data = agent_line(cpl_line, 37);
+    if (slice_of(LineCplAgent) != '0) fail("LineCplAgent maps to another slice");
+    get("cpl_getm", CplOwner, OP_GETM, '0, LineCplAgent, GRANT_M, latency);
+    copy[CplOwner][cpl_line]       = owner_data;
+    copy_dirty[CplOwner][cpl_line] = 1'b1;
+
+    hold_on[CplOwner]   = 1;
+    hold_line[CplOwner] = cpl_line;
+    cpl_watch           = 1;
+    tid                 = next_tid;
+    next_tid            = next_tid + 1;
+    send(make_msg(OP_GETS, CplReader, tid, '0, LineCplAgent, 1'b0, 1'b0, '0), accepted);
+    wait_held(CplOwner, 1, "cpl_fwd");
+    corrupt_tag(LineCplAgent);
+    release_hold(CplOwner);
+
+    wait_rsp(CplReader, tid, rsp, seen);
+    check_poisoned("cpl_gets", rsp, GRANT_E);
+    $display("[%0d] cpl_gets: Data(E) poisoned %0d in %0d cycles", cycle, rsp.poison,
+             seen - accepted);
+    check_cpl_outcome("cpl_gets", owner_data);
+    if (copy[CplOwner].exists(cpl_line)) fail("cpl_gets: the owner kept its copy after the Inv-Set");
+  endtask
+
+  // The same GetS, but the way of a clean V line of the set takes the error.
+  // The completion still hits and answers with the owner's data, which also
+  // goes to memory, because the set keeps its old copy until the recall.
+  localparam logic [AddrW-1:0] LineCplPeer = AddrW'({26'd54, 8'd96, 6'd0});
+
+  task automatic run_cpl_tag_double_peer();
+    int unsigned                     latency;
+    logic            [    LineW-1:0] owner_data;
+    logic            [ TagIdW-1:0]   tid;
+    longint unsigned                 accepted;
+    longint unsigned                 seen;
+    rsp_t                            rsp;
+    auto_copy  = 1;
+    cpl_line   = line_of(LineCplAgent);
+    owner_data = agent_line(cpl_line, 39);
+    get("peer_gets", 4, OP_GETS, '0, LineCplPeer, GRANT_E, latency);
+    put_s("peer_puts", 4, LineCplPeer);
+    get("peer_getm", CplOwner, OP_GETM, '0, LineCplAgent, GRANT_M, latency);
+    copy[CplOwner][cpl_line]       = owner_data;
+    copy_dirty[CplOwner][cpl_line] = 1'b1;
+
+    hold_on[CplOwner]   = 1;
+    hold_line[CplOwner] = cpl_line;
+    cpl_watch           = 1;
+    tid                 = next_tid;
+    next_tid            = next_tid + 1;
+    send(make_msg(OP_GETS, CplReader, tid, '0, LineCplAgent, 1'b0, 1'b0, '0), accepted);
+    wait_held(CplOwner, 1, "peer_fwd");
+    corrupt_tag(LineCplPeer);
+    release_hold(CplOwner);
+
+    wait_rsp(CplReader, tid, rsp, seen);
+    check_data("peer_gets_shared", rsp, GRANT_S, owner_data);
+    check_cpl_outcome("peer_gets_shared", owner_data, 0);
+    if (u_mem.write_count(line_of(LineCplPeer)) != 0)
+      fail($sformatf("peer_gets_shared: %0d writes of the clean line",
+                     u_mem.write_count(line_of(LineCplPeer))));
+    if (copy[CplOwner].exists(cpl_line) || copy[CplReader].exists(cpl_line))
+      fail("peer_gets_shared: a copy was kept after the Inv-Set");
+  endtask
+
+  // A flush of the line waits on the owner's Fwd-GetM answer. The step is
+  // issued again after the recall, finds the line gone and ends the flush
+  // without reading memory.
+  task automatic run_flush_tag_double();
+    int unsigned      latency;
+    logic [LineW-1:0] owner_data;
+    auto_copy  = 1;
+    cpl_line   = line_of(LineCplAgent);
+    owner_data = agent_line(cpl_line, 38);
+    get("flush_tag_getm", CplOwner, OP_GETM, '0, LineCplAgent, GRANT_M, latency);
+    copy[CplOwner][cpl_line]       = owner_data;
+    copy_dirty[CplOwner][cpl_line] = 1'b1;
+
+    hold_on[CplOwner]   = 1;
+    hold_line[CplOwner] = cpl_line;
+    cpl_watch           = 1;
+    fork
+      flush_range("flush_tag", LineCplAgent, LineCplAgent);
+      begin
+        wait_held(CplOwner, 1, "flush_tag_fwd");
+        corrupt_tag(LineCplAgent);
+        release_hold(CplOwner);
+      end
+    join
+    check_cpl_outcome("flush_tag", owner_data, 0);
+    if (copy[CplOwner].exists(cpl_line)) fail("flush_tag: the owner kept its copy");
   endtask
 
   // ==========================================================================
@@ -1819,7 +1975,9 @@ module slice_tb;
     set_bypasses   = 0;
     axi_err_events = 0;
     buf_err_events = 0;
-    proto_err_events = 0;
+    cpl_watch      = 0;
+    cpl_inv_sets   = 0;
+    cpl_reads      = 0;
     buf_err_line   = '1;
     buf_line_writes   = 0;
     buf_line_poisoned = 0;
@@ -1892,6 +2050,12 @@ module slice_tb;
       run_set_recall_foreign();
     end else if (test_name == "slice_proto_err_port3") begin
       run_proto_err_port3();
+    end else if (test_name == "slice_cpl_tag_double") begin
+      run_cpl_tag_double();
+    end else if (test_name == "slice_flush_tag_double") begin
+      run_flush_tag_double();
+    end else if (test_name == "slice_cpl_tag_double_peer") begin
+      run_cpl_tag_double_peer();
     end else if (test_name == "slice_arb_aged_full") begin
       run_arb_aged_full();
     end else begin
@@ -1918,6 +2082,8 @@ module slice_tb;
         (test_name != "slice_maint_flush") &&
         (test_name != "slice_buf_parity_poison") && (test_name != "slice_buf_parity_port3") &&
         (test_name != "slice_proto_err_port3") && (test_name != "slice_arb_aged_full") &&
+        (test_name != "slice_cpl_tag_double") && (test_name != "slice_flush_tag_double") &&
+        (test_name != "slice_cpl_tag_double_peer") &&
         (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end

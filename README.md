@@ -261,11 +261,20 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   of `make test` and runs only by name (`make test TEST=fence_release_random`),
   because under its load the model spends minutes of CPU per DMA write ack
   on the closure of its hypotheses, so one run does not fit the CI time.
-- A completion whose own directory way takes a double-bit tag error while
-  its tracker waits misses at P and ends with an error response and
-  ERR_UNEXPECTED. Owner data that came back with it is dropped, and only the
-  set loss flag then covers the line. The completion itself requests no set
-  recall. `slice_proto_err_port3` runs this case from DMA port 3.
+- A byte-masked DMA write that gets no owner Data (the owner answers with
+  Inv-Ack or times out, or sharers are invalidated) and whose completion
+  finds another way of its set unreadable merges its bytes into the data
+  array, but the set keeps its old directory copy until the recall. The
+  recall writes that way back only if the old copy was dirty, so the merged
+  bytes can be lost and only the set loss flag then covers the line. In the
+  same set a completion that finds its owner's copy lost cannot record d and
+  p, and the recall may write the older LLC copy back unpoisoned. Both were
+  found by reading `eyd_proto_cpl` and have no test.
+- A fill that takes a pipeline slot (`OPK_FILL_ERR`, `OPK_FILL_MRG`) and
+  whose own way became unreadable while its read was outstanding misses at
+  P, logs ERR_UNEXPECTED and frees its tracker without a response, so the
+  requester is never answered. This was found by reading `eyd_proto_cpl` and
+  has no test.
 - The arbiter still grants a class that has not aged when it cannot be
   taken. A request that finds no free request tracker then holds back a
   maintenance step that could take a reserved tracker, until a request
