@@ -1195,18 +1195,25 @@ set, so the request completes once with poisoned data. A full-mask DMA write
 reads no memory and completes without poison. A flush or invalidate step is
 issued again after the recall and finds the line absent.
 
-==================== ===============================================
+==================== ==================================================
 Waiting operation    Written to memory when owner Data has arrived
-==================== ===============================================
+==================== ==================================================
 GetS, GetM, DMA read the owner's Data
 DMA partial write    the owner's Data with the DMA bytes merged over it
 DMA full-mask write  nothing, the DMA bytes replace the whole line
 Flush                the owner's Data
 Invalidate           nothing
-==================== ===============================================
+==================== ==================================================
 
 Without owner Data nothing is written, and the LLC copy of the line is lost
 as for any unreadable way.
+
+A transaction whose own entry is still readable in such a set completes as
+usual, but the set keeps its old copy until the recall. A
+line that the completion writes into the data array from owner Data or DMA
+bytes is therefore also written to memory, with ``wuser`` equal to the new
+poison bit. If the old copy was dirty, the recall writes the way back once
+more, with the same data and the old poison bit.
 
 Inv-Set data is accepted from an agent whose ack has not yet arrived, for a
 line of the recalled set, and is written to memory with ``wuser`` equal to its
