@@ -387,6 +387,8 @@ module slice_tb;
               end
               OP_INV_SET: begin
                 logic [LineAddrW-1:0] recalled[$];
+                // the queue is static in this block, so it is emptied for every agent
+                recalled.delete();
                 foreach (copy[a][l]) begin
                   if ((l[7:0] == fwd_msg.inv_set[7:0]) &&
                       (slice_of({l, 6'd0}) == fwd_msg.inv_slice)) begin
