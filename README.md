@@ -311,6 +311,11 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   structurally only, without a formal equivalence check.
 - Each layout block is timed alone against port budgets, and the assembled
   slice has no timing run (`syn/README.rst` section 8.4).
+- A completion in a set with an unreadable directory way that finds the
+  recall queue full or no writeback entry free parks and runs again as a
+  completion. No test reaches these parks. The tracker harness of
+  `make formal` and `formal_sva` never issues the restart action
+  (`TRK_RESTART`), so the order and bound proofs do not cover it.
 - No checker is bound to `eyd_outbound`. Its boundary queues are `eyd_fifo`
   and `eyd_fifo_peek`, which are proved in `make formal` but carry no
   assertions of their own.
