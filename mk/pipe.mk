@@ -6,11 +6,12 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_victim_recall_wb slice_victim_stale_park slice_dma_mask slice_dma_shared \
                slice_dma_evict slice_dma_poison slice_buf_parity_poison slice_buf_parity_port3 \
                slice_maint_flush slice_set_recall_data slice_set_recall_foreign \
-               slice_proto_err_port3 slice_arb_aged_full \
-               slice_arb_maint_full
+               slice_proto_err_port3 slice_cpl_tag_double slice_cpl_tag_double_peer \
+               slice_flush_tag_double slice_arb_aged_full slice_arb_maint_full
 
 # tests that flip bits in the tag RAM model, which the macro build lacks
-SLICE_TAG_ERR_TESTS := slice_set_recall_data slice_set_recall_foreign slice_proto_err_port3
+SLICE_TAG_ERR_TESTS := slice_set_recall_data slice_set_recall_foreign slice_proto_err_port3 \
+                       slice_cpl_tag_double slice_cpl_tag_double_peer slice_flush_tag_double
 
 SLICE_MACRO_TESTS := $(addsuffix _macro,$(filter-out $(SLICE_TAG_ERR_TESTS),$(SLICE_TESTS)))
 
@@ -144,7 +145,18 @@ $(call slice_both,slice_set_recall_data,)
 $(call slice_both,slice_set_recall_foreign,)
 
 # a coherent DMA read from port 3 whose completion misses on a tag double-bit error
+# writes the owner's data to memory, recalls the set and runs again
 $(call slice_both,slice_proto_err_port3,)
+
+# the same for a GetS of an agent waiting on the owner's Fwd-GetS answer
+$(call slice_both,slice_cpl_tag_double,)
+
+# the GetS again, with the error in another way of the set: it completes with the
+# owner's data, which also goes to memory
+$(call slice_both,slice_cpl_tag_double_peer,)
+
+# the same for a range flush, whose step is issued again after the recall
+$(call slice_both,slice_flush_tag_double,)
 
 # every request tracker waits on a held forward while a request of a source at its
 # quota ages in A, and 44 completions must pass at the rate of their answers
