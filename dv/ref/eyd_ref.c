@@ -13,6 +13,7 @@
 #include "eyd_ref.h"
 
 #include <stdarg.h>
+#include <stddef.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -27,7 +28,6 @@
 #define MAX_HYP      8192
 #endif
 #define MAX_DEPTH    2
-#define MAX_LEVELS   8
 #define MAX_STATES   512
 #define MAX_BURSTS   256
 #define MAX_BLINES   66
@@ -131,6 +131,7 @@ typedef struct {
 typedef struct line_s {
   uint64_t       line;
   struct line_s *next;
+  struct line_s *set_next;  /* next line of the same slice and set */
   int            nhyp;
   hyp_t         *hyp;
   uint8_t        mem[EYD_LINE_BYTES];
@@ -177,6 +178,9 @@ typedef struct {
 
 static int       g_sets = 2048;
 static line_t   *g_hash[HASH_SIZE];
+static line_t   *g_set_head[EYD_NUM_SLICES][2048];  /* every line seen, by slice and set */
+static uint16_t  g_part_ways[8];  /* smallest way count of each partition since reset */
+static int       g_any_victim;    /* set occupancy not checked */
 static burst_t   g_burst[MAX_BURSTS];
 static int       g_dma_open[EYD_NUM_DMA] = {-1, -1, -1, -1};
 static uint8_t   g_dma_refused[EYD_NUM_DMA];  /* data beats of a refused burst follow */
@@ -193,7 +197,9 @@ static char      g_err[4096];
 static long      g_requests;
 static long      g_checks;
 static long      g_max_hyp;
-static int       g_overflow;
+static long      g_overflow;        /* hypotheses dropped at a limit, each one a failure */
+static long      g_overflow_hyps;   /* of them, past MAX_HYP on one line */
+static long      g_overflow_states; /* of them, past MAX_STATES in one closure */
 
 /* home tracker IDs seen on forwards, by slice tracker and agent */
 static uint64_t  g_fwd_line[256][EYD_NUM_AGENTS];
@@ -314,6 +320,9 @@ static line_t *find_line(uint64_t line, int create) {
   l->line = line;
   l->next = g_hash[h];
   g_hash[h] = l;
+  line_t **head = &g_set_head[slice_of(line << 6)][line & (uint64_t)(g_sets - 1)];
+  l->set_next = *head;
+  *head = l;
   l->nhyp = 1;
   l->hyp = (hyp_t *)calloc(1, sizeof(hyp_t));
   return l;
@@ -330,6 +339,7 @@ static void free_all(void) {
     }
     g_hash[h] = NULL;
   }
+  memset(g_set_head, 0, sizeof g_set_head);
 }
 
 /* ==========================================================================
@@ -389,7 +399,12 @@ static int exp_cmp(const void *a, const void *b) {
 }
 
 static void canon(hyp_t *h) {
-  qsort(h->pool, h->npool, sizeof(exp_t), exp_cmp);
+  /* struct padding is cleared so that equal hypotheses compare equal bytewise */
+  size_t data_end = offsetof(hyp_t, data) + EYD_LINE_BYTES;
+  size_t flags_end = offsetof(hyp_t, act) + offsetof(act_t, pad2) + 1;
+  memset((uint8_t *)h + data_end, 0, offsetof(hyp_t, act) - data_end);
+  memset((uint8_t *)h + flags_end, 0, offsetof(hyp_t, act) + offsetof(act_t, t) - flags_end);
+  if (h->npool > 1) qsort(h->pool, h->npool, sizeof(exp_t), exp_cmp);
   if (h->state != EYD_DIR_E && h->state != EYD_DIR_M) h->owner = 0;
   if (h->state != EYD_DIR_S) h->gone = 0;
 }
@@ -710,9 +725,12 @@ static int start(hyp_t *h, line_t *l, const txn_t *t, int variant) {
 static int input_free(const hyp_t *h, const txn_t *t) {
   int s = h->state;
 
-  /* a fenced owner is never waited for */
+  /* A fenced owner is never waited for. Its copy is lost, and every operation
+   * that would recall it runs at once, so a coherent DMA line, a flush or an
+   * invalidate sends nothing to the owner either. */
   if ((s == EYD_DIR_E || s == EYD_DIR_M) && ((g_fence >> h->owner) & 1) && h->owner != t->src &&
-      (t->kind == K_GETS || t->kind == K_GETM))
+      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_FLUSH || t->kind == K_INVAL ||
+       ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent)))
     return 1;
   switch (t->kind) {
   case K_PUTS:
@@ -746,24 +764,71 @@ static int input_free(const hyp_t *h, const txn_t *t) {
 typedef struct {
   hyp_t    *v;
   uint64_t *key;
+  int      *slot;   /* open-addressed index into v, -1 when empty */
+  int       nslot;
   int       n;
   int       cap;
 } hset_t;
 
-static uint64_t hyp_key(const hyp_t *h) {
-  const uint8_t *p = (const uint8_t *)h;
-  uint64_t k = 1469598103934665603ull;
-  for (size_t i = 0; i < sizeof *h; i++) k = (k ^ p[i]) * 1099511628211ull;
-  return k;
+/* Only the used entries of pend and pool take part, because unused ones are
+ * zero and would only slow the hash and the compare. */
+#define HYP_HEAD offsetof(hyp_t, pend)
+
+static uint64_t mix(uint64_t k, uint64_t v) {
+  k ^= v * 0x9e3779b97f4a7c15ull;
+  k = (k ^ (k >> 29)) * 0xbf58476d1ce4e5b9ull;
+  return k ^ (k >> 32);
 }
 
-/* returns 1 when h was new and taken */
-static int hset_put(hset_t *s, hyp_t *h, int limit) {
+static uint64_t hash_bytes(uint64_t k, const void *data, size_t n) {
+  const uint8_t *p = (const uint8_t *)data;
+  size_t i = 0;
+  for (; i + 8 <= n; i += 8) {
+    uint64_t v;
+    memcpy(&v, p + i, 8);
+    k = mix(k, v);
+  }
+  uint64_t rest = 0;
+  for (size_t j = 0; i + j < n; j++) rest |= (uint64_t)p[i + j] << (8 * j);
+  return mix(k, rest ^ n);
+}
+
+static uint64_t hyp_key(const hyp_t *h) {
+  uint64_t k = hash_bytes(0x243f6a8885a308d3ull, h, HYP_HEAD);
+  k = hash_bytes(k, h->pend, (size_t)h->npend * sizeof(txn_t));
+  return hash_bytes(k, h->pool, (size_t)h->npool * sizeof(exp_t));
+}
+
+static int hyp_same(const hyp_t *a, const hyp_t *b) {
+  return !memcmp(a, b, HYP_HEAD) &&
+         !memcmp(a->pend, b->pend, (size_t)a->npend * sizeof(txn_t)) &&
+         !memcmp(a->pool, b->pool, (size_t)a->npool * sizeof(exp_t));
+}
+
+static void hset_index(hset_t *s, int i) {
+  int m = s->nslot - 1;
+  int p = (int)(s->key[i] & (uint64_t)m);
+  while (s->slot[p] >= 0) p = (p + 1) & m;
+  s->slot[p] = i;
+}
+
+/* Returns 1 when h was new and taken, 0 when already held and -1 when the
+ * set is full. The index of h in the set goes to at. */
+static int hset_put_at(hset_t *s, hyp_t *h, int limit, int *at) {
   canon(h);
   uint64_t k = hyp_key(h);
-  for (int i = 0; i < s->n; i++)
-    if (s->key[i] == k && !memcmp(&s->v[i], h, sizeof *h)) return 0;
+  if (s->nslot) {
+    int m = s->nslot - 1;
+    for (int p = (int)(k & (uint64_t)m); s->slot[p] >= 0; p = (p + 1) & m) {
+      int i = s->slot[p];
+      if (s->key[i] == k && hyp_same(&s->v[i], h)) {
+        *at = i;
+        return 0;
+      }
+    }
+  }
   if (s->n >= limit) return -1;
+  *at = s->n;
   if (s->n == s->cap) {
     s->cap = s->cap ? 2 * s->cap : 8;
     s->v = (hyp_t *)realloc(s->v, (size_t)s->cap * sizeof(hyp_t));
@@ -771,16 +836,53 @@ static int hset_put(hset_t *s, hyp_t *h, int limit) {
   }
   s->key[s->n] = k;
   s->v[s->n++] = *h;
+
+  /* index kept at most half full */
+  if (2 * s->n > s->nslot) {
+    s->nslot = s->nslot ? 2 * s->nslot : 16;
+    s->slot = (int *)realloc(s->slot, (size_t)s->nslot * sizeof(int));
+    memset(s->slot, 0xff, (size_t)s->nslot * sizeof(int));
+    for (int i = 0; i < s->n; i++) hset_index(s, i);
+  } else {
+    hset_index(s, s->n - 1);
+  }
   return 1;
 }
 
+static int hset_put(hset_t *s, hyp_t *h, int limit) {
+  int at;
+  return hset_put_at(s, h, limit, &at);
+}
+
 static void hset_add(hset_t *s, hyp_t *h) {
-  if (hset_put(s, h, MAX_HYP) < 0) g_overflow++;
+  if (hset_put(s, h, MAX_HYP) < 0) {
+    g_overflow++;
+    g_overflow_hyps++;
+  }
 }
 
 static void hset_free(hset_t *s) {
   free(s->v);
   free(s->key);
+  free(s->slot);
+}
+
+/* A hypothesis dropped at a limit could be the true order, so the call fails. */
+static int overflow_check(long before, const line_t *l, const char *what) {
+  if (g_overflow == before) return 0;
+  return fail("model limit: %s of line 0x%010llx dropped %ld orders (%ld past %d hypotheses per "
+              "line, %ld past %d closure states in this run)",
+              what, (unsigned long long)(l->line << 6), g_overflow - before, g_overflow_hyps,
+              MAX_HYP, g_overflow_states, MAX_STATES);
+}
+
+/* the set's hypotheses become the line's own */
+static void hset_take(hset_t *s, line_t *l) {
+  free(l->hyp);
+  free(s->key);
+  free(s->slot);
+  l->hyp = s->v;
+  l->nhyp = s->n;
 }
 
 /* match an output against the expected pool; returns 1 when consumed */
@@ -853,15 +955,14 @@ static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index,
                       hset_t *out) {
   int count = variants(h, t);
   for (int variant = 0; variant < count; variant++) {
-    hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
-    *n = *h;
+    hyp_t work = *h;
+    hyp_t *n = &work;
     if (pend_index >= 0) pend_del(n, pend_index);
     int before = n->npool;
     if (start(n, l, t, variant)) {
       /* the observation must be one of the messages this transaction just sent */
-      hyp_t probe = *n;
       int ok = 0;
-      for (int i = before; i < n->npool; i++) {
+      for (int i = before; i < n->npool && !ok; i++) {
         const exp_t *x = &n->pool[i];
         if (x->kind != o->kind) continue;
         if ((o->kind == X_DATA_RSP || o->kind == X_ERR_RSP || o->kind == X_DMA_RDATA ||
@@ -873,69 +974,110 @@ static void try_final(const hyp_t *h, line_t *l, const txn_t *t, int pend_index,
           continue;
         ok = 1;
       }
-      if (ok && take_output(&probe, o)) hset_add(out, &probe);
+      if (ok && take_output(n, o)) hset_add(out, n);
     }
-    free(n);
   }
 }
 
-/* states reachable by serving, unseen, requests that needed nobody */
-static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all) {
-  int *plain = (int *)calloc(MAX_STATES, sizeof(int));   /* predecessors other than DMA lines */
-  int  first = 0;
+/* a closure state that meets its goal is kept and not expanded further */
+typedef int (*goal_fn)(const hyp_t *h, uint32_t id);
+
+/* States reachable by serving, unseen, requests that needed nobody. A state
+ * found again over a path with fewer plain predecessors is expanded again,
+ * so the depth limit applies to the shortest path. A state that meets the
+ * goal is not expanded, because what could follow it unseen is found again
+ * by the closure of the next observation. */
+static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all, goal_fn goal,
+                    uint32_t id) {
+  int  queue_size = MAX_STATES * (MAX_DEPTH + 1) + 1;
+  int *plain = (int *)malloc(MAX_STATES * sizeof(int));   /* predecessors other than DMA lines */
+  int *queue = (int *)malloc((size_t)queue_size * sizeof(int));
+  int  head = 0;
+  int  tail = 0;
   hyp_t root = *h;
 
   hset_put(all, &root, MAX_STATES);
-  for (int level = 0; level < MAX_LEVELS && first < all->n; level++) {
-    int last = all->n;
-    for (int si = first; si < last; si++) {
-      for (int i = 0; i < all->v[si].npend; i++) {
-        txn_t t = all->v[si].pend[i];
+  plain[0] = 0;
+  queue[tail++] = 0;
+  while (head < tail) {
+    int si = queue[head++];
+    int depth = plain[si];
+    if (goal && goal(&all->v[si], id)) continue;
+    int count_pend = all->v[si].npend;
+    for (int i = 0; i <= count_pend; i++) {
+      txn_t t;
+      int dma_line = 0;
+      int count = 1;
+      if (i < count_pend) {
+        t = all->v[si].pend[i];
         /* A DMA read is not counted either, because its data may wait in the
          * port's reorder buffer behind earlier lines of its burst. */
-        int dma_line = t.kind == K_DMA_WR || t.kind == K_DMA_RD;
+        dma_line = t.kind == K_DMA_WR || t.kind == K_DMA_RD;
         if (!first_of_key(&all->v[si], i) || !input_free(&all->v[si], &t)) continue;
-        if (!dma_line && plain[si] >= MAX_DEPTH) continue;
-        int count = variants(&all->v[si], &t);
-        for (int variant = 0; variant < count && all->n < MAX_STATES; variant++) {
-          hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
-          *n = all->v[si];
-          pend_del(n, i);
-          if (start(n, l, &t, variant) && !n->act.on && hset_put(all, n, MAX_STATES) > 0)
-            plain[all->n - 1] = plain[si] + !dma_line;
-          free(n);
-        }
-        if (all->n >= MAX_STATES) break;
+        if (!dma_line && depth >= MAX_DEPTH) continue;
+        count = variants(&all->v[si], &t);
+      } else {
+        /* a clean line can leave the LLC without a message, seen only as a later miss */
+        memset(&t, 0, sizeof t);
+        t.kind = K_SILENT;
+        dma_line = 1;
+        if (!before_read || !input_free(&all->v[si], &t)) continue;
       }
-
-      /* a clean line can leave the LLC without a message, seen only as a later miss */
-      txn_t quiet;
-      memset(&quiet, 0, sizeof quiet);
-      quiet.kind = K_SILENT;
-      if (before_read && input_free(&all->v[si], &quiet) && all->n < MAX_STATES) {
-        hyp_t *n = (hyp_t *)malloc(sizeof(hyp_t));
-        *n = all->v[si];
-        if (start(n, l, &quiet, 0) && hset_put(all, n, MAX_STATES) > 0) plain[all->n - 1] = plain[si];
-        free(n);
+      for (int variant = 0; variant < count; variant++) {
+        hyp_t n = all->v[si];
+        int at = -1;
+        if (i < count_pend) pend_del(&n, i);
+        if (!start(&n, l, &t, variant) || n.act.on) continue;
+        int taken = hset_put_at(all, &n, MAX_STATES, &at);
+        int next_depth = depth + !dma_line;
+        if (taken < 0) {
+          g_overflow++;
+          g_overflow_states++;
+        } else if (taken > 0 || next_depth < plain[at]) {
+          plain[at] = next_depth;
+          if (tail < queue_size) queue[tail++] = at;
+        }
       }
     }
-    first = last;
   }
-  if (all->n >= MAX_STATES) g_overflow++;
   free(plain);
+  free(queue);
+}
+
+/* A victim is taken only when every way that the miss's partition allows
+ * holds a line, since invalid ways come first. The set must therefore have
+ * seen as many lines as the smallest way mask allows, besides the missing
+ * line. Every line the model has met counts, even one that has left since,
+ * because the victim may have been chosen before it left. A set recall
+ * evicts every readable way of its set whatever the set holds. */
+static recall_t *find_recall(int slice, int set);
+
+static int eviction_possible(const line_t *l) {
+  int slice = slice_of(l->line << 6);
+  int set = (int)(l->line & (uint64_t)(g_sets - 1));
+  if (g_any_victim || find_recall(slice, set)) return 1;
+  int fewest = 16;
+  for (int p = 0; p < 8; p++) {
+    int ways = __builtin_popcount(g_part_ways[p]);
+    if (ways < fewest) fewest = ways;
+  }
+  int seen = 0;
+  for (const line_t *k = g_set_head[slice][set]; k && seen <= fewest; k = k->set_next) seen++;
+  return seen >= fewest + 1;
 }
 
 static void search(const hyp_t *h, line_t *l, const obs_t *o, hset_t *out) {
-  hset_t all = {NULL, NULL, 0, 0};
+  hset_t all = {0};
   if (h->act.on) return;
-  closure(h, l, o->kind == X_AR, &all);
+  int may_evict = eviction_possible(l);
+  closure(h, l, o->kind == X_AR, &all, NULL, 0);
   for (int si = 0; si < all.n; si++) {
     const hyp_t *s = &all.v[si];
     for (int i = 0; i < s->npend; i++) {
       if (!first_of_key(s, i)) continue;
       try_final(s, l, &s->pend[i], i, o, out);
     }
-    if (s->state != EYD_DIR_I) {
+    if (s->state != EYD_DIR_I && may_evict) {
       txn_t ev;
       memset(&ev, 0, sizeof ev);
       ev.kind = K_EVICT;
@@ -978,7 +1120,8 @@ static const char *obs_name(const obs_t *o) {
 }
 
 static int observe(line_t *l, const obs_t *o) {
-  hset_t out = {NULL, NULL, 0, 0};
+  hset_t out = {0};
+  long before = g_overflow;
   if (l->ignored) return 0;
   g_checks++;
 
@@ -992,8 +1135,8 @@ static int observe(line_t *l, const obs_t *o) {
       }
 
   for (int i = 0; i < l->nhyp; i++) {
-    hyp_t *h = (hyp_t *)malloc(sizeof(hyp_t));
-    *h = l->hyp[i];
+    hyp_t work = l->hyp[i];
+    hyp_t *h = &work;
     if (o->input) {
       if (take_input(h, l, o)) hset_add(&out, h);
     } else if (pool_find(h, o->kind, o->agent, o->tid) >= 0) {
@@ -1001,7 +1144,10 @@ static int observe(line_t *l, const obs_t *o) {
     } else {
       search(h, l, o, &out);
     }
-    free(h);
+  }
+  if (overflow_check(before, l, obs_name(o))) {
+    hset_free(&out);
+    return 1;
   }
 
   /* a rogue agent's unexpected response is dropped by the home */
@@ -1017,14 +1163,11 @@ static int observe(line_t *l, const obs_t *o) {
     describe(m, sizeof m, l);
     hset_free(&out);
     return fail("unexplained %s line 0x%010llx agent/port %d tid 0x%02x grant %d poison %d dirty %d "
-                "data %s (%d orders dropped so far at the model's limits); %s",
+                "data %s; %s",
                 obs_name(o), (unsigned long long)(l->line << 6), o->agent, o->tid, o->grant,
-                o->poison, o->dirty, d, g_overflow, m);
+                o->poison, o->dirty, d, m);
   }
-  free(l->hyp);
-  free(out.key);
-  l->hyp = out.v;
-  l->nhyp = out.n;
+  hset_take(&out, l);
   if (out.n > g_max_hyp) g_max_hyp = out.n;
   return 0;
 }
@@ -1337,6 +1480,13 @@ static int inv_set_answer(int agent, int opcode, int tid, uint64_t addr, int poi
  * Responses
  * ========================================================================== */
 
+/* the line of a DMA write has been written and its ack is owed */
+static int write_acked(const hyp_t *h, uint32_t id) {
+  for (int j = 0; j < h->npool; j++)
+    if (h->pool[j].kind == X_WACK_LINE && h->pool[j].id == id) return 1;
+  return 0;
+}
+
 /* the write of a burst is acknowledged once every line of it is done */
 static int dma_write_ack(int port, int tid, int poison) {
   burst_t *b = find_burst(port, tid);
@@ -1345,7 +1495,8 @@ static int dma_write_ack(int port, int tid, int poison) {
   int any_poison = 0;
   for (uint32_t k = 0; k < b->nlines; k++) {
     line_t *l = find_line(b->lines[k], 1);
-    hset_t out = {NULL, NULL, 0, 0};
+    hset_t out = {0};
+    long before = g_overflow;
     int seen_poison = 0;
     /* a line left unchecked by a fence took no part, and its poison is free */
     if (l->ignored) {
@@ -1354,12 +1505,12 @@ static int dma_write_ack(int port, int tid, int poison) {
     }
     for (int i = 0; i < l->nhyp; i++) {
       /* the write may have been served unseen, behind others that were too */
-      hset_t all = {NULL, NULL, 0, 0};
+      hset_t all = {0};
       if (l->hyp[i].act.on) {
         hyp_t only = l->hyp[i];
         hset_put(&all, &only, 1);
       } else {
-        closure(&l->hyp[i], l, 0, &all);
+        closure(&l->hyp[i], l, 0, &all, write_acked, b->ids[k]);
       }
       for (int si = 0; si < all.n; si++) {
         hyp_t h = all.v[si];
@@ -1374,6 +1525,10 @@ static int dma_write_ack(int port, int tid, int poison) {
       }
       hset_free(&all);
     }
+    if (overflow_check(before, l, "DMA write ack")) {
+      hset_free(&out);
+      return 1;
+    }
     if (!out.n) {
       char m[3000];
       describe(m, sizeof m, l);
@@ -1382,10 +1537,7 @@ static int dma_write_ack(int port, int tid, int poison) {
                   "(or poison %d wrong); %s",
                   port, tid, (unsigned long long)(b->lines[k] << 6), poison, m);
     }
-    free(l->hyp);
-    free(out.key);
-    l->hyp = out.v;
-    l->nhyp = out.n;
+    hset_take(&out, l);
     any_poison |= seen_poison;
   }
   if (poison && !any_poison)
@@ -1624,9 +1776,13 @@ void eyd_ref_init(int sets) {
   g_sets = sets;
   memset(g_recall, 0, sizeof g_recall);
   memset(g_set_loss, 0, sizeof g_set_loss);
+  for (int p = 0; p < 8; p++) g_part_ways[p] = 0xffff;
   g_err[0] = 0;
   g_requests = g_checks = g_max_hyp = 0;
+  g_any_victim = 0;
   g_overflow = 0;
+  g_overflow_hyps = 0;
+  g_overflow_states = 0;
 }
 
 /* a reset keeps memory and drops every cached copy and request */
@@ -1656,6 +1812,7 @@ void eyd_ref_reset(void) {
   memset(g_head_seen, 0, sizeof g_head_seen);
   memset(g_recall, 0, sizeof g_recall);
   memset(g_set_loss, 0, sizeof g_set_loss);
+  for (int p = 0; p < 8; p++) g_part_ways[p] = 0xffff;
   g_fence = 0;
   g_fence_open = 0;
 }
@@ -1804,6 +1961,17 @@ int eyd_ref_config(int item, int index, uint64_t value) {
     g_head_line[index] = value >> 6;
     g_head_dup[index] = (uint8_t)live_on_line(index, value >> 6);
     return 0;
+  case EYD_CFG_PART_WAYS:
+    /* index -1 leaves set occupancy unchecked, for checks that fill no set */
+    if (index == -1) {
+      g_any_victim = 1;
+      return 0;
+    }
+    if (index < 0 || index >= 8) return fail("partition %d out of range", index);
+    /* an operation in flight may still use the old mask, so the smaller one is kept */
+    if ((uint16_t)value && __builtin_popcount((uint16_t)value) < __builtin_popcount(g_part_ways[index]))
+      g_part_ways[index] = (uint16_t)value;
+    return 0;
   case EYD_CFG_FENCE_SETTLED:
     g_fence_open &= (uint16_t)~value;
     settle_fence((uint16_t)value);
@@ -1945,6 +2113,12 @@ static int aw_open(const hyp_t *h) {
   return 0;
 }
 
+/* maintenance of the line done and its memory write issued */
+static int maint_closed(const hyp_t *h, uint32_t id) {
+  (void)id;
+  return !maint_open(h) && !aw_open(h);
+}
+
 /* A command covers the lines the model holds at the time of the write.
  * A line first used later is in I here, where the command has no effect. */
 int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
@@ -1975,18 +2149,23 @@ int eyd_ref_maint_done(void) {
       int open = 0;
       for (int i = 0; i < l->nhyp && !open; i++) open = maint_open(&l->hyp[i]);
       if (l->ignored || !open) continue;
-      hset_t out = {NULL, NULL, 0, 0};
+      hset_t out = {0};
+      long before = g_overflow;
       for (int i = 0; i < l->nhyp; i++) {
-        hset_t all = {NULL, NULL, 0, 0};
+        hset_t all = {0};
         if (l->hyp[i].act.on) {
           hyp_t only = l->hyp[i];
           hset_put(&all, &only, 1);
         } else {
-          closure(&l->hyp[i], l, 0, &all);
+          closure(&l->hyp[i], l, 0, &all, maint_closed, 0);
         }
         for (int si = 0; si < all.n; si++)
-          if (!maint_open(&all.v[si]) && !aw_open(&all.v[si])) hset_add(&out, &all.v[si]);
+          if (maint_closed(&all.v[si], 0)) hset_add(&out, &all.v[si]);
         hset_free(&all);
+      }
+      if (overflow_check(before, l, "MAINT_STATUS.DONE")) {
+        hset_free(&out);
+        return 1;
       }
       if (!out.n) {
         char m[3000];
@@ -1995,10 +2174,7 @@ int eyd_ref_maint_done(void) {
         return fail("maintenance of line 0x%010llx not complete at MAINT_STATUS.DONE; %s",
                     (unsigned long long)(l->line << 6), m);
       }
-      free(l->hyp);
-      free(out.key);
-      l->hyp = out.v;
-      l->nhyp = out.n;
+      hset_take(&out, l);
     }
   return 0;
 }
@@ -2067,8 +2243,7 @@ const char *eyd_ref_error(void) {
   return g_err;
 }
 
-/* Hypotheses past the limit are dropped, newest orders first. That can only
- * make the model refuse a legal trace, never accept an illegal one. */
+/* dropped counts the orders lost at a limit, and every call that lost one has failed */
 void eyd_ref_stats(long *requests, long *checks, long *max_hyps, long *dropped) {
   *requests = g_requests;
   *checks = g_checks;

@@ -95,5 +95,5 @@ int main(int argc, char **argv) {
   eyd_ref_stats(&requests, &checks, &max_hyps, &dropped);
   printf("replayed %ld calls: %ld requests, %ld checks, at most %ld orders, %ld dropped\n", number,
          requests, checks, max_hyps, dropped);
-  return 0;
+  return dropped ? 1 : 0;
 }

@@ -107,9 +107,11 @@ static int mem_line(int event, uint64_t addr, int flag, const uint32_t *line) {
   return eyd_ref_memory(slice_of(addr), event, addr, flag, line);
 }
 
+/* The cases evict lines of sets that they never fill. */
 static void begin(const char *name) {
   g_case = name;
   eyd_ref_init(256);
+  eyd_ref_config(EYD_CFG_PART_WAYS, -1, 0);
 }
 
 /* ==========================================================================
@@ -645,6 +647,54 @@ static void case_fenced_requester(void) {
   expect(eyd_ref_final(), 1, "final");
 }
 
+/* a coherent full-line DMA write to a line whose owner is fenced sends nothing */
+static void case_fenced_owner_dma(void) {
+  uint64_t x = 0x900400;
+  begin("fenced_owner_full_dma_write");
+  fenced_owner(x);
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 2), 1, "fence of 2");
+  expect(eyd_ref_config(EYD_CFG_FENCE_SETTLED, 0, 1u << 2), 1, "fence in force");
+  msg_t m = hdr(EYD_OP_DMA_WRITE, 12, 0x31, x);
+  put_bits(m.hdr, 72, 13, 64);
+  put_bits(m.hdr, 87, 1, 1);
+  expect(eyd_ref_request(12, m.hdr, NULL), 1, "DMA write header");
+  uint32_t beat[8];
+  for (int k = 0; k < 8; k++) beat[k] = 0xd0d0d0d0u + (uint32_t)k;
+  expect(eyd_ref_dma_beat(0, beat), 1, "DMA write beat 0");
+  expect(eyd_ref_dma_beat(0, beat), 1, "DMA write beat 1");
+  req(3, EYD_OP_GETS, 1, x, 0);
+  msg_t d = hdr(EYD_OP_DATA_RSP, 0, 1, x);
+  put_bits(d.hdr, 29, 2, 2);
+  for (int k = 0; k < 16; k++) d.line[k] = beat[k & 7];
+  expect(eyd_ref_response(EYD_PLANE_RSP_OUT, 3, d.hdr, d.line), 1,
+         "clean Data(E) with the DMA bytes before the write ack");
+  msg_t ack = hdr(EYD_OP_DMA_WACK, 0, 0x31, x);
+  expect(eyd_ref_response(EYD_PLANE_DMA_RSP, 0, ack.hdr, NULL), 1, "write ack");
+  expect(eyd_ref_final(), 1, "final");
+}
+
+/* a victim comes only from a set whose ways can all be taken */
+static void case_victim_needs_full_set(void) {
+  uint64_t x = 0x500280;
+  g_case = "victim_in_set_with_free_ways";
+  eyd_ref_init(256);
+  req(1, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x20), 1, "fill");
+  expect(data_rsp(1, 1, x, 3, 0, 0x20), 1, "Data M");
+  expect(fwd(1, EYD_OP_FWD_GETM, x, 6), 0, "recall of the only line of its set");
+
+  g_case = "victim_in_one_way_partition";
+  eyd_ref_init(256);
+  expect(eyd_ref_config(EYD_CFG_PART_WAYS, 1, 0x0001), 1, "one way for partition 1");
+  req(1, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  expect(mem(EYD_MEM_R, x, 0, 0x20), 1, "fill");
+  expect(data_rsp(1, 1, x, 3, 0, 0x20), 1, "Data M");
+  req(2, EYD_OP_GETS, 1, x + 0x14000, 0);
+  expect(fwd(1, EYD_OP_FWD_GETM, x, 6), 1, "recall for a miss in the same set");
+}
+
 int main(void) {
   case_owner_errors();
   case_s_eviction();
@@ -659,6 +709,8 @@ int main(void) {
   case_write_error();
   case_fenced_owner();
   case_fenced_requester();
+  case_fenced_owner_dma();
+  case_victim_needs_full_set();
   if (g_failures) {
     printf("TEST FAILED ref_model_selftest: %d of %d steps\n", g_failures, g_steps);
     return 1;

@@ -107,6 +107,7 @@ package eyd_tb_pkg;
   localparam int CfgLossClear = 6;
   localparam int CfgFenceSettled = 7;
   localparam int CfgReqHeader = 8;
+  localparam int CfgPartWays = 9;
 
   // a fence is in force in every slice this many cycles after it shows
   localparam int FenceSettleCycles = 8;

@@ -151,8 +151,13 @@ class eyd_tb_tests;
                ));
   endtask
 
+  // The model takes a victim only from a set that can be full, so it learns
+  // every way mask. A mask of 0 is refused by the block.
   task write_reg(logic [ApbAddrW-1:0] addr, logic [31:0] value);
     env.apb.write(addr, value);
+    if (addr >= REG_PART_WAYS && addr < REG_PART_WAYS + 16'd32 && addr[1:0] == 2'b00 &&
+        value[15:0] != 16'h0)
+      void'(eyd_ref_config(CfgPartWays, int'((addr - REG_PART_WAYS) >> 2), longint'(value[15:0])));
   endtask
 
   task read_reg(logic [ApbAddrW-1:0] addr, output logic [31:0] value);

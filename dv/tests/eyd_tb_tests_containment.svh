@@ -655,6 +655,9 @@
   endtask
 
   // flush a range of lines in one slice and wait for the command to end
+  // The model learns of the command so that its writes are not taken for
+  // evictions. Its check at DONE is left out, because a write that fails
+  // may be repeated after DONE.
   task flush_range(int slice, longint unsigned first_line, longint unsigned last_line);
     logic [31:0] value;
     int          polls;
@@ -662,6 +665,8 @@
     write_reg(REG_MAINT_START_HI, 32'((first_line << 6) >> 32));
     write_reg(REG_MAINT_END_LO, 32'(last_line << 6));
     write_reg(REG_MAINT_END_HI, 32'((last_line << 6) >> 32));
+    if (eyd_ref_maint(int'(MNT_FLUSH), first_line, last_line, 0, 1 << slice) != 0)
+      tb_error({"model maintenance: ", eyd_ref_error()});
     write_reg(REG_MAINT_CMD, 32'h1 << (8 + slice));
     polls = 0;
     do begin
