@@ -484,6 +484,18 @@ class eyd_tb_agent;
     end
     line = tid_line[t];
     st   = state(line);
+
+    // a Put of a fenced agent ends with an error response, not a Put-Ack
+    if (m.hdr.opcode == OP_ERR_RSP && expect_errors && lines[line].tid == t &&
+        (st == L2_MI_A || st == L2_EI_A || st == L2_SI_A || st == L2_II_A)) begin
+      tid_busy[t] = 0;
+      outstanding--;
+      completed++;
+      error_responses++;
+      set(line, L2_I);
+      return;
+    end
+
     if (st != L2_IS_D && st != L2_IS_D_I && st != L2_IM_D && st != L2_SM_D && st != L2_IM_D_I) begin
       tb_error($sformatf("agent %0d got %s in state %s", id, m.show(), st.name()));
       return;
