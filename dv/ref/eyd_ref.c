@@ -181,6 +181,7 @@ static line_t   *g_hash[HASH_SIZE];
 static line_t   *g_set_head[EYD_NUM_SLICES][2048];  /* every line seen, by slice and set */
 static uint16_t  g_part_ways[8];  /* smallest way count of each partition since reset */
 static int       g_any_victim;    /* set occupancy not checked */
+static int       g_maint_slices;  /* slices with a maintenance command before its DONE */
 static burst_t   g_burst[MAX_BURSTS];
 static int       g_dma_open[EYD_NUM_DMA] = {-1, -1, -1, -1};
 static uint8_t   g_dma_refused[EYD_NUM_DMA];  /* data beats of a refused burst follow */
@@ -1049,13 +1050,15 @@ static void closure(const hyp_t *h, line_t *l, int before_read, hset_t *all, goa
  * seen as many lines as the smallest way mask allows, besides the missing
  * line. Every line the model has met counts, even one that has left since,
  * because the victim may have been chosen before it left. A set recall
- * evicts every readable way of its set whatever the set holds. */
+ * evicts every readable way of its set whatever the set holds. While a
+ * maintenance command runs, a line installed after its write may be reached
+ * by it, which the model then explains as an eviction. */
 static recall_t *find_recall(int slice, int set);
 
 static int eviction_possible(const line_t *l) {
   int slice = slice_of(l->line << 6);
   int set = (int)(l->line & (uint64_t)(g_sets - 1));
-  if (g_any_victim || find_recall(slice, set)) return 1;
+  if (g_any_victim || find_recall(slice, set) || ((g_maint_slices >> slice) & 1)) return 1;
   int fewest = 16;
   for (int p = 0; p < 8; p++) {
     int ways = __builtin_popcount(g_part_ways[p]);
@@ -1780,6 +1783,7 @@ void eyd_ref_init(int sets) {
   g_err[0] = 0;
   g_requests = g_checks = g_max_hyp = 0;
   g_any_victim = 0;
+  g_maint_slices = 0;
   g_overflow = 0;
   g_overflow_hyps = 0;
   g_overflow_states = 0;
@@ -2125,6 +2129,7 @@ int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
   if (g_trace)
     fprintf(g_trace, "maint %d %llx %llx %d %d\n", op, (unsigned long long)first,
             (unsigned long long)last, all, slices);
+  g_maint_slices |= slices;
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       if (l->ignored || !((slices >> slice_of(l->line << 6)) & 1)) continue;
@@ -2144,6 +2149,7 @@ int eyd_ref_maint(int op, uint64_t first, uint64_t last, int all, int slices) {
  * the write of a flushed dirty line has been issued. */
 int eyd_ref_maint_done(void) {
   if (g_trace) fprintf(g_trace, "maint_done\n");
+  g_maint_slices = 0;
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       int open = 0;
