@@ -5,6 +5,7 @@
 class eyd_tb_apb;
   virtual eyd_apb_if vif;
   semaphore          lock;
+  longint unsigned   last_edge;  // clock edge that ended the newest access phase
 
   function new(virtual eyd_apb_if vif);
     this.vif = vif;
@@ -42,6 +43,7 @@ class eyd_tb_apb;
       waited++;
     end while (!vif.pready && waited < 64);
     if (!vif.pready) tb_error($sformatf("APB transfer to 0x%04h got no pready", addr));
+    last_edge = cycle;
     rdata  = vif.prdata;
     slverr = vif.pslverr;
     @(negedge vif.clk);

@@ -146,6 +146,7 @@ class eyd_tb_mon;
   int                   messages;
   longint unsigned      first_cycle;  // header handshake of the first message
   longint unsigned      last_header;  // header handshake of the newest message
+  longint unsigned      last_end;  // last beat handshake of the newest message
   bit                   cut;  // test control: a partly seen message is forgotten
 
   function new(virtual eyd_beat_if vif, string name, int plane, int port);
@@ -252,6 +253,7 @@ class eyd_tb_mon;
         got = 0;
         messages++;
         m.last_stamp = cycle;
+        last_end = cycle;
         if (!(dma_request && m.hdr.opcode == OP_DMA_WRITE && want > 1)) sb.observe(this, m);
         if (out != null) void'(out.try_put(m));
       end

@@ -7,6 +7,7 @@
     case (name)
       "gets_behind_fenced_miss":          gets_behind_fenced_miss();
       "gets_fenced_requester_owner_data": gets_fenced_requester_owner_data();
+      "owner_data_before_fence":          owner_data_before_fence();
       "release_queued_request":           release_queued_request();
       "release_queued_response":          release_queued_response();
       "release_duplicate_response":       release_duplicate_response();
@@ -120,6 +121,131 @@
 
     phase = "directory";
     check_dir("after the fenced requester's Fwd-GetS", l[0], DIR_S, 0, 12'h002, 1, 0);
+    finish(5000);
+  endtask
+
+  // ==========================================================================
+  // owner_data_before_fence
+  // ==========================================================================
+
+  // An owner answers a Fwd-GetS with dirty Data and is fenced by FENCE_SET
+  // about when the Data is taken. The write takes effect at the clock edge
+  // that ends its access phase, so Data whose last beat was taken at that
+  // edge or earlier came from an unfenced agent. The GetS must then get
+  // Data(S) with the owner's data and no poison, and the Data is not
+  // logged. Data taken after that edge is dropped with ERR_FENCED, and the
+  // GetS gets a poisoned Data(S). Each round fences another owner one cycle
+  // later relative to its Data.
+  task owner_data_before_fence();
+    longint unsigned l      [$];
+    int              owners [$];
+    int              owner;
+    int              waited;
+    int              judged;
+    int              late_rounds;
+    int              sent;
+    longint unsigned data_edge;
+    longint unsigned fence_edge;
+    bit      [511:0] owner_data;
+    bit              late   [6];
+    string           rounds;
+
+    owners = '{1, 2, 4, 5, 6, 7};
+    slice_lines(0, 64'h3_4000, owners.size(), l);
+    bring_up();
+    judged = 0;
+    late_rounds = 0;
+    rounds = "";
+
+    foreach (owners[k]) begin
+      owner = owners[k];
+      env.agent[owner].expect_errors = 1;
+
+      phase = $sformatf("round %0d: line in M at agent %0d", k, owner);
+      env.agent[owner].store(l[k]);
+      wait_state(owner, l[k], L2_M, 2000);
+      owner_data = env.agent[owner].lines[l[k]].data;
+
+      phase = $sformatf("round %0d: GetS of agent 0 with its forward held", k);
+      env.agent[owner].hold_line[l[k]] = 1;
+      env.agent[0].load(l[k]);
+      waited = 0;
+      while (env.agent[owner].held.size() == 0 && waited < 2000) begin
+        @(negedge env.clk_vif.clk);
+        waited++;
+      end
+      if (env.agent[owner].held.size() == 0) begin
+        tb_error($sformatf("Fwd-GetS never reached agent %0d", owner));
+        break;
+      end
+
+      phase = $sformatf("round %0d: Data of agent %0d, FENCE_SET %0d cycles later", k, owner, k);
+      sent = env.rsp_in_mon[owner].messages;
+      env.agent[owner].release_line(l[k]);
+      wait_cycles(k);
+      write_reg(REG_FENCE_SET, 32'h1 << owner);
+      fence_edge = env.apb.last_edge;
+      env.golden.fence(owner);
+      set_model_fences(env.sb.fences | (16'h1 << owner));
+      wait_idle(0, 3000);
+      data_edge = env.rsp_in_mon[owner].last_end;
+      if (env.rsp_in_mon[owner].messages != sent + 1) begin
+        tb_error($sformatf("agent %0d sent %0d responses for one forward", owner,
+                           env.rsp_in_mon[owner].messages - sent));
+        break;
+      end
+
+      phase = $sformatf("round %0d: Data(S) to agent 0", k);
+      if (env.agent[0].state(l[k]) != L2_S)
+        tb_error($sformatf("agent 0 holds line 0x%010h in %s, expected S", l[k] << 6,
+                           env.agent[0].state(l[k]).name()));
+      late[k] = data_edge > fence_edge;
+      judged++;
+      if (!late[k]) begin
+        if (env.agent[0].lines[l[k]].poison)
+          tb_error($sformatf(
+                   "Data of agent %0d taken at edge %0d, fence set at edge %0d, yet Data(S) poisoned",
+                   owner, data_edge, fence_edge));
+        else if (env.agent[0].lines[l[k]].data != owner_data)
+          tb_error($sformatf("Data(S) for line 0x%010h lacks the data of agent %0d", l[k] << 6,
+                             owner));
+      end else begin
+        late_rounds++;
+        if (!env.agent[0].lines[l[k]].poison)
+          tb_error($sformatf(
+                   "Data of agent %0d taken at edge %0d after the fence at edge %0d, Data(S) not poisoned",
+                   owner, data_edge, fence_edge));
+      end
+      rounds = {rounds, $sformatf(" %0d", int'(fence_edge) - int'(data_edge))};
+    end
+
+    if (judged != owners.size()) tb_error($sformatf("only %0d of %0d rounds ran", judged, owners.size()));
+    if (late_rounds == 0 || late_rounds == judged)
+      tb_error($sformatf("%0d of %0d rounds took the Data after the fence, both sides are needed",
+                         late_rounds, judged));
+
+    // Data in time is taken like any answer, and late Data is dropped with ERR_FENCED.
+    phase = "error log";
+    read_error_log();
+    foreach (owners[k]) begin
+      int fenced_logs;
+      int unexpected_logs;
+      fenced_logs = 0;
+      unexpected_logs = 0;
+      foreach (log_records[i])
+        if (log_records[i][12] && int'(log_records[i][11:8]) == owners[k] &&
+            log_records[i][23:16] == OP_DATA) begin
+          if (log_records[i][4:0] == ERR_FENCED) fenced_logs++;
+          if (log_records[i][4:0] == ERR_UNEXPECTED) unexpected_logs++;
+        end
+      if (late[k] && fenced_logs != 1)
+        tb_error($sformatf("late Data of agent %0d logged %0d times as ERR_FENCED, %0d as ERR_UNEXPECTED",
+                           owners[k], fenced_logs, unexpected_logs));
+      if (!late[k] && fenced_logs + unexpected_logs != 0)
+        tb_error($sformatf("Data of agent %0d in time logged %0d times as ERR_FENCED, %0d as ERR_UNEXPECTED",
+                           owners[k], fenced_logs, unexpected_logs));
+    end
+    figure = $sformatf("fence edge minus Data edge per round:%s", rounds);
     finish(5000);
   endtask
 
@@ -614,6 +740,7 @@
     int                     unanswered;
     eyd_tb_msg              dropped_message;
     int                     conforming [$];
+    string                  text;
 
     churn = 8;
     conforming = '{0, 1, 2, 3, 4, 5, 6, 7, 9};
@@ -735,8 +862,15 @@
     // A lost copy is written back to memory poisoned, and its next fill then
     // logs ERR_AXI_READ for ruser.
     read_reg(REG_ERR_STATUS, value);
-    if ((value & ~((32'h1 << ERR_FENCED) | (32'h1 << ERR_AXI_READ))) != 0)
-      tb_error($sformatf("ERR_STATUS 0x%08h, only ERR_FENCED and ERR_AXI_READ expected", value));
+    if ((value & ~((32'h1 << ERR_FENCED) | (32'h1 << ERR_AXI_READ))) != 0) begin
+      text = "";
+      foreach (log_records[i])
+        if (log_records[i][4:0] != ERR_FENCED && log_records[i][4:0] != ERR_AXI_READ)
+          text = {text, $sformatf(" class %0d source %0d syndrome 0x%04h;", log_records[i][4:0],
+                                  log_records[i][11:8], log_records[i][31:16])};
+      tb_error($sformatf("ERR_STATUS 0x%08h, only ERR_FENCED and ERR_AXI_READ expected, log:%s",
+                         value, text));
+    end
     foreach (log_records[i])
       if (log_records[i][12] && log_records[i][11:8] != churn)
         tb_error($sformatf("error log blames conforming source %0d with class %0d",

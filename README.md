@@ -9,8 +9,8 @@ The home contains agents that send malformed, stale or unexpected messages or
 stop answering.
 
 This tree is not yet release 1.0. Its features are built and `make test`
-passes, but the layout sign-off passes for one block of nine and
-`fence_release_random` fails (see Known issues).
+passes, but the layout sign-off passes for one block of nine, and
+`owner_data_before_fence` and `fence_release_random` fail (see Known issues).
 
 The design is specified in `doc/interface.rst` (ports, messages, protocol
 tables, ordering, DMA, errors, reset, performance) and `doc/registers.rst`
@@ -218,7 +218,7 @@ and `doc/protocol_model.rst` the model runs.
 
 Every item below is a test that fails, a target that is not met or a
 sign-off check without a result on the current RTL, with its reason. The
-failing tests are those of `dv/known_failures.txt`, which is empty, and
+failing tests are those of `dv/known_failures.txt` and
 `fence_release_random`, which runs only by name.
 
 - `make pnr` does not pass after two attempts per block. Of the nine
@@ -253,14 +253,34 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
   30 minutes aimed at, of which 992 s went to `fence_release_random`, which
   is no longer part of `make test`.
-- `fence_release_random` fails. With SEED=3 the reference model rejects a
-  clean Data(E) that carries the data of a full-line coherent DMA write made
-  while a fenced agent held the line in M, and with SEED=1 it reports DMA
-  write acks as early after dropping orders at its limits. Whether the
-  model or the design is wrong has not been decided. The test is not part
-  of `make test` and runs only by name (`make test TEST=fence_release_random`),
-  because under its load the model spends minutes of CPU per DMA write ack
-  on the closure of its hypotheses, so one run does not fit the CI time.
+- `owner_data_before_fence` fails on two counts. An owner answers a
+  Fwd-GetS with dirty Data, and a FENCE_SET write for that owner ends its
+  access phase at the clock edge at which the last Data beat is taken on
+  `rsp_in`. The block drops that Data, completes the GetS as after a
+  timeout with a poisoned Data(S) from the LLC copy and logs ERR_UNEXPECTED
+  with the Data opcode. The write takes effect at that edge
+  (`doc/registers.rst`, APB4 Port, Timing), so the Data came from an
+  unfenced agent, and the interface specification (Fences) gives no window
+  in which such an answer may be dropped. Data taken one edge or more before the
+  write's edge is used. Data taken one edge after it is dropped as it should
+  be, but it is logged as ERR_UNEXPECTED, where the specification (Fences)
+  says that the responses of a fenced agent are dropped with ERR_FENCED.
+  Either the block or the specification must change.
+- `fence_release_random` fails with SEED=1, 3 and 5 and passes with SEED=2
+  and 4 (`make test TEST=fence_release_random SEED=n`, 41 s to 54 s of wall
+  time each on the shared machine). Every failure is the case of
+  `owner_data_before_fence` for Data of the fenced agent 8. With SEED=3 the
+  DMA read data of line 0x200800 is poisoned where the model expects the
+  agent's data, and with SEED=1 and 5 the error log holds ERR_UNEXPECTED for
+  Data of agent 8 (syndromes 0xc121 and 0x8321). The test therefore still
+  runs only by name. The mismatches that the list gave before were model
+  faults, now fixed: the model waited for a fenced owner before a coherent
+  DMA line, flush or invalidate, which the block rightly handles as a lost
+  copy without a message, and it dropped orders at its limits silently. Its
+  hypothesis sets are now hashed, a closure for a DMA write ack or
+  MAINT_STATUS.DONE stops at the first state that meets it, and an
+  eviction is taken as an explanation only where the set can be full, a
+  set recall runs or a maintenance command may reach the line.
 - A completion whose own directory way takes a double-bit tag error while
   its tracker waits misses at P and ends with an error response and
   ERR_UNEXPECTED. Owner data that came back with it is dropped, and only the
@@ -283,6 +303,19 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
 - The unbounded same-line order proof (`make formal-unbounded`, two
   requests, no victims) runs outside CI, because its run time is not
   predictable. The order proof in CI is a 20-step BMC.
+- The reference model keeps at most 8,192 orders per line and 512 states
+  per closure, and a call that would drop one fails with "model limit". A
+  closure serves unseen at most two requests other than DMA lines ahead of
+  the message it explains. A trace that needs more is refused as a
+  mismatch, not reported as a limit.
+- The model takes an eviction as an explanation only in a set recall,
+  while a maintenance command of the slice runs, or when it has met more
+  lines of the set since the start than the smallest way mask written to
+  PART_WAYS allows. A line installed after the write of a whole-cache
+  command and then reached by it is therefore checked as an eviction. It learns the masks from the
+  testbench's register writes, so a test that writes PART_WAYS by another
+  path must tell it. A set that once held many lines therefore stays open
+  to evictions.
 - The reference model checks the outcome of a fenced agent's request in
   flight only when the request still waited for answers or its fill as the
   testbench took the fence as in force. Otherwise it checks that the request
