@@ -316,6 +316,11 @@ failing tests are those of `dv/known_failures.txt` and
   testbench's register writes, so a test that writes PART_WAYS by another
   path must tell it. A set that once held many lines therefore stays open
   to evictions.
+- A test hands a FENCE_SET write to the model at the falling edge after
+  the write's access phase, in an order against the port events of that
+  edge that the simulator picks. In the runs seen here the events taken at
+  the write's edge reach the model first, as the specification orders them,
+  but nothing in the testbench enforces it.
 - The reference model checks the outcome of a fenced agent's request in
   flight only when the request still waited for answers or its fill as the
   testbench took the fence as in force. Otherwise it checks that the request
