@@ -51,10 +51,6 @@ DV_TESTS := smoke_reset mesi_random dma_modes reset_mid_traffic \
 
 TESTS += ref_model_selftest $(DV_TESTS)
 
-# Tests run only by name (make test TEST=name), each with its reason in the
-# README's known issues
-DV_TESTS += $(DV_BY_NAME)
-
 $(foreach t,$(DV_TESTS),$(eval TEST_BUILD_$(t) := dv-build))
 
 .PHONY: dv-build run-ref_model_selftest $(addprefix run-,$(DV_TESTS))

@@ -273,8 +273,8 @@ failing tests are those of `dv/known_failures.txt` and
   `owner_data_before_fence` for Data of the fenced agent 8. With SEED=3 the
   DMA read data of line 0x200800 is poisoned where the model expects the
   agent's data, and with SEED=1 and 5 the error log holds ERR_UNEXPECTED for
-  Data of agent 8 (syndromes 0xc121 and 0x8321). The test therefore still
-  runs only by name. The mismatches that the list gave before were model
+  Data of agent 8 (syndromes 0xc121 and 0x8321). It runs in `make test` at
+  SEED=1 as a known failure. The mismatches that the list gave before were model
   faults, now fixed: the model waited for a fenced owner before a coherent
   DMA line, flush or invalidate, which the block rightly handles as a lost
   copy without a message, and it dropped orders at its limits silently. Its
