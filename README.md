@@ -219,8 +219,7 @@ and `doc/protocol_model.rst` the model runs.
 
 Every item below is a test that fails, a target that is not met or a
 sign-off check without a result on the current RTL, with its reason. The
-failing tests are those of `dv/known_failures.txt` and
-`fence_release_random`, which runs only by name.
+failing tests are those of `dv/known_failures.txt`.
 
 - `make pnr` does not pass after two attempts per block. Of the nine
   blocks only `arb_maint` (arbiter, maintenance sequencer, lost-line table)
