@@ -1208,6 +1208,16 @@ Invalidate           nothing
 Without owner Data nothing is written, and the LLC copy of the line is lost
 as for any unreadable way.
 
+A miss whose own directory entry becomes unreadable while its memory read is
+outstanding is handled the same way when its fill needs a pipeline slot (a
+poisoned fill, a fill merged under DMA bytes, or a fill for a requester
+fenced in the meantime). The fill requests the recall, logs ERR_TAG_DOUBLE
+(and ERR_SET_LOSS if the loss flag was clear), sends no response and logs no
+ERR_UNEXPECTED. The fill data is discarded, nothing is written to memory, and
+the request runs again after the recall, so the requester is answered exactly
+once. A byte-masked DMA write runs again with its own bytes, and its ack is
+poisoned as its second fill is.
+
 A transaction whose own entry is still readable in such a set completes as
 usual, but the set keeps its old copy until the recall. A
 line that the completion writes into the data array from owner Data or DMA

@@ -7,11 +7,14 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_dma_evict slice_dma_poison slice_buf_parity_poison slice_buf_parity_port3 \
                slice_maint_flush slice_set_recall_data slice_set_recall_foreign \
                slice_proto_err_port3 slice_cpl_tag_double slice_cpl_tag_double_peer \
-               slice_flush_tag_double slice_arb_aged_full slice_arb_maint_full
+               slice_flush_tag_double slice_merge_tag_double_peer slice_fill_tag_double \
+               slice_fill_tag_double_dma \
+               slice_arb_aged_full slice_arb_maint_full
 
 # tests that flip bits in the tag RAM model, which the macro build lacks
 SLICE_TAG_ERR_TESTS := slice_set_recall_data slice_set_recall_foreign slice_proto_err_port3 \
-                       slice_cpl_tag_double slice_cpl_tag_double_peer slice_flush_tag_double
+                       slice_cpl_tag_double slice_cpl_tag_double_peer slice_flush_tag_double \
+                       slice_merge_tag_double_peer slice_fill_tag_double slice_fill_tag_double_dma
 
 SLICE_MACRO_TESTS := $(addsuffix _macro,$(filter-out $(SLICE_TAG_ERR_TESTS),$(SLICE_TESTS)))
 
@@ -157,6 +160,15 @@ $(call slice_both,slice_cpl_tag_double_peer,)
 
 # the same for a range flush, whose step is issued again after the recall
 $(call slice_both,slice_flush_tag_double,)
+
+# a byte-masked DMA write to a shared line, with the error in another way of the set:
+# its merged line also goes to memory
+$(call slice_both,slice_merge_tag_double_peer,)
+
+# a GetS whose poisoned fill meets its own way made unreadable while the read was
+# held, and the same for a byte-masked DMA write whose fill merges under its bytes
+$(call slice_both,slice_fill_tag_double,)
+$(call slice_both,slice_fill_tag_double_dma,)
 
 # every request tracker waits on a held forward while a request of a source at its
 # quota ages in A, and 44 completions must pass at the rate of their answers

@@ -186,9 +186,14 @@ module eyd_trk_chk
   a_retire_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
     retire_fill |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsWaitFil));
-  a_fill_only_retires :
+  // A fill op whose own way became unreadable restarts its tracker instead.
+  a_fill_retires_or_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_q_valid && upd_q_fill |-> upd_q_action == TRK_RETIRE);
+    upd_q_valid && upd_q_fill |-> upd_q_action inside {TRK_RETIRE, TRK_RESTART});
+  a_restart_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_q_valid && upd_q_fill && (upd_q_action == TRK_RESTART)
+    |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsWaitFil));
   a_retire_is_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_q_valid && (upd_q_action == TRK_RETIRE) |-> !pred_valid_q[upd_q_id]);

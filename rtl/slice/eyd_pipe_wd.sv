@@ -164,8 +164,9 @@ module eyd_pipe_wd
     else if (pipe_adv) w_read <= p_valid && next_read;
   end
 
-  // fill buffer entry free once its data is in the D2 register
-  assign mem.op_done_valid = w_valid && pipe_adv && w_ctl.fb_read &&
+  // Fill buffer entry free once its data is in the D2 register. A fill op
+  // that restarts its request reads nothing and frees the entry here too.
+  assign mem.op_done_valid = w_valid && pipe_adv &&
                              (w_ctl.op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG});
   assign mem.op_done_trk = w_ctl.op.trk;
 

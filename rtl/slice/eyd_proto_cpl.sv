@@ -222,14 +222,16 @@ module eyd_proto_cpl
 
         // A readable way in a set with an unreadable one completes, but the
         // set keeps its old copy until the recall, so the line written to
-        // the data array also goes to memory.
+        // the data array also goes to memory. A DMA merge sends the array
+        // line under its bytes, the same line that its merge write stores.
         if (!victim_op && in_i.hit && in_i.set_double_error) begin
           out.set_recall = in_i.recall_ready;
-          if (out.array_write && (out.array_dsrc == DSRC_LBUF)) begin
+          if ((out.array_write && (out.array_dsrc == DSRC_LBUF)) || out.merge_pending) begin
             if (!in_i.wb_avail) begin
               out = with_park(idle_out(in_i.hit_way, in_i.entry), TRK_PARK_RES, RES_WB_ENTRY);
             end else begin
-              out = with_wb(out, 1'b0, DSRC_LBUF, out.dir_entry.poison);
+              out = with_wb(out, 1'b0, out.merge_pending ? DSRC_MERGE : DSRC_LBUF,
+                            out.dir_entry.poison);
             end
           end
         end
@@ -240,7 +242,15 @@ module eyd_proto_cpl
       // for a requester fenced while its miss was in flight
       // ----------------------------------------------------------------------
       OPK_FILL_ERR, OPK_FILL_MRG: begin
-        if (!in_i.hit) begin
+        // Own way unreadable while the read was out. The fill is dropped and
+        // the request runs again after the set recall, as a completion does.
+        // The line buffer keeps the DMA bytes of a merged write for the rerun.
+        if (!in_i.hit && in_i.set_double_error) begin
+          out.set_recall = in_i.recall_ready;
+          out.trk_action = TRK_RESTART;
+          if (!in_i.recall_ready) out.trk_resource = RES_OUTPUT;
+
+        end else if (!in_i.hit) begin
           out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
         end else begin
           // the fill path flags poison taken from the lost-line table or the

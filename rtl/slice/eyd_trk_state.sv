@@ -341,8 +341,11 @@ module eyd_trk_state
                          ? TS_REPLAY_Q : TS_PARK_RES;
           end
           TRK_PARK_HEAD: state_d[i] = pred_valid_d[i] ? TS_CHAIN : TS_REPLAY_Q;
+          // A restart that found the recall queue full names the output
+          // resource and runs again at once, so its request asks again.
           TRK_RESTART: begin
-            state_d[i]   = (seen_set_q[i] || set_event) ? TS_REPLAY_Q : TS_PARK_SET;
+            state_d[i]   = (seen_set_q[i] || set_event || (upd_resource == RES_OUTPUT))
+                           ? TS_REPLAY_Q : TS_PARK_SET;
             missing_d[i] = '0;
           end
           default: ;

@@ -80,6 +80,11 @@ module slice_axi_mem
   logic                           w_second;
   logic                           r_second;
 
+  // the testbench holds every read back while read_hold is set
+  bit                             read_hold;
+
+  initial read_hold = 1'b0;
+
   function automatic logic [LineW-1:0] peek(logic [LineAddrW-1:0] line);
     return mem.exists(line) ? mem[line] : init_line(line);
   endfunction
@@ -134,7 +139,7 @@ module slice_axi_mem
     rid    = '0;
     rdata  = '0;
     rlast  = 1'b0;
-    if (rd_q.size() != 0 && rd_q[0].due <= cycle) begin
+    if (!read_hold && (rd_q.size() != 0) && (rd_q[0].due <= cycle)) begin
       rvalid = 1'b1;
       rid    = rd_q[0].id;
       rdata  = r_second ? rd_q[0].data[LineW-1:AxiDataW] : rd_q[0].data[AxiDataW-1:0];

@@ -312,7 +312,8 @@ module slice_tb;
         if (test_name inside {"slice_dma_mask", "slice_dma_shared", "slice_dma_evict",
                               "slice_dma_poison", "slice_buf_parity_poison",
                               "slice_buf_parity_port3", "slice_victim_replay",
-                              "slice_proto_err_port3"})
+                              "slice_proto_err_port3", "slice_fill_tag_double_dma",
+                              "slice_merge_tag_double_peer"})
           dma_rsp_q.push_back(dma_rsp_msg);
         else fail("unexpected DMA response");
       end
@@ -332,10 +333,15 @@ module slice_tb;
                            err_ev.source, err_ev.source_valid, buf_err_port));
         end else if ((test_name inside {"slice_set_recall_data", "slice_set_recall_foreign",
                                         "slice_proto_err_port3", "slice_cpl_tag_double",
-                                        "slice_flush_tag_double", "slice_cpl_tag_double_peer"}) &&
+                                        "slice_flush_tag_double", "slice_cpl_tag_double_peer",
+                                        "slice_fill_tag_double", "slice_fill_tag_double_dma",
+                                        "slice_merge_tag_double_peer"}) &&
                      (err_ev.cls inside {ERR_TAG_DOUBLE, ERR_SET_LOSS})) begin
           if (err_ev.cls == ERR_SET_LOSS) set_loss_events++;
           else tag_double_events++;
+        end else if ((test_name == "slice_fill_tag_double") && (err_ev.cls == ERR_AXI_READ) &&
+                     (err_ev.addr[AddrW-1:LineOffW] == cpl_line)) begin
+          fill_axi_events++;
         end else if ((test_name == "slice_set_recall_foreign") &&
                      (err_ev.cls == ERR_UNEXPECTED) &&
                      (err_ev.addr == LineSetForeign)) begin
@@ -469,6 +475,7 @@ module slice_tb;
   // +axi_err runs the memory read error sequence instead
   bit          axi_err_on;
   int unsigned axi_err_events;
+  int unsigned fill_axi_events;
   int unsigned tag_double_events;
   int unsigned set_loss_events;
   int unsigned foreign_events;
@@ -1841,6 +1848,198 @@ module slice_tb;
     if (copy[CplOwner].exists(cpl_line)) fail("flush_tag: the owner kept its copy");
   endtask
 
+  // A coherent byte-masked DMA write to a line two agents share waits on
+  // their Inv-Acks while the way of a clean V line of the set takes the
+  // error. The completion merges the DMA bytes over the LLC copy, and that
+  // merged line must also reach memory once, unpoisoned, because the set
+  // keeps its old clean copy until the recall.
+  localparam logic [LineBytes-1:0] MergeMask = 64'h0ff0_0000_00ff_f000;
+  localparam int unsigned MergeSlot = 11;
+
+  task automatic run_merge_tag_double_peer();
+    int unsigned      latency;
+    logic [LineW-1:0] data;
+    logic [LineW-1:0] merged;
+    dma_line_t        msg;
+    dma_line_rsp_t    rsp;
+    auto_copy = 1;
+    cpl_line  = line_of(LineCplAgent);
+    get("merge_peer_gets", 4, OP_GETS, '0, LineCplPeer, GRANT_E, latency);
+    put_s("merge_peer_puts", 4, LineCplPeer);
+    get("merge_gets_owner", 5, OP_GETS, '0, LineCplAgent, GRANT_E, latency);
+    get("merge_gets_shared", 6, OP_GETS, '0, LineCplAgent, GRANT_S, latency);
+
+    data         = agent_line(cpl_line, 42) ^ {LineW / 32{32'h0f0f_f0f0}};
+    merged       = merge_bytes(expected(LineCplAgent), data, MergeMask);
+    msg          = '0;
+    msg.write    = 1'b1;
+    msg.coherent = 1'b1;
+    msg.port     = 2'd1;
+    msg.slot     = DmaSlotW'(MergeSlot);
+    msg.line     = cpl_line;
+    msg.mask     = MergeMask;
+    msg.data     = data;
+    msg.parity   = line_parity(data);
+    hold_on[6]   = 1;
+    hold_line[6] = cpl_line;
+    cpl_watch    = 1;
+    dma_send(msg);
+    wait_held(6, 1, "merge_inv");
+    corrupt_entry(LineCplPeer, DirEntryW - 2);
+    release_hold(6);
+
+    wait_dma_ack();
+    if (dma_rsp_q.size() == 0) begin
+      fail("merge_peer: no DMA write ack");
+    end else begin
+      rsp = dma_rsp_q.pop_front();
+      if (!rsp.write || rsp.error || rsp.poison || (rsp.port != 2'd1) ||
+          (rsp.slot != DmaSlotW'(MergeSlot)))
+        fail($sformatf("merge_peer: DMA ack write %0d error %0d poison %0d port %0d slot %0d",
+                       rsp.write, rsp.error, rsp.poison, rsp.port, rsp.slot));
+    end
+    check_cpl_outcome("merge_peer", merged, 0);
+    if (u_mem.write_count(line_of(LineCplPeer)) != 0)
+      fail($sformatf("merge_peer: %0d writes of the clean line",
+                     u_mem.write_count(line_of(LineCplPeer))));
+    if (dma_rsp_q.size() != 0) fail($sformatf("merge_peer: %0d more DMA acks", dma_rsp_q.size()));
+    expect_line[cpl_line] = merged;
+  endtask
+
+  // ==========================================================================
+  // Fill on an unreadable way
+  // ==========================================================================
+
+  // A fill that takes a pipeline slot finds its own directory way unreadable
+  // at P, because the way took a double-bit error while the memory read was
+  // held. The fill is dropped, the set is recalled by one Inv-Set, and the
+  // request runs again after the recall as a new miss. Its second fill is
+  // poisoned by the set loss flag, and the requester is answered once. The
+  // GetS line is poisoned in memory, so that its first fill takes a slot.
+  localparam logic [AddrW-1:0] LineFillAgent = AddrW'({26'd55, 8'd98, 6'd0});
+  localparam logic [AddrW-1:0] LineFillDma = AddrW'({26'd59, 8'd100, 6'd0});
+  localparam int unsigned FillHold = 20;
+  localparam int unsigned FillSlot = 9;
+  localparam logic [LineBytes-1:0] FillMask = 64'h00ff_0000_f00f_0ff0;
+
+  // the first read of cpl_line is held in memory while its way is corrupted
+  task automatic corrupt_under_fill(input string what, input logic [AddrW-1:0] addr);
+    int unsigned waited;
+    waited = 0;
+    while ((cpl_reads == 0) && (waited < RspWait)) begin
+      idle(1);
+      waited++;
+    end
+    if (cpl_reads == 0) fail($sformatf("%s: no memory read of the line", what));
+    idle(FillHold);
+    corrupt_entry(addr, DirEntryW - 2);
+    u_mem.read_hold = 1'b0;
+  endtask
+
+  // outcome of the recall and the rerun, once the slice is idle again
+  task automatic check_fill_outcome(input string what);
+    int unsigned waited;
+    waited = 0;
+    while (((cpl_inv_sets == 0) || (trk_live != '0) || (wb_live != '0)) && (waited < RspWait)) begin
+      idle(1);
+      waited++;
+    end
+    idle(20);
+    $display("[%0d] %s: %0d Inv-Set, %0d ERR_TAG_DOUBLE, %0d ERR_SET_LOSS, %0d writes, %0d reads",
+             cycle, what, cpl_inv_sets, tag_double_events, set_loss_events,
+             u_mem.write_count(cpl_line), cpl_reads);
+    if (cpl_inv_sets != 1) fail($sformatf("%s: %0d Inv-Set broadcasts, expected 1", what,
+                                          cpl_inv_sets));
+    if (tag_double_events == 0) fail($sformatf("%s: no ERR_TAG_DOUBLE", what));
+    if (set_loss_events != 1)
+      fail($sformatf("%s: %0d ERR_SET_LOSS events, expected 1", what, set_loss_events));
+    if (cpl_reads != 2)
+      fail($sformatf("%s: %0d reads of the line, expected 2", what, cpl_reads));
+    if (u_mem.write_count(cpl_line) != 0)
+      fail($sformatf("%s: %0d writes of the line, expected none", what,
+                     u_mem.write_count(cpl_line)));
+  endtask
+
+  task automatic run_fill_tag_double();
+    logic            [TagIdW-1:0] tid;
+    longint unsigned              accepted;
+    longint unsigned              seen;
+    rsp_t                         rsp;
+    auto_copy                      = 1;
+    cpl_line                       = line_of(LineFillAgent);
+    cpl_watch                      = 1;
+    u_mem.mem_poison[cpl_line]     = 1'b1;
+    u_mem.read_hold                = 1'b1;
+    tid                            = next_tid;
+    next_tid                       = next_tid + 1;
+    if (slice_of(LineFillAgent) != '0) fail("LineFillAgent maps to another slice");
+    send(make_msg(OP_GETS, CplReader, tid, '0, LineFillAgent, 1'b0, 1'b0, '0), accepted);
+    corrupt_under_fill("fill_gets", LineFillAgent);
+
+    wait_rsp(CplReader, tid, rsp, seen);
+    check_poisoned("fill_gets", rsp, GRANT_E);
+    $display("[%0d] fill_gets: Data(E) poisoned %0d in %0d cycles", cycle, rsp.poison,
+             seen - accepted);
+    check_fill_outcome("fill_gets");
+
+    // both reads return the poison of memory
+    if (fill_axi_events != 2)
+      fail($sformatf("fill_gets: %0d ERR_AXI_READ events, expected 2", fill_axi_events));
+  endtask
+
+  // The same for a coherent byte-masked DMA write, whose first fill merges
+  // under its bytes. The write is acknowledged once, poisoned, and the line
+  // it leaves in the LLC is poisoned.
+  task automatic run_fill_tag_double_dma();
+    logic [LineW-1:0] data;
+    dma_line_t        msg;
+    dma_line_rsp_t    rsp;
+    auto_copy       = 1;
+    cpl_line        = line_of(LineFillDma);
+    cpl_watch       = 1;
+    u_mem.read_hold = 1'b1;
+    data            = agent_line(cpl_line, 41) ^ {LineW / 32{32'h0f0f_f0f0}};
+    msg             = '0;
+    msg.write       = 1'b1;
+    msg.coherent    = 1'b1;
+    msg.port        = 2'd1;
+    msg.slot        = DmaSlotW'(FillSlot);
+    msg.line        = cpl_line;
+    msg.mask        = FillMask;
+    msg.data        = data;
+    msg.parity      = line_parity(data);
+    if (slice_of(LineFillDma) != '0) fail("LineFillDma maps to another slice");
+    dma_send(msg);
+    corrupt_under_fill("fill_dma", LineFillDma);
+
+    wait_dma_ack();
+    if (dma_rsp_q.size() == 0) begin
+      fail("fill_dma: no DMA write ack");
+    end else begin
+      rsp = dma_rsp_q.pop_front();
+      if (!rsp.write || rsp.error || !rsp.poison || (rsp.port != 2'd1) ||
+          (rsp.slot != DmaSlotW'(FillSlot)))
+        fail($sformatf("fill_dma: DMA ack write %0d error %0d poison %0d port %0d slot %0d",
+                       rsp.write, rsp.error, rsp.poison, rsp.port, rsp.slot));
+    end
+    check_fill_outcome("fill_dma");
+    if (dma_rsp_q.size() != 0) fail($sformatf("fill_dma: %0d more DMA acks", dma_rsp_q.size()));
+
+    // the line stays poisoned in the LLC
+    begin
+      rsp_t              line_rsp;
+      logic [TagIdW-1:0] tid;
+      longint unsigned   accepted;
+      longint unsigned   seen;
+      tid      = next_tid;
+      next_tid = next_tid + 1;
+      send(make_msg(OP_GETS, CplReader, tid, '0, LineFillDma, 1'b0, 1'b0, '0), accepted);
+      wait_rsp(CplReader, tid, line_rsp, seen);
+      check_poisoned("fill_dma_read", line_rsp, GRANT_E);
+      idle(agent_turn);
+    end
+  endtask
+
   // ==========================================================================
   // Aged request that cannot be taken
   // ==========================================================================
@@ -2161,6 +2360,12 @@ module slice_tb;
       run_flush_tag_double();
     end else if (test_name == "slice_cpl_tag_double_peer") begin
       run_cpl_tag_double_peer();
+    end else if (test_name == "slice_merge_tag_double_peer") begin
+      run_merge_tag_double_peer();
+    end else if (test_name == "slice_fill_tag_double") begin
+      run_fill_tag_double();
+    end else if (test_name == "slice_fill_tag_double_dma") begin
+      run_fill_tag_double_dma();
     end else if (test_name == "slice_arb_aged_full") begin
       run_arb_aged_full();
     end else if (test_name == "slice_arb_maint_full") begin
@@ -2191,8 +2396,9 @@ module slice_tb;
         (test_name != "slice_proto_err_port3") && (test_name != "slice_arb_aged_full") &&
         (test_name != "slice_arb_maint_full") &&
         (test_name != "slice_cpl_tag_double") && (test_name != "slice_flush_tag_double") &&
-        (test_name != "slice_cpl_tag_double_peer") &&
-        (set_bypasses == 0)) begin
+        (test_name != "slice_cpl_tag_double_peer") && (test_name != "slice_fill_tag_double") &&
+        (test_name != "slice_fill_tag_double_dma") &&
+        (test_name != "slice_merge_tag_double_peer") && (set_bypasses == 0)) begin
       fail("the same-set burst never used the set bypass");
     end
     if (held_q.size() != 0) fail($sformatf("%0d held answers never released", held_q.size()));

@@ -167,7 +167,7 @@ model.
 | Data array, writeback buffer, lost-line table, AXI master, fill path | built | `mem_*` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
-| Completion in a set with an unreadable directory way: owner Data to memory, set recall, request run again (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double` |
+| Completion or slotted fill in a set with an unreadable directory way: owner Data or merged DMA line to memory, set recall, request run again (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
 | Duplicate requests, decided by the header cycle against the last beat of the live request's final message (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
@@ -262,20 +262,11 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   of `make test` and runs only by name (`make test TEST=fence_release_random`),
   because under its load the model spends minutes of CPU per DMA write ack
   on the closure of its hypotheses, so one run does not fit the CI time.
-- A byte-masked DMA write that gets no owner Data (the owner answers with
-  Inv-Ack or times out, or sharers are invalidated) and whose completion
-  finds another way of its set unreadable merges its bytes into the data
-  array, but the set keeps its old directory copy until the recall. The
-  recall writes that way back only if the old copy was dirty, so the merged
-  bytes can be lost and only the set loss flag then covers the line. In the
-  same set a completion that finds its owner's copy lost cannot record d and
-  p, and the recall may write the older LLC copy back unpoisoned. Both were
-  found by reading `eyd_proto_cpl` and have no test.
-- A fill that takes a pipeline slot (`OPK_FILL_ERR`, `OPK_FILL_MRG`) and
-  whose own way became unreadable while its read was outstanding misses at
-  P, logs ERR_UNEXPECTED and frees its tracker without a response, so the
-  requester is never answered. This was found by reading `eyd_proto_cpl` and
-  has no test.
+- A completion that finds its owner's copy lost (no Data, the line was E
+  or M) on a readable way of a set with an unreadable way cannot record d
+  and p, because the set keeps its old copy until the recall, and the
+  recall may write the older LLC copy back unpoisoned. This was found by
+  reading `eyd_proto_cpl` and has no test.
 
 ### Limits of the checks
 
@@ -305,14 +296,18 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   section 4). The slice tests that flip bits in the tag RAM model
   (`slice_set_recall_data`, `slice_set_recall_foreign`,
   `slice_proto_err_port3`, `slice_cpl_tag_double`,
-  `slice_cpl_tag_double_peer`, `slice_flush_tag_double`) do not run on the
-  macro build of the slice testbench.
+  `slice_cpl_tag_double_peer`, `slice_flush_tag_double`,
+  `slice_merge_tag_double_peer`, `slice_fill_tag_double`,
+  `slice_fill_tag_double_dma`) do not run on the macro build of the slice
+  testbench.
 - The carved synthesis netlist is compared with the flat elaboration
   structurally only, without a formal equivalence check.
 - Each layout block is timed alone against port budgets, and the assembled
   slice has no timing run (`syn/README.rst` section 8.4).
 - A completion in a set with an unreadable directory way that finds the
   recall queue full or no writeback entry free parks and runs again as a
-  completion. No test reaches these parks. The tracker harness of
+  completion. A fill whose own way is unreadable and that finds the recall
+  queue full restarts its request at once, and the request asks for the
+  recall again. No test reaches these cases. The tracker harness of
   `make formal` and `formal_sva` never issues the restart action
   (`TRK_RESTART`), so the order and bound proofs do not cover it.
