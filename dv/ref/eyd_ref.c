@@ -710,9 +710,10 @@ static int start(hyp_t *h, line_t *l, const txn_t *t, int variant) {
 static int input_free(const hyp_t *h, const txn_t *t) {
   int s = h->state;
 
-  /* a fenced owner is never waited for */
+  /* a fenced owner is never waited for, as start() takes its copy as lost */
   if ((s == EYD_DIR_E || s == EYD_DIR_M) && ((g_fence >> h->owner) & 1) && h->owner != t->src &&
-      (t->kind == K_GETS || t->kind == K_GETM))
+      (t->kind == K_GETS || t->kind == K_GETM || t->kind == K_FLUSH || t->kind == K_INVAL ||
+       ((t->kind == K_DMA_RD || t->kind == K_DMA_WR) && t->coherent)))
     return 1;
   switch (t->kind) {
   case K_PUTS:
