@@ -175,6 +175,7 @@ model.
 | Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
 | Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
+| Mixed traffic beside range maintenance, partition mask changes, a fence and release under DMA writes, patrol scrub with injected errors, and stalls on every output | built | the `mix` group (`mix_maint_range_traffic`, `mix_part_masks_traffic`, `mix_fence_release_dma`, `mix_scrub_inject_traffic`, `mix_backpressure_all`) |
 | Reference model, L2 agent, DMA master, AXI memory model, RAM error injection | built | `ref_model_selftest` |
 | Rogue agent modes of the L2 agent model | built | `rogue_agents` |
 
