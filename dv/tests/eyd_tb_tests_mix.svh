@@ -142,7 +142,8 @@
                         low << 6, high << 6, masks[c%6]);
       maint_run(op, 1'b0, masks[c%6], low, high, 40000, took);
       if (took > longest) longest = took;
-      wait_cycles(100 + $urandom_range(400));
+      // a command may follow the DONE of the one before at once
+      if ($urandom_range(2) != 0) wait_cycles($urandom_range(400));
     end
 
     phase    = "traffic stopping";
@@ -308,13 +309,17 @@
 
   // Accelerator 8 takes lines into M, E and S and is fenced by software.
   // Coherent DMA writes hit those lines around the fence and during the
-  // release sweep, and cores and DMA read every line after the release.
+  // release sweep, every other round a range flush or invalidate covers them
+  // while the fence holds, and cores and DMA read every line after the
+  // release.
   task mix_fence_release_dma();
     longint unsigned        lines   [$];
     longint unsigned        others  [$];
     longint unsigned        started;
     longint unsigned        released_at;
     longint unsigned        longest;
+    longint unsigned        low;
+    longint unsigned        high;
     logic            [31:0] value;
     bit              [NumAgents-1:0] done;
     int                     accel;
@@ -325,6 +330,12 @@
 
     accel = 8;
     for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'h60_0000 >> 6, 3, lines);
+    low  = lines[0];
+    high = lines[0];
+    foreach (lines[k]) begin
+      if (lines[k] < low) low = lines[k];
+      if (lines[k] > high) high = lines[k];
+    end
     for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'h68_0000 >> 6, 4, others);
     background = '{4, 5};
     bring_up();
@@ -340,7 +351,7 @@
     end
     mix_start_agents(background);
 
-    rounds  = 3 * length;
+    rounds  = 4 * length;
     longest = 0;
     for (int r = 0; r < rounds && errors == 0; r++) begin
       int writes_before;
@@ -374,7 +385,12 @@
         end
       wait_cycles($urandom_range(150));
 
+      // The agent answers no forward from here on. An answer taken in the
+      // cycles in which the fence comes into force may be used or dropped,
+      // and the model keeps only the outcome of the order it saw.
       phase = $sformatf("round %0d: software fence of agent %0d", r, accel);
+      foreach (lines[k]) env.agent[accel].hold_line[lines[k]] = 1;
+      wait_cycles(16);
       write_reg(REG_FENCE_SET, 32'h1 << accel);
       tb_note($sformatf("agent %0d fenced, DMA writes %s", accel, writes_before ? "running" : "next"));
       env.golden.fence(accel);
@@ -392,6 +408,14 @@
         waited++;
       end
       wait_cycles(50 + $urandom_range(200));
+
+      // every other round a range command meets the lost copies and the writes
+      if (r % 2 == 1) begin
+        longint unsigned took;
+        phase = $sformatf("round %0d: range %s beside the fence", r,
+                          r % 4 == 1 ? "flush" : "invalidate");
+        maint_run(r % 4 == 1 ? MNT_FLUSH : MNT_INVALIDATE, 1'b0, 4'hF, low, high, 20000, took);
+      end
 
       // more writes run through the release sweep
       phase = $sformatf("round %0d: reset and release of agent %0d", r, accel);
@@ -552,6 +576,13 @@
     join_none
     fork
       mix_dma_bursts(0, busy[0] << 6, 2048, 3);
+      // coherent DMA reads of the hot lines take the corrected data too
+      while (!mix_stop) begin
+        while (env.dma[1].outstanding() >= 2 && !mix_stop) @(negedge env.clk_vif.clk);
+        if (mix_stop) break;
+        env.dma[1].burst(0, $urandom_range(3), hot[$urandom_range(hot.size() - 1)] << 6, 64, 1);
+        wait_cycles($urandom_range(40));
+      end
     join_none
     write_reg(REG_SCRUB_CTRL, (32'd16 << 16) | 32'h1);
     wait_cycles(200);
@@ -600,6 +631,7 @@
     mix_stop = 1;
     mix_stop_agents(all);
     env.dma[0].drain(10000);
+    env.dma[1].drain(10000);
     finish(20000);
     write_reg(REG_SCRUB_CTRL, 32'd16 << 16);
     wait_cycles(40);

@@ -292,6 +292,12 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
 - No test shows a fence release that must wait for a request held in an
   ingress queue or a crossbar register. `release_queued_request` passes with
   and without that wait.
+- `mix_fence_release_dma` stops the fenced agent from answering forwards
+  16 cycles before its fence is written. An answer taken while a fence comes
+  into force may be used or dropped (the tracker then completes from the
+  fence, and the late answer is logged as ERR_UNEXPECTED), and the reference
+  model keeps only the outcome of the order in which it saw the answer and
+  the fence, so the test keeps out of that window.
 - The protocol model never runs fence release together with DMA, a third
   request or a set recall, because those runs exceed or come close to the
   five-minute limit of a model run (`doc/protocol_model.rst`).
