@@ -10,6 +10,7 @@
       "mix_fence_release_dma":    mix_fence_release_dma();
       "mix_scrub_inject_traffic": mix_scrub_inject_traffic();
       "mix_backpressure_all":     mix_backpressure_all();
+      "mix_all_at_once":          mix_all_at_once();
       default:                    found = 0;
     endcase
   endtask
@@ -633,6 +634,12 @@
     env.dma[0].drain(10000);
     env.dma[1].drain(10000);
     finish(20000);
+
+    // A hit may leave the write-back to the scrubber, which skips a way in a
+    // transient state, so a hot line may keep its error through the busy
+    // passes. Two quiet passes must correct it.
+    phase = "quiet scrub passes";
+    wait_cycles(int'(2 * pass));
     write_reg(REG_SCRUB_CTRL, 32'd16 << 16);
     wait_cycles(40);
 
@@ -642,7 +649,7 @@
       array_place_t found_place;
       inject.locate(injected[k], values[k], found_place, ok);
       if (!ok)
-        tb_error($sformatf("line 0x%010h not found intact in the data array after two scrub passes",
+        tb_error($sformatf("line 0x%010h not found intact in the data array after two quiet scrub passes",
                            injected[k] << 6));
     end
 
@@ -732,4 +739,103 @@
                        env.agent[9].completed,
                        env.dma[0].bursts_done + env.dma[1].bursts_done + env.dma[2].bursts_done +
                        env.dma[3].bursts_done, env.sb.calls);
+  endtask
+
+  // ==========================================================================
+  // mix_all_at_once
+  // ==========================================================================
+
+  // Range commands, partition mask changes, the scrubber at its shortest
+  // interval, coherent DMA and stalls on every output, all on one set of
+  // lines at once.
+  task mix_all_at_once();
+    longint unsigned range_lines[$];
+    longint unsigned pool       [$];
+    longint unsigned first;
+    longint unsigned took;
+    int              agents     [$];
+    int              pct;
+    int              commands;
+    int              changes;
+
+    first = 64'h70_0000 >> 6;
+    for (int k = 0; k < 48; k++) range_lines.push_back(first + longint'(k));
+    pool = range_lines;
+    for (int s = 0; s < NumSlices; s++) set_lines(s, 7 + s, 64'h3C1, 18, pool);
+    agents = '{0, 1, 2, 3, 4, 5, 8, 9};
+    bring_up();
+    pct = 30 + $urandom_range(20);
+    foreach (env.fwd_rx[a]) begin
+      env.fwd_rx[a].stall_pct = pct;
+      env.fwd_rx[a].max_stall = 12;
+      env.rsp_rx[a].stall_pct = pct;
+      env.rsp_rx[a].max_stall = 12;
+    end
+    foreach (env.dma_rx[p]) begin
+      env.dma_rx[p].stall_pct = pct;
+      env.dma_rx[p].max_stall = 12;
+    end
+    foreach (env.mem[s]) env.mem[s].stall_pct = pct;
+    env.memory_latency(40, 160);
+
+    phase = "first use of every line";
+    foreach (pool[k]) begin
+      int a;
+      a = k % 4;
+      while (env.agent[a].outstanding >= 4) @(negedge env.clk_vif.clk);
+      if (k % 3 == 0) env.agent[a].store(pool[k]);
+      else env.agent[a].load(pool[k]);
+    end
+    for (int a = 0; a < 4; a++) wait_idle(a, 5000);
+    foreach (pool[k]) env.golden.unchecked[pool[k]] = 1;
+
+    write_reg(REG_SCRUB_CTRL, (32'd16 << 16) | 32'h1);
+    foreach (agents[i]) begin
+      int a;
+      a = agents[i];
+      env.agent[a].part = 1 + i % 3;
+      env.agent[a].pool = pool;
+      env.agent[a].max_outstanding = 1 + $urandom_range(3);
+      env.agent[a].clean_ack = $urandom_range(1);
+    end
+    phase = $sformatf("everything at once, %0d%% stalls", pct);
+    mix_start_agents(agents);
+    for (int p = 0; p < 3; p++) begin
+      automatic int k = p;
+      env.dma[k].part = 1 + k;
+      fork
+        mix_dma_bursts(k, first << 6, 48 * 64, 3);
+      join_none
+    end
+
+    commands = 0;
+    changes  = 0;
+    for (int step = 0; step < 16 * length && errors == 0; step++) begin
+      if (step % 2 == 0) begin
+        longint unsigned low;
+        longint unsigned high;
+        low  = first + longint'($urandom_range(30));
+        high = low + longint'($urandom_range(int'(first + 47 - low)));
+        maint_run($urandom_range(1) ? MNT_FLUSH : MNT_INVALIDATE, 1'b0, 4'($urandom_range(14) + 1),
+                  low, high, 40000, took);
+        commands++;
+      end else begin
+        write_reg(REG_PART_WAYS + 16'(4 * (1 + $urandom_range(2))), 32'(mix_way_mask(16'hFFFF)));
+        changes++;
+      end
+      wait_cycles($urandom_range(300));
+    end
+
+    phase    = "traffic stopping";
+    mix_stop = 1;
+    mix_stop_agents(agents);
+    for (int p = 0; p < 3; p++) env.dma[p].drain(20000);
+    finish(30000);
+    write_reg(REG_SCRUB_CTRL, 32'd16 << 16);
+
+    phase = "directory at rest";
+    mix_compare_sets(pool);
+    check_no_errors("everything at once");
+    figure = $sformatf("%0d%% stalls, %0d range commands, %0d mask changes, scrubber on, %0d model checks",
+                       pct, commands, changes, env.sb.calls);
   endtask

@@ -3,4 +3,4 @@
 # ============================================================================
 
 DV_TESTS += mix_maint_range_traffic mix_part_masks_traffic mix_fence_release_dma \
-            mix_scrub_inject_traffic mix_backpressure_all
+            mix_scrub_inject_traffic mix_backpressure_all mix_all_at_once

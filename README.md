@@ -175,7 +175,7 @@ model.
 | Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
 | Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
-| Mixed traffic beside range maintenance, partition mask changes, a fence and release under DMA writes, patrol scrub with injected errors, and stalls on every output | built | the `mix` group (`mix_maint_range_traffic`, `mix_part_masks_traffic`, `mix_fence_release_dma`, `mix_scrub_inject_traffic`, `mix_backpressure_all`) |
+| Mixed traffic beside range maintenance, partition mask changes, a fence and release under DMA writes, patrol scrub with injected errors, stalls on every output, and all of these at once | built | the `mix` group (`mix_maint_range_traffic`, `mix_part_masks_traffic`, `mix_fence_release_dma`, `mix_scrub_inject_traffic`, `mix_backpressure_all`, `mix_all_at_once`) |
 | Reference model, L2 agent, DMA master, AXI memory model, RAM error injection | built | `ref_model_selftest` |
 | Rogue agent modes of the L2 agent model | built | `rogue_agents` |
 
@@ -254,11 +254,19 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
   30 minutes aimed at, of which 992 s went to `fence_release_random`, which
   is no longer part of `make test`.
-- `fence_release_random` fails. With SEED=3 the reference model rejects a
-  clean Data(E) that carries the data of a full-line coherent DMA write made
-  while a fenced agent held the line in M, and with SEED=1 it reports DMA
-  write acks as early after dropping orders at its limits. Whether the
-  model or the design is wrong has not been decided. The test is not part
+- `fence_release_random` fails. Before the model change that lets a
+  coherent DMA line on a fenced owner's line complete at once, the reference
+  model rejected with SEED=3 a clean Data(E) that carries the data of a
+  full-line coherent DMA write made while a fenced agent held the line in M,
+  and with SEED=1 it reported DMA write acks as early. After that change
+  SEED=3 fails later, at cycle 8195: the Data of agent 8 for a Fwd-GetM was
+  taken at cycle 8178, and agent 8 was fenced by software about two cycles
+  later. The block completed the tracker from the fence (a poisoned DMA read
+  with the LLC copy), and the model had already used the answer. The
+  specification does not give the outcome of an answer taken while a fence
+  comes into force, and the model keeps only the outcome of the order in
+  which it saw the two, so this is a gap of the specification and the model
+  rather than a shown design fault. SEED=1 was not run again. The test is not part
   of `make test` and runs only by name (`make test TEST=fence_release_random`),
   because under its load the model spends minutes of CPU per DMA write ack
   on the closure of its hypotheses, so one run does not fit the CI time.
