@@ -270,6 +270,14 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   of `make test` and runs only by name (`make test TEST=fence_release_random`),
   because under its load the model spends minutes of CPU per DMA write ack
   on the closure of its hypotheses, so one run does not fit the CI time.
+- `dma_modes` with SEED=3118 and LENGTH=16, run by hand, fails its end
+  check: the reference model still expects a memory write of line
+  0x0000200400 (S, sharers 0 and 3, dirty) that the block never issued.
+  The model had dropped 7,054,979 orders at its limit of 8,192 open orders
+  on one line by then, and it can refuse a legal trace after such drops, so
+  whether the model or the design is wrong has not been decided. The same
+  test passed with SEED=3112 and LENGTH=16 after 7,244,864 drops, and with
+  shorter runs.
 - A completion whose own directory way takes a double-bit tag error while
   its tracker waits misses at P and ends with an error response and
   ERR_UNEXPECTED. Owner data that came back with it is dropped, and only the
