@@ -260,8 +260,9 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   full-line coherent DMA write made while a fenced agent held the line in M,
   and with SEED=1 it reported DMA write acks as early. After that change
   SEED=3 fails later, at cycle 8195: the Data of agent 8 for a Fwd-GetM was
-  taken at cycle 8178, and agent 8 was fenced by software about two cycles
-  later. The block completed the tracker from the fence (a poisoned DMA read
+  taken at cycle 8178, and agent 8 was fenced by software within a few
+  cycles of it (its GetM header taken at cycle 8180 got an error response).
+  The block completed the tracker from the fence (a poisoned DMA read
   with the LLC copy), and the model had already used the answer. The
   specification does not give the outcome of an answer taken while a fence
   comes into force, and the model keeps only the outcome of the order in
@@ -311,7 +312,7 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
 - `mix_fence_release_dma` stops the fenced agent from answering forwards
   16 cycles before its fence is written. An answer taken while a fence comes
   into force may be used or dropped (the tracker then completes from the
-  fence, and the late answer is logged as ERR_UNEXPECTED), and the reference
+  fence, and a run with SEED=12 also logged ERR_UNEXPECTED), and the reference
   model keeps only the outcome of the order in which it saw the answer and
   the fence, so the test keeps out of that window.
 - The protocol model never runs fence release together with DMA, a third
