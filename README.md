@@ -176,6 +176,7 @@ model.
 | Timeouts, fences and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `egress_*`, `dr18` to `dr22` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
 | Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
+| Mixed traffic beside range maintenance, partition mask changes, a fence and release under DMA writes, patrol scrub with injected errors, stalls on every output, and all of these at once | built | the `mix` group (`mix_maint_range_traffic`, `mix_part_masks_traffic`, `mix_fence_release_dma`, `mix_scrub_inject_traffic`, `mix_backpressure_all`, `mix_all_at_once`) |
 | Reference model, L2 agent, DMA master, AXI memory model, RAM error injection | built | `ref_model_selftest` |
 | Rogue agent modes of the L2 agent model | built | `rogue_agents` |
 
@@ -286,6 +287,16 @@ failing tests are those of `dv/known_failures.txt`.
   and p, because the set keeps its old copy until the recall, and the
   recall may write the older LLC copy back unpoisoned. This was found by
   reading `eyd_proto_cpl` and has no test.
+- `dma_modes` with SEED=3118 and LENGTH=16, run by hand, fails its end
+  check: the reference model still expects a memory write of line
+  0x0000200400 (S, sharers 0 and 3, dirty) that the block never issued.
+  The model had dropped 7,054,979 orders at its limit of 8,192 open orders
+  on one line by then, and it can refuse a legal trace after such drops, so
+  whether the model or the design is wrong has not been decided. The same
+  test passed with SEED=3112 and LENGTH=16 after 7,244,864 drops, and with
+  shorter runs. These runs used the model of commit a0bcc91, which dropped
+  orders at its limit. The model now fails a run that reaches its limit,
+  and this seed has not been run on it.
 
 ### Limits of the checks
 
@@ -325,6 +336,12 @@ failing tests are those of `dv/known_failures.txt`.
 - No test shows a fence release that must wait for a request held in an
   ingress queue or a crossbar register. `release_queued_request` passes with
   and without that wait.
+- `mix_fence_release_dma` stops the fenced agent from answering forwards
+  16 cycles before its fence is written. An answer taken while a fence comes
+  into force may be used or dropped (the tracker then completes from the
+  fence, and a run with SEED=12 also logged ERR_UNEXPECTED), and the reference
+  model keeps only the outcome of the order in which it saw the answer and
+  the fence, so the test keeps out of that window.
 - The protocol model never runs fence release together with DMA, a third
   request or a set recall, because those runs exceed or come close to the
   five-minute limit of a model run (`doc/protocol_model.rst`).
