@@ -985,6 +985,20 @@ module tb_mem_axi;
     if (n_err_ops != 1 || n_fill_done != 1) fail("healed line not served clean");
   endtask
 
+  // Fifteen lines 4,096 lines apart lose both writes, which fills a table
+  // that holds one record.
+  task automatic fill_lost_table(logic [LineAddrW-1:0] base);
+    for (int i = 1; i < 16; i++) begin
+      logic [LineAddrW-1:0] l;
+      l = base + LineAddrW'(i << 12);
+      u_mem.force_wr_err[l] = 2;
+      alloc_wb(l, 0);
+    end
+    wait_wb_idle();
+    repeat (20) @(negedge clk);
+    if (lost_count != 16) fail($sformatf("lost count %0d after 16 lines", lost_count));
+  endtask
+
   // two failed writes: lost-line record, merge when full, software clear
   task automatic t_lost();
     logic [LineAddrW-1:0] b;
@@ -999,16 +1013,7 @@ module tb_mem_axi;
     wait_reads_idle();
     if (n_err_ops != 1) fail("read of a lost line not poisoned");
 
-    // fill the table
-    for (int i = 1; i < 16; i++) begin
-      logic [LineAddrW-1:0] l;
-      l = LineAddrW'(32'h0040_0000 + (i << 12));
-      u_mem.force_wr_err[l] = 2;
-      alloc_wb(l, 0);
-    end
-    wait_wb_idle();
-    repeat (20) @(negedge clk);
-    if (lost_count != 16) fail($sformatf("lost count %0d after 16 lines", lost_count));
+    fill_lost_table(LineAddrW'(32'h0040_0000));
 
     // a 17th line widens the nearest record to an aligned block of four
     base5 = LineAddrW'(32'h0040_0000 + (5 << 12));
@@ -1080,15 +1085,7 @@ module tb_mem_axi;
     clear_during_insert(far, 3'd1);
     if (n_err_ops != 1) fail("line placed in the clear's cycle read clean");
 
-    for (int i = 0; i < 15; i++) begin
-      logic [LineAddrW-1:0] l;
-      l = LineAddrW'(32'h0050_0000 + (i << 12));
-      u_mem.force_wr_err[l] = 2;
-      alloc_wb(l, 0);
-    end
-    wait_wb_idle();
-    repeat (20) @(negedge clk);
-    if (lost_count != 16) fail($sformatf("lost count %0d after 16 lines", lost_count));
+    fill_lost_table(LineAddrW'(32'h0050_0000));
     clear_during_insert(far + 1, 3'd2);
     if (n_err_ops != 2) fail("line scanned in the clear's cycle read clean");
 

@@ -1673,11 +1673,10 @@ module slice_tb;
     end
   end
 
-  task automatic check_cpl_outcome(input string what, input logic [LineW-1:0] owner_data,
-                                   input int unsigned reads = 1);
+  // The recall can still run after the request has its answer, so the
+  // slice is let run idle first. Then exactly one recall must have run.
+  task automatic check_recall_done(input string what);
     int unsigned waited;
-
-    // the recall can still run after the request has its answer
     waited = 0;
     while (((cpl_inv_sets == 0) || (trk_live != '0) || (wb_live != '0)) && (waited < RspWait)) begin
       idle(1);
@@ -1692,6 +1691,11 @@ module slice_tb;
     if (tag_double_events == 0) fail($sformatf("%s: no ERR_TAG_DOUBLE", what));
     if (set_loss_events != 1)
       fail($sformatf("%s: %0d ERR_SET_LOSS events, expected 1", what, set_loss_events));
+  endtask
+
+  task automatic check_cpl_outcome(input string what, input logic [LineW-1:0] owner_data,
+                                   input int unsigned reads = 1);
+    check_recall_done(what);
     if (u_mem.write_count(cpl_line) != 1)
       fail($sformatf("%s: %0d writes of the line, expected 1", what, u_mem.write_count(cpl_line)));
     else if (u_mem.peek(cpl_line) != owner_data)
@@ -1938,21 +1942,7 @@ module slice_tb;
 
   // outcome of the recall and the rerun, once the slice is idle again
   task automatic check_fill_outcome(input string what);
-    int unsigned waited;
-    waited = 0;
-    while (((cpl_inv_sets == 0) || (trk_live != '0) || (wb_live != '0)) && (waited < RspWait)) begin
-      idle(1);
-      waited++;
-    end
-    idle(20);
-    $display("[%0d] %s: %0d Inv-Set, %0d ERR_TAG_DOUBLE, %0d ERR_SET_LOSS, %0d writes, %0d reads",
-             cycle, what, cpl_inv_sets, tag_double_events, set_loss_events,
-             u_mem.write_count(cpl_line), cpl_reads);
-    if (cpl_inv_sets != 1) fail($sformatf("%s: %0d Inv-Set broadcasts, expected 1", what,
-                                          cpl_inv_sets));
-    if (tag_double_events == 0) fail($sformatf("%s: no ERR_TAG_DOUBLE", what));
-    if (set_loss_events != 1)
-      fail($sformatf("%s: %0d ERR_SET_LOSS events, expected 1", what, set_loss_events));
+    check_recall_done(what);
     if (cpl_reads != 2)
       fail($sformatf("%s: %0d reads of the line, expected 2", what, cpl_reads));
     if (u_mem.write_count(cpl_line) != 0)
