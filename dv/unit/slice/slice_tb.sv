@@ -1750,18 +1750,14 @@ module slice_tb;
 
   // The same with a GetS from an agent, whose Fwd-GetS leaves the owner a
   // clean S copy
-  task automatic run_cpl_tag_double();
-    int unsigned                     latency;
-    logic            [    LineW-1:0] owner_data;
-    logic            [ TagIdW-1:0]   tid;
-    longint unsigned                 accepted;
-    longint unsigned                 seen;
-    rsp_t                            rsp;
-    auto_copy  = 1;
-    cpl_line   = line_of(LineCplAgent);
-    owner_data = agent_line(cpl_line, 37);
-    if (slice_of(LineCplAgent) != '0) fail("LineCplAgent maps to another slice");
-    get("cpl_getm", CplOwner, OP_GETM, '0, LineCplAgent, GRANT_M, latency);
+  // The owner takes the line in M and the reader's GetS waits on the
+  // owner's held answer, while the entry of bad_line is corrupted.
+  task automatic gets_behind_owner(input string what, input logic [LineW-1:0] owner_data,
+                                   input logic [AddrW-1:0] bad_line,
+                                   output logic [TagIdW-1:0] tid,
+                                   output longint unsigned accepted);
+    int unsigned latency;
+    get({what, "_getm"}, CplOwner, OP_GETM, '0, LineCplAgent, GRANT_M, latency);
     copy[CplOwner][cpl_line]       = owner_data;
     copy_dirty[CplOwner][cpl_line] = 1'b1;
 
@@ -1771,9 +1767,22 @@ module slice_tb;
     tid                 = next_tid;
     next_tid            = next_tid + 1;
     send(make_msg(OP_GETS, CplReader, tid, '0, LineCplAgent, 1'b0, 1'b0, '0), accepted);
-    wait_held(CplOwner, 1, "cpl_fwd");
-    corrupt_entry(LineCplAgent, DirEntryW - 2);
+    wait_held(CplOwner, 1, {what, "_fwd"});
+    corrupt_entry(bad_line, DirEntryW - 2);
     release_hold(CplOwner);
+  endtask
+
+  task automatic run_cpl_tag_double();
+    logic            [    LineW-1:0] owner_data;
+    logic            [ TagIdW-1:0]   tid;
+    longint unsigned                 accepted;
+    longint unsigned                 seen;
+    rsp_t                            rsp;
+    auto_copy  = 1;
+    cpl_line   = line_of(LineCplAgent);
+    owner_data = agent_line(cpl_line, 37);
+    if (slice_of(LineCplAgent) != '0) fail("LineCplAgent maps to another slice");
+    gets_behind_owner("cpl", owner_data, LineCplAgent, tid, accepted);
 
     wait_rsp(CplReader, tid, rsp, seen);
     check_poisoned("cpl_gets", rsp, GRANT_E);
@@ -1800,19 +1809,7 @@ module slice_tb;
     owner_data = agent_line(cpl_line, 39);
     get("peer_gets", 4, OP_GETS, '0, LineCplPeer, GRANT_E, latency);
     put_s("peer_puts", 4, LineCplPeer);
-    get("peer_getm", CplOwner, OP_GETM, '0, LineCplAgent, GRANT_M, latency);
-    copy[CplOwner][cpl_line]       = owner_data;
-    copy_dirty[CplOwner][cpl_line] = 1'b1;
-
-    hold_on[CplOwner]   = 1;
-    hold_line[CplOwner] = cpl_line;
-    cpl_watch           = 1;
-    tid                 = next_tid;
-    next_tid            = next_tid + 1;
-    send(make_msg(OP_GETS, CplReader, tid, '0, LineCplAgent, 1'b0, 1'b0, '0), accepted);
-    wait_held(CplOwner, 1, "peer_fwd");
-    corrupt_entry(LineCplPeer, DirEntryW - 2);
-    release_hold(CplOwner);
+    gets_behind_owner("peer", owner_data, LineCplPeer, tid, accepted);
 
     wait_rsp(CplReader, tid, rsp, seen);
     check_data("peer_gets_shared", rsp, GRANT_S, owner_data);
