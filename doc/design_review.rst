@@ -155,8 +155,8 @@ The following table lists the findings.
      - P only decides. Encode and array writes move to W, which the bypass
        covers. A younger op learns at P from the tracker file whether a
        victim tracker now heads its line (see DR-24).
-     - ``make synth-2048`` (stage P meets 333 MHz at WC with 306.5 ps of
-       slack, commit 1125b62)
+     - ``make synth-2048`` (stage P meets 333 MHz at WC with 325.9 ps of
+       slack, commit a0bcc91)
    * - DR-13
      - A data array write sourced from a buffer read in the same stage has
        no data at the write edge, so every buffer-sourced write hides a
@@ -164,8 +164,8 @@ The following table lists the findings.
      - high
      - The line buffer is read in P. The merge write follows two slots
        behind its read.
-     - ``make synth-2048`` (stages P and W meet 333 MHz at WC with 306.5
-       and 529.4 ps of slack, commit 1125b62), pipeline model (``make
+     - ``make synth-2048`` (stages P and W meet 333 MHz at WC with 325.9
+       and 474.3 ps of slack, commit a0bcc91), pipeline model (``make
        model``)
    * - DR-14
      - A PutM in stage A and an owner Data response in the same cycle both

@@ -196,11 +196,11 @@ and `doc/protocol_model.rst` the model runs.
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` | d818370 |
 | Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, 1,500 dirty writebacks in 3,000 cycles, at most 41 writes awaiting a response | `make test TEST=perf_stream_dirty` | d818370 |
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | d818370 |
-| Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +67.6 ps, TNS 0, 0 failing ends of 76,271, 416,911 std cells, 50,943.8 um2, 509 macros | `make synth-2048` | 1125b62 |
-| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +148.6 ps, TNS 0, 0 failing ends of 48,919, 368,014 std cells, 46,569.6 um2, 89 macros | `make synth-256` | 1125b62 |
+| Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +201.4 ps, TNS 0, 0 failing ends of 76,283, 415,010 std cells, 50,839.0 um2, 509 macros | `make synth-2048` | a0bcc91 |
+| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +163.1 ps, TNS 0, 0 failing ends of 48,931, 365,974 std cells, 46,460.9 um2, 89 macros | `make synth-256` | a0bcc91 |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +85.3 ps, TNS 0, 0 failing ends, 808,524 std cells, 107,837.2 um2, 76 macros | `make synth-top` | bfd4cdc |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
-| Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | 1125b62 |
+| Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | a0bcc91 |
 | Generic gates per slice at Sets=256, hierarchy kept | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` | 847543c |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
@@ -243,12 +243,10 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
     outputs, on the set bypass from stage P back into the tag pipeline,
     which the two 600 ps port budgets cut in two. That needs a change of
     the partition or the RTL, which was not made.
-- The slice synthesis figures are of commit 1125b62 and the top-level
-  figures of bfd4cdc. The slice RTL changed after 1125b62 (arbiter take
-  forecast, scrub read flag, Inv-Set address field, removal of unused
-  pipeline fields), and the egress and registers after bfd4cdc (offered
-  forward kept through a fence, release write kept), and no synthesis run
-  includes these changes.
+- The top-level synthesis figures are of commit bfd4cdc. The egress and
+  registers changed after it (offered forward kept through a fence,
+  release write kept), and a run of `make synth-top` on a0bcc91 had not
+  finished when these figures were written.
 - `make test` has not been timed on an idle 8-core machine for the final
   tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
   30 minutes aimed at, of which 992 s went to `fence_release_random`, which
