@@ -9,8 +9,9 @@ The home contains agents that send malformed, stale or unexpected messages or
 stop answering.
 
 This tree is not yet release 1.0. Its features are built and `make test`
-passes, but the layout sign-off passes for one block of nine and
-`fence_release_random` fails (see Known issues).
+passes, but no layout block of the current RTL has passed the layout check
+(one block of nine passed on an earlier commit), and `fence_release_random`
+fails (see Known issues).
 
 The design is specified in `doc/interface.rst` (ports, messages, protocol
 tables, ordering, DMA, errors, reset, performance) and `doc/registers.rst`
@@ -200,6 +201,7 @@ and `doc/protocol_model.rst` the model runs.
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +163.1 ps, TNS 0, 0 failing ends of 48,931, 365,974 std cells, 46,460.9 um2, 89 macros | `make synth-256` | a0bcc91 |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +85.3 ps, TNS 0, 0 failing ends, 808,524 std cells, 107,837.2 um2, 76 macros | `make synth-top` | bfd4cdc |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
+| Layout of `tag_pipe`, `out_err` and `trk_file`, WC and BC | every net routed, no DRC violation, no negative slack | not finished at 16:03 UTC, no block at the layout check (known issues) | `make pnr-tag_pipe`, `make pnr-out_err`, `make pnr-trk_file` | a0bcc91 |
 | Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | a0bcc91 |
 | Generic gates per slice at Sets=256, hierarchy kept | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` | 847543c |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
@@ -221,21 +223,28 @@ sign-off check without a result on the current RTL, with its reason. The
 failing tests are those of `dv/known_failures.txt`, which is empty, and
 `fence_release_random`, which runs only by name.
 
-- `make pnr` does not pass after two attempts per block. Of the nine
-  blocks only `arb_maint` (arbiter, maintenance sequencer, lost-line table)
-  passes `syn/pnr/pnr_check.py` (`syn/README.rst` section 8.5). The best
-  figures of the others, at WC for setup and BC for hold, are these:
-  - `trk_file` (8 trackers, 27,412 cells): detailed route stopped with
-    3,476 violations open in iteration 0, setup +395.0 ps, hold +2.0 ps.
-  - `wb_buf` (24 entries, 29,413 cells): stopped for memory at the start of
-    detailed routing, setup +908.7 ps, hold -0.8 ps at six macro data pins.
-  - `tag_pipe` (25,732 cells, 30 macros): cts passed with setup +1,283.3 ps
-    and no hold violation, stopped in global routing.
+- `make pnr` does not pass. No block of commit a0bcc91 has reached the
+  layout check `syn/pnr/pnr_check.py`, and of the earlier runs of 1125b62
+  only `arb_maint` (arbiter, maintenance sequencer, lost-line table)
+  passed it, on RTL that has changed since (`syn/README.rst` sections 8.5
+  and 8.6). The state of each block, at WC for setup and BC for hold, is
+  this:
+  - `out_err` (a0bcc91, 21,359 cells): in detailed routing at 16:03 UTC,
+    global route setup +886.7 ps, hold +8.5 ps.
+  - `tag_pipe` (a0bcc91, 25,663 cells, 30 macros): cts passed with setup
+    +1,061.9 ps and hold +0.03 ps, global route without overflow, and the
+    hold repair after it working on 129 ends at the tag macro write data
+    pins (worst -38.8 ps) at 16:03 UTC.
+  - `trk_file` (a0bcc91, 8 trackers, 27,584 cells): cts passed with setup
+    +623.7 ps and hold +0.01 ps, in global routing at 16:03 UTC. The run
+    of 1125b62 was stopped in detailed routing with 3,476 violations open.
+  - `wb_buf` (1125b62, 24 entries, 29,413 cells): stopped for memory at the
+    start of detailed routing, setup +908.7 ps, hold -0.8 ps at six macro
+    data pins.
   - `axi_master`: an earlier run passed cts (setup +415 ps, hold -15.8 ps),
     and its detailed route of the run before that left 7,779 violations
     after iteration 0.
-  - `pipe_wd` and `out_err`: earlier runs reached global routing without a
-    report.
+  - `pipe_wd`: earlier runs reached global routing without a report.
   - `data_array`: has not passed cts. The macro clock pins see the clock up
     to 1.14 ns later than the flip-flops, and hold misses by 664 ps at the
     macro data pins.
