@@ -199,7 +199,7 @@ and `doc/protocol_model.rst` the model runs.
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | d818370 |
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +201.4 ps, TNS 0, 0 failing ends of 76,283, 415,010 std cells, 50,839.0 um2, 509 macros | `make synth-2048` | a0bcc91 |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +163.1 ps, TNS 0, 0 failing ends of 48,931, 365,974 std cells, 46,460.9 um2, 89 macros | `make synth-256` | a0bcc91 |
-| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +85.3 ps, TNS 0, 0 failing ends, 808,524 std cells, 107,837.2 um2, 76 macros | `make synth-top` | bfd4cdc |
+| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +92.3 ps, TNS 0, 0 failing ends, 807,440 std cells, 107,985.6 um2, 76 macros | `make synth-top` | a0bcc91 |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
 | Layout of `tag_pipe`, `out_err` and `trk_file`, WC and BC | every net routed, no DRC violation, no negative slack | not finished at 16:03 UTC, no block at the layout check (known issues) | `make pnr-tag_pipe`, `make pnr-out_err`, `make pnr-trk_file` | a0bcc91 |
 | Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | a0bcc91 |
@@ -252,10 +252,6 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
     outputs, on the set bypass from stage P back into the tag pipeline,
     which the two 600 ps port budgets cut in two. That needs a change of
     the partition or the RTL, which was not made.
-- The top-level synthesis figures are of commit bfd4cdc. The egress and
-  registers changed after it (offered forward kept through a fence,
-  release write kept), and a run of `make synth-top` on a0bcc91 had not
-  finished when these figures were written.
 - `make test` has not been timed on an idle 8-core machine for the final
   tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
   30 minutes aimed at, of which 992 s went to `fence_release_random`, which
