@@ -201,7 +201,7 @@ and `doc/protocol_model.rst` the model runs.
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +163.1 ps, TNS 0, 0 failing ends of 48,931, 365,974 std cells, 46,460.9 um2, 89 macros | `make synth-256` | a0bcc91 |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +92.3 ps, TNS 0, 0 failing ends, 807,440 std cells, 107,985.6 um2, 76 macros | `make synth-top` | a0bcc91 |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
-| Layout of `tag_pipe`, `out_err` and `trk_file`, WC and BC | every net routed, no DRC violation, no negative slack | not finished at 16:03 UTC, no block at the layout check (known issues) | `make pnr-tag_pipe`, `make pnr-out_err`, `make pnr-trk_file` | a0bcc91 |
+| Layout of `tag_pipe`, `out_err` and `trk_file`, WC and BC | every net routed, no DRC violation, no negative slack | not finished, all three stopped in detailed routing, no block at the layout check, hold -30.0 ps (`tag_pipe`) and -5.4 ps (`trk_file`) after global routing (known issues) | `make pnr-tag_pipe`, `make pnr-out_err`, `make pnr-trk_file` | a0bcc91 |
 | Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | a0bcc91 |
 | Generic gates per slice at Sets=256, hierarchy kept | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` | 847543c |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
@@ -229,15 +229,17 @@ failing tests are those of `dv/known_failures.txt`, which is empty, and
   passed it, on RTL that has changed since (`syn/README.rst` sections 8.5
   and 8.6). The state of each block, at WC for setup and BC for hold, is
   this:
-  - `out_err` (a0bcc91, 21,359 cells): in detailed routing at 16:03 UTC,
-    global route setup +886.7 ps, hold +8.5 ps.
-  - `tag_pipe` (a0bcc91, 25,663 cells, 30 macros): cts passed with setup
-    +1,061.9 ps and hold +0.03 ps, global route without overflow, and the
-    hold repair after it working on 129 ends at the tag macro write data
-    pins (worst -38.8 ps) at 16:03 UTC.
-  - `trk_file` (a0bcc91, 8 trackers, 27,584 cells): cts passed with setup
-    +623.7 ps and hold +0.01 ps, in global routing at 16:03 UTC. The run
-    of 1125b62 was stopped in detailed routing with 3,476 violations open.
+  - `out_err` (a0bcc91, 21,359 cells): stopped at 16:27 UTC at 50 % of
+    the first detailed route iteration with 913 violations open, global
+    route setup +886.7 ps, hold +8.5 ps.
+  - `tag_pipe` (a0bcc91, 25,663 cells, 30 macros): stopped at 16:27 UTC at
+    10 % of the first detailed route iteration, global route setup
+    +1,053.5 ps and hold -30.0 ps at 27 tag macro write data pins, which
+    the hold repair had brought to +0.03 ps before the incremental route.
+  - `trk_file` (a0bcc91, 8 trackers, 27,584 cells): stopped at 16:27 UTC
+    at the start of detailed routing, global route setup +582.0 ps and
+    hold -5.4 ps at 8 line buffer macro write data pins. The run of
+    1125b62 was stopped in detailed routing with 3,476 violations open.
   - `wb_buf` (1125b62, 24 entries, 29,413 cells): stopped for memory at the
     start of detailed routing, setup +908.7 ps, hold -0.8 ps at six macro
     data pins.
