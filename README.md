@@ -9,8 +9,10 @@ The home contains agents that send malformed, stale or unexpected messages or
 stop answering.
 
 This tree is not yet release 1.0. Its features are built and `make test`
-passes, but the layout sign-off passes for one block of nine, and
-`owner_data_before_fence` and `fence_release_random` fail (see Known issues).
+passes, but no layout block of the current RTL has passed the layout check
+(one block of nine passed on an earlier commit), `owner_data_before_fence`
+and `fence_release_random` fail, and one case of data loss after a
+double-bit tag error is known (see Known issues).
 
 The design is specified in `doc/interface.rst` (ports, messages, protocol
 tables, ordering, DMA, errors, reset, performance) and `doc/registers.rst`
@@ -198,11 +200,12 @@ and `doc/protocol_model.rst` the model runs.
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` | d818370 |
 | Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, 1,500 dirty writebacks in 3,000 cycles, at most 41 writes awaiting a response | `make test TEST=perf_stream_dirty` | d818370 |
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | d818370 |
-| Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +67.6 ps, TNS 0, 0 failing ends of 76,271, 416,911 std cells, 50,943.8 um2, 509 macros | `make synth-2048` | 1125b62 |
-| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +148.6 ps, TNS 0, 0 failing ends of 48,919, 368,014 std cells, 46,569.6 um2, 89 macros | `make synth-256` | 1125b62 |
-| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +85.3 ps, TNS 0, 0 failing ends, 808,524 std cells, 107,837.2 um2, 76 macros | `make synth-top` | bfd4cdc |
+| Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +201.4 ps, TNS 0, 0 failing ends of 76,283, 415,010 std cells, 50,839.0 um2, 509 macros | `make synth-2048` | a0bcc91 |
+| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +163.1 ps, TNS 0, 0 failing ends of 48,931, 365,974 std cells, 46,460.9 um2, 89 macros | `make synth-256` | a0bcc91 |
+| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +92.3 ps, TNS 0, 0 failing ends, 807,440 std cells, 107,985.6 um2, 76 macros | `make synth-top` | a0bcc91 |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
-| Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | 1125b62 |
+| Layout of `tag_pipe`, `out_err` and `trk_file`, WC and BC | every net routed, no DRC violation, no negative slack | not finished, all three stopped in detailed routing, no block at the layout check, hold -30.0 ps (`tag_pipe`) and -5.4 ps (`trk_file`) after global routing (known issues) | `make pnr-tag_pipe`, `make pnr-out_err`, `make pnr-trk_file` | a0bcc91 |
+| Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | a0bcc91 |
 | Generic gates per slice at Sets=256, hierarchy kept | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` | 847543c |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
@@ -222,21 +225,30 @@ Every item below is a test that fails, a target that is not met or a
 sign-off check without a result on the current RTL, with its reason. The
 failing tests are those of `dv/known_failures.txt`.
 
-- `make pnr` does not pass after two attempts per block. Of the nine
-  blocks only `arb_maint` (arbiter, maintenance sequencer, lost-line table)
-  passes `syn/pnr/pnr_check.py` (`syn/README.rst` section 8.5). The best
-  figures of the others, at WC for setup and BC for hold, are these:
-  - `trk_file` (8 trackers, 27,412 cells): detailed route stopped with
-    3,476 violations open in iteration 0, setup +395.0 ps, hold +2.0 ps.
-  - `wb_buf` (24 entries, 29,413 cells): stopped for memory at the start of
-    detailed routing, setup +908.7 ps, hold -0.8 ps at six macro data pins.
-  - `tag_pipe` (25,732 cells, 30 macros): cts passed with setup +1,283.3 ps
-    and no hold violation, stopped in global routing.
+- `make pnr` does not pass. No block of commit a0bcc91 has reached the
+  layout check `syn/pnr/pnr_check.py`, and of the earlier runs of 1125b62
+  only `arb_maint` (arbiter, maintenance sequencer, lost-line table)
+  passed it, on RTL that has changed since (`syn/README.rst` sections 8.5
+  and 8.6). The state of each block, at WC for setup and BC for hold, is
+  this:
+  - `out_err` (a0bcc91, 21,359 cells): stopped at 16:27 UTC at 50 % of
+    the first detailed route iteration with 913 violations open, global
+    route setup +886.7 ps, hold +8.5 ps.
+  - `tag_pipe` (a0bcc91, 25,663 cells, 30 macros): stopped at 16:27 UTC at
+    10 % of the first detailed route iteration, global route setup
+    +1,053.5 ps and hold -30.0 ps at 27 tag macro write data pins, which
+    the hold repair had brought to +0.03 ps before the incremental route.
+  - `trk_file` (a0bcc91, 8 trackers, 27,584 cells): stopped at 16:27 UTC
+    at the start of detailed routing, global route setup +582.0 ps and
+    hold -5.4 ps at 8 line buffer macro write data pins. The run of
+    1125b62 was stopped in detailed routing with 3,476 violations open.
+  - `wb_buf` (1125b62, 24 entries, 29,413 cells): stopped for memory at the
+    start of detailed routing, setup +908.7 ps, hold -0.8 ps at six macro
+    data pins.
   - `axi_master`: an earlier run passed cts (setup +415 ps, hold -15.8 ps),
     and its detailed route of the run before that left 7,779 violations
     after iteration 0.
-  - `pipe_wd` and `out_err`: earlier runs reached global routing without a
-    report.
+  - `pipe_wd`: earlier runs reached global routing without a report.
   - `data_array`: has not passed cts. The macro clock pins see the clock up
     to 1.14 ns later than the flip-flops, and hold misses by 664 ps at the
     macro data pins.
@@ -244,12 +256,13 @@ failing tests are those of `dv/known_failures.txt`.
     outputs, on the set bypass from stage P back into the tag pipeline,
     which the two 600 ps port budgets cut in two. That needs a change of
     the partition or the RTL, which was not made.
-- The slice synthesis figures are of commit 1125b62 and the top-level
-  figures of bfd4cdc. The slice RTL changed after 1125b62 (arbiter take
-  forecast and grant order, scrub read flag, Inv-Set address field, removal
-  of unused pipeline fields), and the egress and registers after bfd4cdc
-  (offered forward kept through a fence, release write kept), and no
-  synthesis run includes these changes.
+- The synthesis, gate-level and layout figures are of commit a0bcc91. The
+  slice RTL changed after it (arbiter grant order, completion and fill
+  restart on an unreadable directory way, lost-line clear rule) and the top
+  RTL in style only. `make synth-256` of 49df0bc, which holds every change
+  but the fill restart, has no failing end (WNS +158.0 ps, 0 of 48,935
+  ends, 366,408 std cells). No Sets=2048, top-level or gate-level run
+  includes these changes.
 - `make test` has not been timed on an idle 8-core machine for the final
   tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
   30 minutes aimed at, of which 992 s went to `fence_release_random`, which
