@@ -287,19 +287,17 @@ failing tests are those of `dv/known_failures.txt`.
   DMA read data of line 0x200800 is poisoned where the model expects the
   agent's data, and with SEED=1 and 5 the error log holds ERR_UNEXPECTED for
   Data of agent 8 (syndromes 0xc121 and 0x8321). It runs in `make test` at
-  SEED=1 as a known failure. The mismatches that the list gave before were model
-  faults, now fixed: the model waited for a fenced owner before a coherent
-  DMA line, flush or invalidate, which the block rightly handles as a lost
-  copy without a message, and it dropped orders at its limits silently. Its
-  hypothesis sets are now hashed, a closure for a DMA write ack or
-  MAINT_STATUS.DONE stops at the first state that meets it, and an
-  eviction is taken as an explanation only where the set can be full, a
-  set recall runs or a maintenance command may reach the line.
+  SEED=1 as a known failure.
 - A completion that finds its owner's copy lost (no Data, the line was E
   or M) on a readable way of a set with an unreadable way cannot record d
   and p, because the set keeps its old copy until the recall, and the
   recall may write the older LLC copy back unpoisoned. This was found by
   reading `eyd_proto_cpl` and has no test.
+- The wake queue of the tracker file (`eyd_trk_wake`) always offers a
+  completion ahead of a replay, without ageing, so a parked request can wait
+  as long as completions keep arriving. No test shows a replay held long
+  enough to matter, and the longest conforming request of `rogue_agents`
+  stays at 1,142 cycles. This was found by reading and has no test.
 - `dma_modes` with SEED=3118 and LENGTH=16, run by hand, fails its end
   check: the reference model still expects a memory write of line
   0x0000200400 (S, sharers 0 and 3, dirty) that the block never issued.
