@@ -201,7 +201,7 @@ and `doc/protocol_model.rst` the model runs.
 | Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, 1,500 dirty writebacks in 3,000 cycles, at most 41 writes awaiting a response | `make test TEST=perf_stream_dirty` | d818370 |
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | d818370 |
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +201.4 ps, TNS 0, 0 failing ends of 76,283, 415,010 std cells, 50,839.0 um2, 509 macros | `make synth-2048` | a0bcc91 |
-| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +163.1 ps, TNS 0, 0 failing ends of 48,931, 365,974 std cells, 46,460.9 um2, 89 macros | `make synth-256` | a0bcc91 |
+| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +158.0 ps, TNS 0, 0 failing ends of 48,935, 364,806 std cells, 46,297.3 um2, 89 macros | `make synth-256` | 4b5af79 |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +92.3 ps, TNS 0, 0 failing ends, 807,440 std cells, 107,985.6 um2, 76 macros | `make synth-top` | a0bcc91 |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
 | Layout of `tag_pipe`, `out_err` and `trk_file`, WC and BC | every net routed, no DRC violation, no negative slack | not finished, all three stopped in detailed routing, no block at the layout check, hold -30.0 ps (`tag_pipe`) and -5.4 ps (`trk_file`) after global routing (known issues) | `make pnr-tag_pipe`, `make pnr-out_err`, `make pnr-trk_file` | a0bcc91 |
@@ -256,13 +256,11 @@ failing tests are those of `dv/known_failures.txt`.
     outputs, on the set bypass from stage P back into the tag pipeline,
     which the two 600 ps port budgets cut in two. That needs a change of
     the partition or the RTL, which was not made.
-- The synthesis, gate-level and layout figures are of commit a0bcc91. The
-  slice RTL changed after it (arbiter grant order, completion and fill
-  restart on an unreadable directory way, lost-line clear rule) and the top
-  RTL in style only. `make synth-256` of 49df0bc, which holds every change
-  but the fill restart, has no failing end (WNS +158.0 ps, 0 of 48,935
-  ends, 366,408 std cells). No Sets=2048, top-level or gate-level run
-  includes these changes.
+- The Sets=2048, top-level, gate-level and layout figures are of commit
+  a0bcc91. The slice RTL changed after it (arbiter grant order, completion
+  and fill restart on an unreadable directory way, lost-line clear rule)
+  and the top RTL in style only. Of the final RTL (4b5af79, the same as the
+  tree's) only `make synth-256` has been run.
 - `make test` has not been timed on an idle 8-core machine for the final
   tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
   30 minutes aimed at, of which 992 s went to `fence_release_random`, which
