@@ -205,7 +205,7 @@ and `doc/protocol_model.rst` the model runs.
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +92.3 ps, TNS 0, 0 failing ends, 807,440 std cells, 107,985.6 um2, 76 macros | `make synth-top` | a0bcc91 |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
 | Layout of `tag_pipe`, `out_err` and `trk_file`, WC and BC | every net routed, no DRC violation, no negative slack | not finished, all three stopped in detailed routing, no block at the layout check, hold -30.0 ps (`tag_pipe`) and -5.4 ps (`trk_file`) after global routing (known issues) | `make pnr-tag_pipe`, `make pnr-out_err`, `make pnr-trk_file` | a0bcc91 |
-| Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | a0bcc91 |
+| Netlist of `make synth-256` from X in Icarus | leaves reset with known outputs, test passes | passes | `make gls` | 4b5af79 |
 | Generic gates per slice at Sets=256, hierarchy kept | none stated | 763,197 (tracker file 251,136, writeback buffer 101,539) | `make area` | 847543c |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
@@ -256,11 +256,11 @@ failing tests are those of `dv/known_failures.txt`.
     outputs, on the set bypass from stage P back into the tag pipeline,
     which the two 600 ps port budgets cut in two. That needs a change of
     the partition or the RTL, which was not made.
-- The Sets=2048, top-level, gate-level and layout figures are of commit
+- The Sets=2048, top-level and layout figures are of commit
   a0bcc91. The slice RTL changed after it (arbiter grant order, completion
   and fill restart on an unreadable directory way, lost-line clear rule)
   and the top RTL in style only. Of the final RTL (4b5af79, the same as the
-  tree's) only `make synth-256` has been run.
+  tree's) only `make synth-256` and `make gls` have been run.
 - `make test` has not been timed on an idle 8-core machine for the final
   tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
   30 minutes aimed at, of which 992 s went to `fence_release_random`, which
