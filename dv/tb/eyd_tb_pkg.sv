@@ -130,10 +130,16 @@ package eyd_tb_pkg;
   // triage only (+PUT_ACK_HOME_TID): accept a home tracker ID in Put-Ack
   bit put_ack_home_tid = 0;
 
+  // A model that dropped orders at its limits can no longer judge the run,
+  // and its later calls slow down by orders of magnitude, so the run ends.
   function automatic void tb_error(string text);
     errors++;
     if (errors == 1) first_error = text;
     if (errors <= 20) $display("[%0d] ERROR %s", cycle, text);
+    if (text.substr(0, 17) == "model: model limit") begin
+      $display("TEST FAILED %s: %s", test_name, first_error);
+      $fatal(1);
+    end
   endfunction
 
   function automatic void tb_note(string text);

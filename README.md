@@ -286,6 +286,13 @@ failing tests are those of `dv/known_failures.txt`.
   agent's data, and with SEED=1 and 5 the error log holds ERR_UNEXPECTED for
   Data of agent 8 (syndromes 0xc121 and 0x8321). It runs in `make test` at
   SEED=1 as a known failure.
+- `mix_backpressure_all` fails at SEED=1 with a model limit: under stalls on
+  every output plane and AXI channel, the reference model needs more than
+  its 512 closure states for the Data of line 0x4a0300 near cycle 2,470. A
+  run ends at its first model limit, because the model cannot judge the rest
+  of it. The test passed on the earlier model, which dropped orders at its
+  limits without failing, so whether the model or the block is wrong has not
+  been decided.
 - A completion that finds its owner's copy lost (no Data, the line was E
   or M) on a readable way of a set with an unreadable way cannot record d
   and p, because the set keeps its old copy until the recall, and the
