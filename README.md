@@ -288,7 +288,7 @@ failing tests are those of `dv/known_failures.txt`.
   SEED=1 as a known failure.
 - `mix_backpressure_all` fails at SEED=1 with a model limit: under stalls on
   every output plane and AXI channel, the reference model needs more than
-  its 512 closure states for the Data of line 0x4a0300 near cycle 2,470. A
+  its 512 closure states for the Data of line 0x4a0300 at cycle 1,511. A
   run ends at its first model limit, because the model cannot judge the rest
   of it. The test passed on the earlier model, which dropped orders at its
   limits without failing, so whether the model or the block is wrong has not
