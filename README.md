@@ -212,11 +212,11 @@ and `doc/protocol_model.rst` the model runs.
 | Tracker completion bound, two agents (6-tracker package copy) | proved | 40-step BMC of the 32-cycle life bound passes | `make formal` | c30f5d5 |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes, its cover reaches the meeting in step 16 | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes` and `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
-| Mutants in CI | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed | `make test TEST=mutants` | d818370 |
-| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.5% (771/775) | `make test` (test `coverage`) | d818370 |
-| RTL branch points, with the exclusions | 90% | 98.7% (1,210/1,226) | `make test` (test `coverage`) | d818370 |
-| Cover points of `rtl/check` hit | all | 31 of 31 | `make test` (test `coverage`) | d818370 |
-| `make test`, clean clone, empty HOME, 6 job slots | about 30 minutes on 8 cores | 2,832 s wall, 9,220 CPU-seconds, 168 passed, 0 failed, on cores 0 to 5 beside the two-core run, a layout and a synthesis; 992 s of it was `fence_release_random` until stopped by hand (it now runs only by name) | `bash .ci/run` | d818370 |
+| Mutants in CI | 30, at most 2 waived | 28 of 29 rows killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed, and the test failed on row m02, whose line was gone. m02 then left the table and its replacement m32 is killed by `slice_smoke` (`dv/mutants/run m32`, c8c56b8) | `make test TEST=mutants` | 0356831 |
+| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.1% (788/795) | `make test` (test `coverage`) | 0356831 |
+| RTL branch points, with the exclusions | 90% | 98.3% (1,223/1,244) | `make test` (test `coverage`) | 0356831 |
+| Cover points of `rtl/check` hit | all | 31 of 31 | `make test` (test `coverage`) | 0356831 |
+| `make test`, clean clone, empty HOME, 8 job slots | about 30 minutes on 8 cores | 2,966 s wall, 9,734 CPU-seconds, 196 passed, 2 failed, 2 known failures, beside a synthesis run. One failure was `mutants` (row m02), and the other `mix_backpressure_all`, which ran 2,035 s after a model limit until it was stopped by hand; a run now ends at its first model limit | `bash .ci/run` | 0356831 |
 | `make test` on 2 cores, clean clone, empty HOME | within the 120-minute CI limit | 4,482 s wall, 8,584 CPU-seconds, 163 passed, 0 failed, `taskset -c 6,7` and `JOBS=2`, while other jobs ran on cores 0 to 5 | `bash .ci/run` | 5113da9 |
 
 ## Known issues
@@ -261,10 +261,10 @@ failing tests are those of `dv/known_failures.txt`.
   and fill restart on an unreadable directory way, lost-line clear rule)
   and the top RTL in style only. Of the final RTL (4b5af79, the same as the
   tree's) only `make synth-256` and `make gls` have been run.
-- `make test` has not been timed on an idle 8-core machine for the final
-  tree. Its run with 6 job slots beside other jobs took 2,832 s, over the
-  30 minutes aimed at, of which 992 s went to `fence_release_random`, which
-  is no longer part of `make test`.
+- `make test` has not been timed on an idle machine for the final tree.
+  The clean-clone run of 0356831 on 8 job slots beside a synthesis run took
+  2,966 s, over the 30 minutes aimed at, most of it in one test that ran on
+  after a model limit. The 2-core figure is of 5113da9.
 - `owner_data_before_fence` fails on two counts. An owner answers a
   Fwd-GetS with dirty Data, and a FENCE_SET write for that owner ends its
   access phase at the clock edge at which the last Data beat is taken on
