@@ -200,7 +200,7 @@ and `doc/protocol_model.rst` the model runs.
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` | d818370 |
 | Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, 1,500 dirty writebacks in 3,000 cycles, at most 41 writes awaiting a response | `make test TEST=perf_stream_dirty` | d818370 |
 | Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | d818370 |
-| Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +201.4 ps, TNS 0, 0 failing ends of 76,283, 415,010 std cells, 50,839.0 um2, 509 macros | `make synth-2048` | a0bcc91 |
+| Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +219.2 ps, TNS 0, 0 failing ends of 76,287, 414,360 std cells, 50,868.2 um2, 509 macros | `make synth-2048` | 4b5af79 |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +158.0 ps, TNS 0, 0 failing ends of 48,935, 364,806 std cells, 46,297.3 um2, 89 macros | `make synth-256` | 4b5af79 |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +92.3 ps, TNS 0, 0 failing ends, 807,440 std cells, 107,985.6 um2, 76 macros | `make synth-top` | a0bcc91 |
 | Layout of one Sets=256 slice, nine blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` passes (22,338 nets routed, 0 DRC, setup +501.6 ps WC, hold +12.8 ps BC), the other eight blocks did not finish (known issues) | `make pnr-arb_maint` and the other `pnr-<block>` | 1125b62 |
@@ -212,11 +212,11 @@ and `doc/protocol_model.rst` the model runs.
 | Tracker completion bound, two agents (6-tracker package copy) | proved | 40-step BMC of the 32-cycle life bound passes | `make formal` | c30f5d5 |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes, its cover reaches the meeting in step 16 | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes` and `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
-| Mutants in CI | 30, at most 2 waived | 28 of 29 rows killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed, and the test failed on row m02, whose line was gone. m02 then left the table and its replacement m32 is killed by `slice_smoke` (`dv/mutants/run m32`, c8c56b8) | `make test TEST=mutants` | 0356831 |
-| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.1% (788/795) | `make test` (test `coverage`) | 0356831 |
-| RTL branch points, with the exclusions | 90% | 98.3% (1,223/1,244) | `make test` (test `coverage`) | 0356831 |
-| Cover points of `rtl/check` hit | all | 31 of 31 | `make test` (test `coverage`) | 0356831 |
-| `make test`, clean clone, empty HOME, 8 job slots | about 30 minutes on 8 cores | 2,966 s wall, 9,734 CPU-seconds, 196 passed, 2 failed, 2 known failures, beside a synthesis run. One failure was `mutants` (row m02), and the other `mix_backpressure_all`, which ran 2,035 s after a model limit until it was stopped by hand; a run now ends at its first model limit | `bash .ci/run` | 0356831 |
+| Mutants in CI | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed | `make test TEST=mutants` | 7560873 |
+| RTL line points, with the exclusions of `dv/cov/exclusions.tsv` | 90% | 99.1% (788/795) | `make test` (test `coverage`) | 7560873 |
+| RTL branch points, with the exclusions | 90% | 98.3% (1,223/1,244) | `make test` (test `coverage`) | 7560873 |
+| Cover points of `rtl/check` hit | all | 31 of 31 | `make test` (test `coverage`) | 7560873 |
+| `make test`, clean clone, empty HOME, 8 job slots | about 30 minutes on 8 cores | 1,190 s wall, 8,166 CPU-seconds, 197 passed, 0 failed, 3 known failures, beside a Sets=2048 synthesis run | `bash .ci/run` | 7560873 |
 | `make test` on 2 cores, clean clone, empty HOME | within the 120-minute CI limit | 4,482 s wall, 8,584 CPU-seconds, 163 passed, 0 failed, `taskset -c 6,7` and `JOBS=2`, while other jobs ran on cores 0 to 5 | `bash .ci/run` | 5113da9 |
 
 ## Known issues
@@ -256,15 +256,14 @@ failing tests are those of `dv/known_failures.txt`.
     outputs, on the set bypass from stage P back into the tag pipeline,
     which the two 600 ps port budgets cut in two. That needs a change of
     the partition or the RTL, which was not made.
-- The Sets=2048, top-level and layout figures are of commit
-  a0bcc91. The slice RTL changed after it (arbiter grant order, completion
-  and fill restart on an unreadable directory way, lost-line clear rule)
-  and the top RTL in style only. Of the final RTL (4b5af79, the same as the
-  tree's) only `make synth-256` and `make gls` have been run.
-- `make test` has not been timed on an idle machine for the final tree.
-  The clean-clone run of 0356831 on 8 job slots beside a synthesis run took
-  2,966 s, over the 30 minutes aimed at, most of it in one test that ran on
-  after a model limit. The 2-core figure is of 5113da9.
+- The top-level synthesis and the layout figures are of commit a0bcc91.
+  The slice RTL changed after it (arbiter grant order, completion and fill
+  restart on an unreadable directory way, lost-line clear rule) and the top
+  RTL in style only. Of the final RTL (4b5af79, the same as the tree's)
+  `make synth-256`, `make synth-2048` and `make gls` have been run.
+- `make test` has not been timed on an idle machine, and on 2 cores only
+  for commit 5113da9. The clean-clone run of 7560873 on 8 job slots took
+  1,190 s beside a synthesis run.
 - `owner_data_before_fence` fails on two counts. An owner answers a
   Fwd-GetS with dirty Data, and a FENCE_SET write for that owner ends its
   access phase at the clock edge at which the last Data beat is taken on
