@@ -1707,21 +1707,28 @@ module slice_tb;
       fail($sformatf("%s: line read before the owner's data was written", what));
   endtask
 
-  task automatic run_proto_err_port3();
-    int unsigned          latency;
-    logic [    LineW-1:0] owner_data;
-    dma_line_t            msg;
-    dma_line_rsp_t        rsp;
-    auto_copy  = 1;
-    cpl_line   = line_of(LineProtoErr);
-    owner_data = agent_line(cpl_line, 36);
-    get("proto_err_getm", CplOwner, OP_GETM, '0, LineProtoErr, GRANT_M, latency);
+  // The owner takes the line in M with the given data and holds its answer
+  // to the next forward of the line.
+  task automatic owner_holds_m(input string what, input logic [AddrW-1:0] addr,
+                               input logic [LineW-1:0] owner_data);
+    int unsigned latency;
+    get({what, "_getm"}, CplOwner, OP_GETM, '0, addr, GRANT_M, latency);
     copy[CplOwner][cpl_line]       = owner_data;
     copy_dirty[CplOwner][cpl_line] = 1'b1;
 
     hold_on[CplOwner]   = 1;
     hold_line[CplOwner] = cpl_line;
     cpl_watch           = 1;
+  endtask
+
+  task automatic run_proto_err_port3();
+    logic [    LineW-1:0] owner_data;
+    dma_line_t            msg;
+    dma_line_rsp_t        rsp;
+    auto_copy  = 1;
+    cpl_line   = line_of(LineProtoErr);
+    owner_data = agent_line(cpl_line, 36);
+    owner_holds_m("proto_err", LineProtoErr, owner_data);
     msg                 = '0;
     msg.coherent        = 1'b1;
     msg.port            = 2'd3;
@@ -1756,14 +1763,7 @@ module slice_tb;
                                    input logic [AddrW-1:0] bad_line,
                                    output logic [TagIdW-1:0] tid,
                                    output longint unsigned accepted);
-    int unsigned latency;
-    get({what, "_getm"}, CplOwner, OP_GETM, '0, LineCplAgent, GRANT_M, latency);
-    copy[CplOwner][cpl_line]       = owner_data;
-    copy_dirty[CplOwner][cpl_line] = 1'b1;
-
-    hold_on[CplOwner]   = 1;
-    hold_line[CplOwner] = cpl_line;
-    cpl_watch           = 1;
+    owner_holds_m(what, LineCplAgent, owner_data);
     tid                 = next_tid;
     next_tid            = next_tid + 1;
     send(make_msg(OP_GETS, CplReader, tid, '0, LineCplAgent, 1'b0, 1'b0, '0), accepted);
@@ -1825,18 +1825,11 @@ module slice_tb;
   // issued again after the recall, finds the line gone and ends the flush
   // without reading memory.
   task automatic run_flush_tag_double();
-    int unsigned      latency;
     logic [LineW-1:0] owner_data;
     auto_copy  = 1;
     cpl_line   = line_of(LineCplAgent);
     owner_data = agent_line(cpl_line, 38);
-    get("flush_tag_getm", CplOwner, OP_GETM, '0, LineCplAgent, GRANT_M, latency);
-    copy[CplOwner][cpl_line]       = owner_data;
-    copy_dirty[CplOwner][cpl_line] = 1'b1;
-
-    hold_on[CplOwner]   = 1;
-    hold_line[CplOwner] = cpl_line;
-    cpl_watch           = 1;
+    owner_holds_m("flush_tag", LineCplAgent, owner_data);
     fork
       flush_range("flush_tag", LineCplAgent, LineCplAgent);
       begin
