@@ -38,7 +38,13 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 MACROS                    = fakeram7_2048x39 fakeregfile_128x64
 export ADDITIONAL_LEFS    = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS    = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO   = 2 2
+
+# Every signal pin of the data macro lies on its left edge in M4. The data
+# array's first detailed route left 43 pins unroutable in a 4 um gap in
+# front of such an edge, so that block keeps 10 um clear beside each macro,
+# as the platform does, and 2 um above and below, where no pin lies.
+HALO_data_array           = 10 2
+export MACRO_PLACE_HALO   = $(or $(HALO_$(PNR_UNIT)),2 2)
 export GDS_ALLOW_EMPTY    = fake.*
 
 # The macro placer turned every data macro so that its clock pin lay on the
@@ -58,17 +64,17 @@ export POST_MACRO_PLACE_TCL = $(if $(filter data_array,$(PNR_UNIT)),$(abspath $(
 # step at 40 % (DPL-0036), so the block of the tag pipeline and stage P
 # keeps the 30 % of the tag pipeline alone. Its 2,221 port bits are fewer
 # than the 2,747 that fit the smaller core of the tag pipeline at 30 %. The
-# data array is packed tighter to shorten the clock tree to its macros. The
-# first detailed routes of the AXI master and of the arbiter block left
-# thousands of M2 end-of-line and spacing violations between closely packed
-# cells, so both get a larger core and every block but the data array
-# (packed at 50 %) a lower placement density than the platform's 0.60.
+# data array's three rows of ten macros with their 20 um pin channels fit
+# a core of 35 %. The first detailed routes of the AXI master and of the
+# arbiter block left thousands of M2 end-of-line and spacing violations
+# between closely packed cells, so both get a larger core and every block
+# but the data array a lower placement density than the platform's 0.60.
 UTILIZATION_tag_p         = 30
 UTILIZATION_arb_maint     = 30
 UTILIZATION_axi_master    = 30
 UTILIZATION_pipe_wd       = 14
 UTILIZATION_out_err       = 15
-UTILIZATION_data_array    = 50
+UTILIZATION_data_array    = 35
 
 export CORE_UTILIZATION   = $(or $(UTILIZATION_$(PNR_UNIT)),40)
 DENSITY_data_array        = 0.60
