@@ -11,7 +11,7 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_fill_tag_double_dma slice_lost_tag_double_peer slice_cpl_park_recall \
                slice_cpl_park_wb slice_fill_restart_recall \
                slice_arb_aged_full slice_arb_maint_full \
-               slice_lb_owner_parity slice_lb_victim_parity slice_cfg_reset
+               slice_lb_owner_parity slice_lb_victim_parity slice_cfg_reset slice_fb_late_parity
 
 # tests that flip bits in the line buffer model, which the macro build lacks
 SLICE_LB_ERR_TESTS := slice_lb_owner_parity slice_lb_victim_parity
@@ -48,11 +48,11 @@ SLICE_TB_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # slice_tb_build: $(1) binary, $(2) extra sources and defines
 define slice_tb_build
-$(1): $(SLICE_TB_SRC) $(filter %.sv,$(2)) $(COV_VLT)
+$(1): $(SLICE_TB_SRC) $(wildcard dv/unit/slice/*.svh) $(filter %.sv,$(2)) $(COV_VLT)
 	@mkdir -p $$(@D)
 	@{ $$(VERILATE) --main --exe --timing --timescale 1ns/1ps --assert -Wall $$(SLICE_TB_WAIVE) \
 	     $$(COV_VFLAGS) \
-	     --output-split-cfuncs 200 \
+	     --output-split-cfuncs 200 +incdir+dv/unit/slice \
 	     --x-initial unique --x-assign unique \
 	     --Mdir $$(@D) -o $$(@F) --top-module slice_tb $(2) $$(SLICE_TB_SRC) \
 	   && $$(call VL_MAKE,$$(@D),slice_tb,$$(SLICE_TB_OPT)); } \
@@ -139,6 +139,12 @@ $(call slice_both,slice_buf_parity_port3,)
 # line buffer row inverted before the completion reads it
 $(call slice_both,slice_lb_owner_parity,)
 $(call slice_both,slice_lb_victim_parity,)
+
+# a masked DMA write miss whose fill buffer row has one bit inverted after
+# dispatch and before stage P reads it, run under the test profile of
+# slice_buf_parity_poison (DMA acks and ERR_BUF_PARITY of the DMA port)
+$(eval $(call slice_tb_run,slice_fb_late_parity,+fb_late,$(SLICE_TB_BIN),slice_buf_parity_poison))
+$(eval $(call slice_tb_run,slice_fb_late_parity_macro,+fb_late,$(SLICE_MACRO_BIN),slice_buf_parity_poison))
 
 # one reset edge while the configuration input holds other values
 $(call slice_both,slice_cfg_reset,)

@@ -19,6 +19,7 @@ module eyd_axi_master_chk
     input logic [TrkW-1:0] op_done_trk,
     input logic            fb_rd_valid,
     input logic [TrkW-1:0] fb_rd_trk,
+    input logic            fb_rd_bad,
     input logic            fill_done_valid,
     input logic [TrkW-1:0] fill_done_id,
     input logic            read_free,
@@ -78,6 +79,8 @@ module eyd_axi_master_chk
     input logic redo_q_room,
     input logic buf_ev_push,
     input logic buf_ev_room,
+    input logic buf_ev_f1,
+    input logic buf_ev_pr,
 
     // RAM ports
     input logic            meta_re,
@@ -155,6 +158,9 @@ module eyd_axi_master_chk
   assert property (redo_q_push |-> redo_q_room);
   a_buf_ev_room :
   assert property (buf_ev_push |-> buf_ev_room);
+  // F1 follows a cycle without a pipeline read, so the two never push at once
+  a_buf_ev_one_source :
+  assert property (!(buf_ev_f1 && buf_ev_pr));
 
   // ==========================================================================
   // RAM port rule
@@ -246,6 +252,12 @@ module eyd_axi_master_chk
   assert property (op_done_valid |-> op_out[op_done_trk]);
   a_fb_read_op :
   assert property (fb_rd_valid |-> op_out[fb_rd_trk]);
+  // the parity flag belongs to the data of the pipeline read
+  a_fb_bad_after_read :
+  assert property (fb_rd_bad |-> $past(fb_rd_valid));
+  // a line that passed dispatch fails at the pipeline read
+  c_fb_bad_pipeline_read :
+  cover property (buf_ev_pr);
   a_op_kind :
   assert property (op_valid |-> (op.kind == OPK_FILL_ERR) || (op.kind == OPK_FILL_MRG));
   // dirty comes only with poison, and only agents are fenced
@@ -271,6 +283,7 @@ bind eyd_axi_master eyd_axi_master_chk u_chk (
     .op_done_trk    (mem.op_done_trk),
     .fb_rd_valid    (mem.fb_rd_valid),
     .fb_rd_trk      (mem.fb_rd_trk),
+    .fb_rd_bad      (mem.fb_rd_bad),
     .fill_done_valid(trk.fill_done_valid),
     .fill_done_id   (trk.fill_done_id),
     .read_free      (trk.read_free),
@@ -324,6 +337,8 @@ bind eyd_axi_master eyd_axi_master_chk u_chk (
     .redo_q_room    (u_redo_q.in_ready),
     .buf_ev_push    (buf_ev_push),
     .buf_ev_room    (u_buf_ev_q.in_ready),
+    .buf_ev_f1      (f1_par_bad),
+    .buf_ev_pr      (pr_par_bad),
     .meta_re        (meta_re),
     .meta_raddr     (meta_raddr),
     .meta_we        (rd_take),

@@ -27,6 +27,7 @@ interface eyd_mem_if
   logic          [     TrkW-1:0] fb_rd_trk;
   logic          [    LineW-1:0] fb_rd_data;
   logic                          fb_rd_poison;
+  logic                          fb_rd_bad;
 
   // fills that need a pipeline slot (error, poison or DMA merge)
   logic                          op_valid;
@@ -42,7 +43,7 @@ interface eyd_mem_if
       input rd_needs_op, rd_dma_full,
       output rd_avail,
       input fb_rd_valid, fb_rd_trk,
-      output fb_rd_data, fb_rd_poison,
+      output fb_rd_data, fb_rd_poison, fb_rd_bad,
       output op_valid, op,
       input op_ready,
       input op_done_valid, op_done_trk
@@ -59,6 +60,6 @@ interface eyd_mem_if
       output fb_rd_valid, fb_rd_trk
   );
 
-  modport pipe_wd(input fb_rd_data, fb_rd_poison, output op_done_valid, op_done_trk);
+  modport pipe_wd(input fb_rd_data, fb_rd_poison, fb_rd_bad, output op_done_valid, op_done_trk);
 
 endinterface

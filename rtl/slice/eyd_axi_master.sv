@@ -67,7 +67,7 @@ module eyd_axi_master
   localparam int unsigned ArOutDepth = 2;
   localparam int unsigned OpDepth = 2;
   localparam int unsigned RedoDepth = 2;
-  localparam int unsigned BufEvDepth = 2;
+  localparam int unsigned BufEvDepth = 6;
   localparam int unsigned BufEvCountW = $clog2(BufEvDepth + 1);
   localparam int unsigned FbW = AxiDataW + BeatParW;
   localparam int unsigned OpCountW = $clog2(OpDepth + 1);
@@ -418,7 +418,7 @@ module eyd_axi_master
   assign r_done      = r_valid_q && r_last_q;
   assign credit_back = r_done;
 
-  // Each beat is stored with its parity, which is checked at dispatch.
+  // Each beat is stored with its parity, which is checked at every read.
   logic            fb_re;
   logic [TrkW-1:0] fb_raddr;
   logic [ FbW-1:0] fb_lo_rdata;
@@ -454,6 +454,8 @@ module eyd_axi_master
   logic [TrkW-1:0] fill_done_trk;
   logic            f1_par_bad;
   logic [TrkW-1:0] f1_trk;
+  logic            pr_par_bad;
+  logic [TrkW-1:0] pr_trk;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -474,6 +476,7 @@ module eyd_axi_master
       end
       if (c1_go && c1_lost) fb_lost[c1_id] <= 1'b1;
       if (f1_par_bad) fb_bad[f1_trk] <= 1'b1;
+      if (pr_par_bad) fb_bad[pr_trk] <= 1'b1;
     end
   end
 
@@ -505,6 +508,10 @@ module eyd_axi_master
   // slice error merge always takes. The line is poisoned either way. The
   // address comes from the line RAM, read in the cycle of the push. Fill
   // buffer parity events wait in their own queue for a cycle without one.
+  // Dispatch stops while one waits, but each fill op already past F0 (at
+  // most six: two at F1 or in the op queue, three in T1 to P, one in W) can
+  // still add one at its pipeline read, and interleaved R bursts can hold
+  // the pop for many cycles, so the queue has an entry for each.
   err_event_t                   ev_in;
   err_event_t                   ev_q;
   logic                         ev_axi_q;
@@ -651,8 +658,8 @@ module eyd_axi_master
 
   assign fb_re      = f0_go || mem.fb_rd_valid;
   assign fb_raddr   = mem.fb_rd_valid ? mem.fb_rd_trk : head;
-  assign meta_re    = f0_go;
-  assign meta_raddr = head;
+  assign meta_re    = f0_go || mem.fb_rd_valid;
+  assign meta_raddr = mem.fb_rd_valid ? mem.fb_rd_trk : head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -674,54 +681,73 @@ module eyd_axi_master
     end
   end
 
-  // pipeline fill buffer read, data in the next cycle
-  logic fb_rd_poison_q;
+  // ==========================================================================
+  // Fill buffer parity, F1 and the pipeline read
+  // ==========================================================================
+
+  // Both reads of a line take the same check at the buffer output, the
+  // dispatch read in F1 and the pipeline read (pr) in the cycle after
+  // fb_rd_valid. The context RAM is read with the pipeline read too, for
+  // the source and line of its event.
+  logic                fb_rd_poison_q;
+  logic                pr_valid;
+  logic [   LineW-1:0] fb_data;
+  logic [LineParW-1:0] fb_parity;
+  logic [LineParW-1:0] fb_fails;
+  logic                f1_bad;
+  logic                pr_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      pr_valid       <= 1'b0;
+      pr_trk         <= '0;
       fb_rd_poison_q <= 1'b0;
-    end else if (mem.fb_rd_valid) begin
-      fb_rd_poison_q <= fb_poison[mem.fb_rd_trk] || fb_lost[mem.fb_rd_trk] || fb_bad[mem.fb_rd_trk];
+    end else begin
+      pr_valid <= mem.fb_rd_valid;
+      if (mem.fb_rd_valid) begin
+        pr_trk <= mem.fb_rd_trk;
+        fb_rd_poison_q <= fb_poison[mem.fb_rd_trk] || fb_lost[mem.fb_rd_trk] ||
+                          fb_bad[mem.fb_rd_trk];
+      end
     end
   end
 
-  assign mem.fb_rd_data   = {fb_hi_rdata[AxiDataW-1:0], fb_lo_rdata[AxiDataW-1:0]};
-  assign mem.fb_rd_poison = fb_rd_poison_q;
-
-  // ==========================================================================
-  // Fill buffer parity, F1
-  // ==========================================================================
-
-  logic [   LineW-1:0] f1_data;
-  logic [LineParW-1:0] f1_parity;
-  logic [LineParW-1:0] f1_fails;
-  logic                f1_bad;
-
-  assign f1_data   = {fb_hi_rdata[AxiDataW-1:0], fb_lo_rdata[AxiDataW-1:0]};
-  assign f1_parity = {fb_hi_rdata[FbW-1:AxiDataW], fb_lo_rdata[FbW-1:AxiDataW]};
+  assign fb_data   = {fb_hi_rdata[AxiDataW-1:0], fb_lo_rdata[AxiDataW-1:0]};
+  assign fb_parity = {fb_hi_rdata[FbW-1:AxiDataW], fb_lo_rdata[FbW-1:AxiDataW]};
 
   always_comb begin
-    for (int g = 0; g < LineParW; g++) f1_fails[g] = (^f1_data[32*g+:32]) != f1_parity[g];
+    for (int g = 0; g < LineParW; g++) fb_fails[g] = (^fb_data[32*g+:32]) != fb_parity[g];
   end
 
-  // A redone fill fails again, but its event was sent the first time.
-  assign f1_bad      = f1_valid && (f1_fails != '0);
-  assign f1_par_bad  = f1_bad && !fb_bad[f1_trk];
-  assign buf_ev_push = f1_par_bad;
+  // A redone fill, or the pipeline read of a line that failed at F1, fails
+  // again, but its event was sent the first time.
+  assign f1_bad           = f1_valid && (fb_fails != '0);
+  assign f1_par_bad       = f1_bad && !fb_bad[f1_trk];
+  assign pr_bad           = pr_valid && (fb_fails != '0);
+  assign pr_par_bad       = pr_bad && !fb_bad[pr_trk];
+  assign buf_ev_push      = f1_par_bad || pr_par_bad;
 
-  logic [SourceW-1:0] f1_source;
+  // The flag of the pipeline read poisons the directory entry and the
+  // outputs of the op, but not its data array write, to keep the parity
+  // tree off that path.
+  assign mem.fb_rd_data   = fb_data;
+  assign mem.fb_rd_poison = fb_rd_poison_q;
+  assign mem.fb_rd_bad    = pr_bad;
 
-  assign f1_source = meta_out.to_dma ? SourceW'(NumAgents + 32'(meta_out.dma_port)) : meta_out.dest;
+  logic [SourceW-1:0] meta_source;
+
+  assign meta_source = meta_out.to_dma ? SourceW'(NumAgents + 32'(meta_out.dma_port)) :
+                                         meta_out.dest;
 
   always_comb begin
     buf_ev_in              = '0;
     buf_ev_in.cls          = ERR_BUF_PARITY;
-    buf_ev_in.source       = f1_source;
+    buf_ev_in.source       = meta_source;
     buf_ev_in.source_valid = 1'b1;
     buf_ev_in.slice        = SliceId;
     buf_ev_in.slice_valid  = 1'b1;
     buf_ev_in.addr         = {meta_out.line, {LineOffW{1'b0}}};
-    buf_ev_in.syndrome     = f1_fails;
+    buf_ev_in.syndrome     = fb_fails;
   end
 
   // ==========================================================================
@@ -740,7 +766,7 @@ module eyd_axi_master
     op_in.trk = f1_trk;
     op_in.trk_valid = 1'b1;
     op_in.opcode = meta_out.opcode;
-    op_in.source = f1_source;
+    op_in.source = meta_source;
     op_in.tid = meta_out.tid;
     op_in.line = meta_out.line;
     op_in.has_data = 1'b1;
@@ -787,8 +813,8 @@ module eyd_axi_master
     load_rsp.dirty    = meta_out.dirty;
     load_rsp.addr     = meta_out.addr;
     load_rsp.has_data = meta_out.has_data;
-    load_rsp.data     = f1_data;
-    load_rsp.parity   = f1_parity;
+    load_rsp.data     = fb_data;
+    load_rsp.parity   = fb_parity;
 
     load_dma          = '0;
     load_dma.write    = meta_out.dma_write;

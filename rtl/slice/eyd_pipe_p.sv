@@ -253,8 +253,10 @@ module eyd_pipe_p
   // A set with an unreadable way is never rewritten from its decoded copy,
   // only invalidated whole once its recall is over. Every merge write on a
   // hit and every array write from the line buffer writes the set, so that
-  // only the poison bit waits on the check in D2 or W.
-  assign lb_array_write = pout.array_write && (pout.array_dsrc inside {DSRC_LBUF, DSRC_FMRG});
+  // only the poison bit waits on the check in D2 or W. A fill op writes the
+  // set for the same reason, because its fill buffer line is checked in W.
+  assign lb_array_write = pout.array_write &&
+                          (pout.array_dsrc inside {DSRC_LBUF, DSRC_FMRG, DSRC_FILL});
 
   assign tag_write  = pout.set_invalidate ||
                       ((pout.dir_write || p_tag_single ||

@@ -78,8 +78,10 @@ module eyd_pipe_wd
   logic             w_fresh;
   logic [LineW-1:0] fb_hold;
   logic             fb_hold_poison;
+  logic             fb_hold_bad;
   logic [LineW-1:0] w_fb_data;
   logic             w_fb_poison;
+  logic             w_fb_bad;
   logic [LineW-1:0] w_fmrg_data;
   logic             w_lb_bad;
   logic [LineW-1:0] w_wdata;
@@ -97,11 +99,13 @@ module eyd_pipe_wd
     if (w_fresh) begin
       fb_hold        <= mem.fb_rd_data;
       fb_hold_poison <= mem.fb_rd_poison;
+      fb_hold_bad    <= mem.fb_rd_bad;
     end
   end
 
   assign w_fb_data   = w_fresh ? mem.fb_rd_data : fb_hold;
   assign w_fb_poison = w_fresh ? mem.fb_rd_poison : fb_hold_poison;
+  assign w_fb_bad    = w_fresh ? mem.fb_rd_bad : fb_hold_bad;
   assign w_fmrg_data = byte_merge(w_fb_data, trk.lb_rd_data, trk.lb_rd_mask);
   assign w_lb_bad    = parity_fails(trk.lb_rd_data, trk.lb_rd_parity, trk.lb_rd_mask) != '0;
 
@@ -134,8 +138,12 @@ module eyd_pipe_wd
   // A merge write whose read found nothing to merge leaves the array alone.
   assign w_write = w_ctl.array_write && ((w_ctl.array_dsrc != DSRC_MERGE) || merge_needed);
 
-  assign w_lb_poison = w_valid && w_write && w_lb_bad &&
-                       (w_ctl.array_dsrc inside {DSRC_LBUF, DSRC_FMRG});
+  // A fill buffer parity error found by this read poisons the set write
+  // like the line buffer check, but stays off the array write data.
+  assign w_lb_poison = w_valid && w_write &&
+                       ((w_lb_bad && (w_ctl.array_dsrc inside {DSRC_LBUF, DSRC_FMRG})) ||
+                        (w_fb_bad && ((w_ctl.array_dsrc == DSRC_FILL) ||
+                                      ((w_ctl.array_dsrc == DSRC_FMRG) && !(&trk.lb_rd_mask)))));
 
   // The array takes its controls a cycle ahead and registers them per macro
   // row, so the access of an op is decided as it moves from P to W and made
@@ -202,7 +210,7 @@ module eyd_pipe_wd
       d2_lb_parity <= trk.lb_rd_parity;
       d2_lb_mask   <= trk.lb_rd_mask;
       d2_fb_data   <= w_fb_data;
-      d2_fb_poison <= w_fb_poison;
+      d2_fb_poison <= w_fb_poison || w_fb_bad;
     end
   end
 
@@ -346,7 +354,8 @@ module eyd_pipe_wd
     dma_msg.slot = d2_ctl.op.dma_slot;
     dma_msg.poison = d2_ctl.dma_rsp_poison ||
         poison_of(d2_ctl.dma_rsp_dsrc, array_double, lb_bad, d2_fb_poison, &d2_lb_mask) ||
-        (d2_ctl.array_write && (d2_ctl.array_dsrc inside {DSRC_LBUF, DSRC_FMRG}) && lb_bad);
+        (d2_ctl.array_write && (d2_ctl.array_dsrc inside {DSRC_LBUF, DSRC_FMRG}) && lb_bad) ||
+        (d2_ctl.array_write && (d2_ctl.array_dsrc == DSRC_FMRG) && d2_fb_poison && !(&d2_lb_mask));
     dma_msg.error = d2_ctl.dma_rsp_error;
     dma_msg.data = (d2_ctl.dma_rsp_dsrc != DSRC_NONE) ? dma_line : '0;
     dma_msg.parity = line_parity(dma_msg.data);

@@ -63,6 +63,7 @@ module eyd_mem_dut
     input  logic          [     TrkW-1:0] fb_rd_trk,
     output logic          [    LineW-1:0] fb_rd_data,
     output logic                          fb_rd_poison,
+    output logic                          fb_rd_bad,
     output logic                          op_valid,
     input  logic                          op_ready,
     output op_t                           op,
@@ -248,6 +249,7 @@ module eyd_mem_dut
   assign mem_if.fb_rd_trk     = fb_rd_trk;
   assign fb_rd_data           = mem_if.fb_rd_data;
   assign fb_rd_poison         = mem_if.fb_rd_poison;
+  assign fb_rd_bad            = mem_if.fb_rd_bad;
   assign op_valid             = mem_if.op_valid;
   assign op                   = mem_if.op;
   assign mem_if.op_ready      = op_ready;

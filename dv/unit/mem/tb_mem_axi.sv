@@ -68,6 +68,7 @@ module tb_mem_axi;
   logic          [     TrkW-1:0] fb_rd_trk;
   logic          [    LineW-1:0] fb_rd_data;
   logic                          fb_rd_poison;
+  logic                          fb_rd_bad;
   logic                          op_valid;
   logic                          op_ready;
   op_t                           op;
@@ -303,8 +304,11 @@ module tb_mem_axi;
 
   trk_t trk                    [NumTrackers];
 
-  // fills whose buffer line had a bit inverted before dispatch
-  bit   fb_flipped             [NumTrackers];
+  // fills whose buffer line had a bit inverted before dispatch, and after
+  // it (with the bits inverted in the line as the pipeline reads it)
+  bit               fb_flipped      [NumTrackers];
+  bit               fb_late_flipped [NumTrackers];
+  logic [LineW-1:0] fb_late_bits    [NumTrackers];
 
   int   n_issued = 0;
   int   n_fill_done = 0;
@@ -328,7 +332,16 @@ module tb_mem_axi;
   int   n_loss_acks = 0;
   int   n_buf_events = 0;
   int   n_unexpected_events = 0;
-  logic [LineAddrW-1:0] buf_err_lines[$];
+  int   n_fb_bad_reads = 0;
+
+  // expected ERR_BUF_PARITY records, in order
+  typedef struct {
+    logic [LineAddrW-1:0] line;
+    logic [SourceW-1:0]   source;
+    logic [15:0]          syndrome;
+  } buf_ev_t;
+
+  buf_ev_t buf_err_exp[$];
 
   function automatic bit any_free_trk();
     foreach (trk[t]) if (!trk[t].busy) return 1;
@@ -365,6 +378,8 @@ module tb_mem_axi;
     trk[t].loss           = loss;
     trk[t].issued         = cycles;
     fb_flipped[t]         = 0;
+    fb_late_flipped[t]    = 0;
+    fb_late_bits[t]       = '0;
 
     mem_rd_valid          = 1'b1;
     mem_rd_trk            = TrkW'(t);
@@ -633,6 +648,10 @@ module tb_mem_axi;
         fb_rd_valid = 1'b0;
         // a reset during the read empties the fill buffer and drops the op
         if (ep == epoch) begin
+          if (fb_rd_bad) n_fb_bad_reads++;
+          if (fb_rd_bad !== (fb_flipped[t] || fb_late_flipped[t]))
+            fail($sformatf("trk %0d fill buffer read parity flag %0d, expected %0d", t, fb_rd_bad,
+                           fb_flipped[t] || fb_late_flipped[t]));
           if (o.kind == OPK_FILL_ERR) n_err_ops++;
           if (o.kind == OPK_FILL_MRG) n_mrg_ops++;
           if (o.line != trk[t].line || !o.trk_valid)
@@ -672,7 +691,8 @@ module tb_mem_axi;
               fail($sformatf("trk %0d merge op for a plain read", t));
             if (fb_rd_poison) fail($sformatf("trk %0d merge op with poison", t));
             if (pe == P_POISON) fail($sformatf("trk %0d merge op, poison expected", t));
-            if (fb_rd_data !== exp_data(trk[t].line)) fail($sformatf("trk %0d fill buffer data", t));
+            if (fb_rd_data !== (exp_data(trk[t].line) ^ fb_late_bits[t]))
+              fail($sformatf("trk %0d fill buffer data", t));
           end else begin
             fail($sformatf("op kind %0d", o.kind));
           end
@@ -717,11 +737,19 @@ module tb_mem_axi;
       if (int'(reads_live) > peak_live) peak_live = int'(reads_live);
       if (rd_err_valid && rd_err_ready && (rd_err_ev.cls == ERR_BUF_PARITY)) begin
         n_buf_events++;
-        if (rd_err_ev.slice != 2'd1 || !rd_err_ev.slice_valid || rd_err_ev.syndrome == '0)
+        if (rd_err_ev.slice != 2'd1 || !rd_err_ev.slice_valid || !rd_err_ev.source_valid)
           fail("buffer parity event fields");
-        if (buf_err_lines.size() == 0) fail("buffer parity event without an inverted bit");
-        else if (rd_err_ev.addr != {buf_err_lines.pop_front(), LineOffW'(0)})
-          fail($sformatf("buffer parity event address %h", rd_err_ev.addr));
+        if (buf_err_exp.size() == 0) begin
+          fail("buffer parity event without an inverted bit");
+        end else begin
+          buf_ev_t e;
+          e = buf_err_exp.pop_front();
+          if (rd_err_ev.addr != {e.line, LineOffW'(0)} || rd_err_ev.source != e.source ||
+              rd_err_ev.syndrome != e.syndrome)
+            fail($sformatf("buffer parity event addr %h source %0d syndrome %h, expected %h %0d %h",
+                           rd_err_ev.addr, rd_err_ev.source, rd_err_ev.syndrome,
+                           {e.line, LineOffW'(0)}, e.source, e.syndrome));
+        end
       end else if (rd_err_valid && rd_err_ready) begin
         n_rd_events++;
         if (rd_err_ev.cls != ERR_AXI_READ || rd_err_ev.slice != 2'd1 || !rd_err_ev.slice_valid)
@@ -907,6 +935,19 @@ module tb_mem_axi;
   // the fill is dispatched.
   localparam int unsigned FbFlipBit = 37;
 
+  // the record of an inverted bit of a buffer row, beat 0 or 1
+  function automatic buf_ev_t exp_buf_ev(int t, int beat, int unsigned bit_index);
+    buf_ev_t e;
+    int      group;
+    group      = (bit_index < AxiDataW) ? (beat * BeatParW + int'(bit_index) / 32) :
+                                          (beat * BeatParW + int'(bit_index) - AxiDataW);
+    e.line     = trk[t].line;
+    e.source   = (trk[t].kind == K_AGENT) ? SourceW'(trk[t].dest) :
+                                            SourceW'(NumAgents + (t >> 4));
+    e.syndrome = 16'(1) << group;
+    return e;
+  endfunction
+
   int  fb_flip_trk = -1;
   bit  fb_flip_due;
 
@@ -927,7 +968,7 @@ module tb_mem_axi;
           !dut.u_axi.u_fb_lo.u_ram.g_model.mem[fb_flip_trk][FbFlipBit];
 `endif
       fb_flipped[fb_flip_trk] = 1;
-      buf_err_lines.push_back(trk[fb_flip_trk].line);
+      buf_err_exp.push_back(exp_buf_ev(fb_flip_trk, 0, FbFlipBit));
       fb_flip_trk = -1;
     end
   end
@@ -947,6 +988,73 @@ module tb_mem_axi;
     $display("fb_parity: %0d error ops, %0d ERR_BUF_PARITY events", n_err_ops, n_buf_events);
     if (n_err_ops != 3) fail($sformatf("%0d error ops, expected 3", n_err_ops));
     if (n_buf_events != 3) fail($sformatf("%0d ERR_BUF_PARITY events, expected 3", n_buf_events));
+  endtask
+
+  // One bit of an op's fill buffer row is inverted in the RAM model in the
+  // cycle after dispatch checked the row at F1, before the pipeline reads it.
+  int          fb_late_trk = -1;
+  int          fb_late_beat;
+  int unsigned fb_late_bit;
+  bit          fb_late_due;
+
+  always @(posedge clk) begin
+    if (rst_n && fb_late_trk >= 0 && dut.u_axi.f1_valid && dut.u_axi.f1_is_op &&
+        int'(dut.u_axi.f1_trk) == fb_late_trk) begin
+      fb_late_due = 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (fb_late_due) begin
+      fb_late_due = 0;
+`ifdef EYD_ASAP7_MACROS
+      fail("the fill buffer of the macro build has no model to corrupt");
+`else
+      if (fb_late_beat == 0) begin
+        dut.u_axi.u_fb_lo.u_ram.g_model.mem[fb_late_trk][fb_late_bit] =
+            !dut.u_axi.u_fb_lo.u_ram.g_model.mem[fb_late_trk][fb_late_bit];
+      end else begin
+        dut.u_axi.u_fb_hi.u_ram.g_model.mem[fb_late_trk][fb_late_bit] =
+            !dut.u_axi.u_fb_hi.u_ram.g_model.mem[fb_late_trk][fb_late_bit];
+      end
+`endif
+      fb_late_flipped[fb_late_trk] = 1;
+      if (fb_late_bit < AxiDataW) fb_late_bits[fb_late_trk][fb_late_beat*AxiDataW+fb_late_bit] = 1;
+      buf_err_exp.push_back(exp_buf_ev(fb_late_trk, fb_late_beat, fb_late_bit));
+      fb_late_trk = -1;
+    end
+  end
+
+  // A merge op, an op of a fenced requester, and two poisoned ops of a set
+  // with the loss flag, one at a time. The last inverts a parity bit.
+  task automatic t_fb_late_parity();
+    kind_e       kinds[4] = '{K_DMA_WRITE_PART, K_AGENT, K_AGENT, K_DMA_READ};
+    int          beats[4] = '{0, 1, 0, 1};
+    int unsigned bits[4] = '{200, 5, 255, AxiDataW + 4};
+    foreach (kinds[k]) begin
+      logic [LineAddrW-1:0] line;
+      line  = fresh_line();
+      fence = (k == 1) ? '1 : '0;
+      issue_read(line, kinds[k], 0, k >= 2);
+      fb_late_beat = beats[k];
+      fb_late_bit  = bits[k];
+      foreach (trk[t]) if (trk[t].busy && trk[t].line == line) fb_late_trk = t;
+      wait_reads_idle();
+      if (fb_late_trk >= 0) fail($sformatf("op of line %h never left dispatch", line));
+      fb_late_trk = -1;
+    end
+    fence = '0;
+    // the last event leaves after its op is done
+    repeat (10) @(negedge clk);
+    $display("fb_late_parity: %0d merge ops, %0d error ops, %0d fenced, %0d flagged reads, %0d events",
+             n_mrg_ops, n_err_ops, n_fenced_ops, n_fb_bad_reads, n_buf_events);
+    if (n_mrg_ops != 2 || n_err_ops != 2 || n_fenced_ops != 1)
+      fail($sformatf("%0d merge, %0d error and %0d fenced ops, expected 2, 2 and 1", n_mrg_ops,
+                     n_err_ops, n_fenced_ops));
+    if (n_fb_bad_reads != 4)
+      fail($sformatf("%0d fill buffer reads flagged, expected 4", n_fb_bad_reads));
+    if (n_buf_events != 4) fail($sformatf("%0d ERR_BUF_PARITY events, expected 4", n_buf_events));
+    if (buf_err_exp.size() != 0) fail($sformatf("%0d parity records missing", buf_err_exp.size()));
   endtask
 
   // ==========================================================================
@@ -1478,6 +1586,7 @@ module tb_mem_axi;
       "mem_wb_order": t_wb_order();
       "mem_op_queue": t_op_queue();
       "mem_fb_parity": t_fb_parity();
+      "mem_fb_late_parity": t_fb_late_parity();
       "mem_set_drop": t_set_drop();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase

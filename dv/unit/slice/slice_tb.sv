@@ -1445,6 +1445,8 @@ module slice_tb;
     check_lb_flip("lb_victim");
   endtask
 
+`include "slice_tb_fill.svh"
+
   // ==========================================================================
   // Configuration register reset
   // ==========================================================================
@@ -2844,6 +2846,8 @@ module slice_tb;
       run_lb_victim_parity();
     end else if (test_name == "slice_cfg_reset") begin
       run_cfg_reset();
+    end else if (fb_late_on) begin
+      run_fb_late_parity();
     end else if (test_name == "slice_buf_parity_poison") begin
       run_buf_parity_poison();
     end else if (test_name == "slice_buf_parity_port3") begin
