@@ -413,10 +413,16 @@ A line buffer row is checked over the groups of its allocation mask until a
 write such as owner Data has filled every byte the mask leaves out. From then
 on every group is checked, and a failing group also joins the read mask, so
 that a merge takes its bytes. The fill buffer stores the parity of each beat
-beside it and checks a line when dispatch reads it. A failing fill is sent as
-an error op, as after an AXI read error, and an ordinary fill goes back to
-dispatch for this, because only the pipeline can poison its directory entry.
-The second read of a fill op by the pipeline is not checked.
+beside it and checks a line at both of its reads. A fill failing at dispatch
+is sent as an error op, as after an AXI read error, and an ordinary fill goes
+back to dispatch for this, because only the pipeline can poison its directory
+entry. A fill op reads its line again in P, and the check of that read
+reaches W. Its flag poisons the set write, which every fill op makes, and the
+response, DMA ack and writeback of the op, but not the data array write, so
+that the parity tree stays off the array write path. The line is then stored
+as read, under the poison bit of its directory entry. Both checks log
+ERR_BUF_PARITY once per line through one event queue of six entries, one
+for each fill op that can be past dispatch when dispatch stops.
 
 Buffers of 4,096 bits or less, or that map poorly to macros, may be built
 from flops.

@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-35 are cases found after the review. The
+model found. Rows DR-27 to DR-36 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -405,7 +405,7 @@ The following table lists the findings.
      - Beat parity is stored beside the fill buffer and checked when the fill
        is dispatched. A failing fill becomes an error op that poisons the
        line and logs ERR_BUF_PARITY. The second read of a fill op by the
-       pipeline is not checked.
+       pipeline was left unchecked (DR-36).
      - ``mem_fb_parity`` (failed before the fix)
    * - DR-34
      - A 17th Inv-Set data line of one recall is dropped in the cycle in
@@ -421,6 +421,22 @@ The following table lists the findings.
      - low
      - It is reset to the register file's reset values.
      - ``slice_cfg_reset`` (failed before the fix)
+   * - DR-36
+     - A masked DMA write misses, its clean fill passes the parity check at
+       dispatch and goes to the pipeline as a merge op, and a fill buffer bit
+       flips before stage P reads the line again. That read was not checked,
+       so the merged line reached the data array and its DMA ack unpoisoned,
+       a later read and the dirty eviction returned it unpoisoned, and
+       nothing was logged.
+     - medium
+     - The pipeline read takes the same parity check as dispatch. A failing
+       line poisons the directory entry written in W, the op's response, DMA
+       ack and writeback, and logs ERR_BUF_PARITY as dispatch does. The data
+       array write itself keeps the data as read, to keep the parity tree off
+       its path.
+     - ``mem_fb_late_parity``, ``slice_fb_late_parity`` and its ``_macro``
+       build (all failed before the fix), run with ``make test TEST=<test>``
+       and not yet in a run of ``bash .ci/run``
 
 Loss Flag Test
 ==============

@@ -1267,7 +1267,9 @@ only the first failing check is logged.
        table. The interrupt is raised whatever ERR_MASK holds
      - ERR_AXI_WRITE_LOST
    * - Line buffer parity error when the line is written to the data array
-       or sent, or fill buffer parity error when the fill leaves the buffer
+       or sent, or fill buffer parity error at either read of a fill (when
+       it leaves the buffer, and when a fill that needs a pipeline slot is
+       read there)
      - line poisoned. A fill is poisoned as after an AXI read error
      - ERR_BUF_PARITY
 

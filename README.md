@@ -109,7 +109,7 @@ model.
 | Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner`, `formal`, `formal_sva` |
 | Maintenance sequencer, release sweep and patrol scrub | built | `proto_maint`, `slice_maint_flush` |
 | Tracker file with replay ageing, line buffer RAM with parity, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `trk_unit_replay_age`, `formal`, `formal_sva`, `slice_lb_owner_parity`, `slice_lb_victim_parity` |
-| Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_set_drop`) |
+| Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_fb_late_parity`, `mem_set_drop`), `slice_fb_late_parity` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` and their `_macro` builds, `slice_cfg_reset` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
 | Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
@@ -170,7 +170,6 @@ of `dv/known_failures.txt`.
 - `make pnr` does not pass. `out_err` and `arb_maint` pass on RTL unchanged since b95df35, and `tag_p`, `pipe_wd`, `trk_file`, `wb_buf`, `axi_master` and `data_array` have no verdict for their current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
 - `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e, whose RTL is that of this commit, have no failing end.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at no size. Its parts are proved (`wake_prove`, `trk_bound`), the assume-guarantee pdr tasks `life` and `life_two` of `dv/formal/eyd_trk_formal.sby` gave no verdict within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
-- A fill buffer bit that flips after the fill has been dispatched is not detected, because the second read of a fill op by the pipeline (P to W) is not parity-checked.
 - The comment of the RAM wrapper `eyd_ram_1r1w_mask` says that no user reads and writes one address in a cycle, but the tag and RRIP RAMs do and take their data from the bypass. The file is shared by every layout block, so it was left unchanged.
 - Style findings of the last read of the RTL are not applied: register fields picked by literal bit positions in `eyd_regs`, modport lists with several ports per line in `rtl/if`, an op kind (`OPK_EMPTY`) that is never produced, four payload RAM rows of the reserved trackers that are read and never written, and `eyd_llc.sv` at 619 lines of wiring.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
