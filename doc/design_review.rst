@@ -386,8 +386,11 @@ The following table lists the findings.
        limit, the waits of the pipeline and memory and ``FWD_TIMEOUT``
        (Tracker Progress). Its tracker-file parts are proved.
      - ``wake_prove`` (unbounded), ``trk_bound`` (24-step BMC, two agents),
-       ``formal_sva`` (whole bound, 64 trackers), ``eyd_trk_life_chk`` in
-       the random block tests. The whole bound is not proved at any size.
+       ``trk_life_parts`` and ``trk_life`` (whole bound, unbounded, 4
+       trackers with two requests live, added to ``formal`` after the CI run
+       named above), ``formal_sva`` (whole bound, 64 trackers),
+       ``eyd_trk_life_chk`` in the random block tests. The whole bound is
+       not proved at a larger size.
    * - DR-32
      - Owner Data for a GetS is written whole into the line buffer, and one
        bit of its row flips before the completion reads it. The parity check

@@ -20,6 +20,7 @@ FORMAL_PROTO_RTL := rtl/slice/eyd_proto_pkg.sv rtl/slice/eyd_proto_req.sv \
 
 # proof name, then its sby file and task, the longest first
 FORMAL_PROOFS := \
+  trk_life_parts:eyd_trk_formal:life_parts \
   trk_bound:eyd_trk_formal:bound \
   trk_deep:eyd_trk_formal:order_deep \
   trk_deep_cover:eyd_trk_formal:order_cover \
@@ -34,7 +35,8 @@ FORMAL_PROOFS := \
   peek_d3:eyd_fifo_peek_formal:d3 \
   peek_d4:eyd_fifo_peek_formal:d4 \
   proto_prove:eyd_proto_formal:prove \
-  proto_cover:eyd_proto_formal:cover
+  proto_cover:eyd_proto_formal:cover \
+  trk_life:eyd_trk_formal:life
 
 # The unbounded order proof took from 50 to more than 150 CPU-seconds on
 # netlists that differ only in unused logic, and past 600 s wall on a busy
@@ -61,29 +63,36 @@ TESTS += formal formal_sva
 
 # The tracker count is a package constant, so the tracker proofs read copies
 # of the package with 8 trackers (4 for requests) and with 6 (2 for
-# requests), both with the 4 reserved trackers of the package. Each copy must
-# differ from the package in exactly those two lines.
+# requests), both with the 4 reserved trackers of the package, and the life
+# proofs a copy with 4 (2 for requests, 2 reserved). Each copy must differ
+# from the package in exactly the lines of the counts it changes.
 FORMAL_PKG       := $(FORMAL_BUILD)/pkg/eyd_pkg.sv
 FORMAL_PKG_SMALL := $(FORMAL_BUILD)/pkg_small/eyd_pkg.sv
+FORMAL_PKG_TINY  := $(FORMAL_BUILD)/pkg_tiny/eyd_pkg.sv
 
-formal_pkg_trk = $(if $(filter $(FORMAL_PKG_SMALL),$(1)),6,8)
-formal_pkg_req = $(if $(filter $(FORMAL_PKG_SMALL),$(1)),2,4)
+formal_pkg_trk  = $(if $(filter $(FORMAL_PKG_TINY),$(1)),4,$(if $(filter $(FORMAL_PKG_SMALL),$(1)),6,8))
+formal_pkg_req  = $(if $(filter $(FORMAL_PKG_TINY) $(FORMAL_PKG_SMALL),$(1)),2,4)
+formal_pkg_rsv  = $(if $(filter $(FORMAL_PKG_TINY),$(1)),2,4)
+formal_pkg_diff = $(if $(filter $(FORMAL_PKG_TINY),$(1)),3,2)
 
-$(FORMAL_PKG) $(FORMAL_PKG_SMALL): rtl/pkg/eyd_pkg.sv mk/formal.mk
+$(FORMAL_PKG) $(FORMAL_PKG_SMALL) $(FORMAL_PKG_TINY): rtl/pkg/eyd_pkg.sv mk/formal.mk
 	@mkdir -p $(dir $@)
 	@sed -E -e 's/^(  localparam int unsigned NumTrackers +=) 64;/\1 $(call formal_pkg_trk,$@);/' \
-	        -e 's/^(  localparam int unsigned NumReqTrk +=) 60;/\1 $(call formal_pkg_req,$@);/' $< > $@.tmp
-	@test "$$(diff $< $@.tmp | grep -c '^>')" = 2 \
+	        -e 's/^(  localparam int unsigned NumReqTrk +=) 60;/\1 $(call formal_pkg_req,$@);/' \
+	        -e 's/^(  localparam int unsigned NumRsvTrk +=) 4;/\1 $(call formal_pkg_rsv,$@);/' $< > $@.tmp
+	@test "$$(diff $< $@.tmp | grep -c '^>')" = $(call formal_pkg_diff,$@) \
 	  || { echo "formal: the tracker counts of rtl/pkg/eyd_pkg.sv were not found"; rm -f $@.tmp; exit 1; }
-	@grep -q '^  localparam int unsigned NumRsvTrk *= 4;' $@.tmp \
+	@grep -q '^  localparam int unsigned NumRsvTrk *= $(call formal_pkg_rsv,$@);' $@.tmp \
 	  || { echo "formal: the package no longer reserves 4 trackers"; rm -f $@.tmp; exit 1; }
 	@mv $@.tmp $@
 
-formal-lists: $(FORMAL_PKG) $(FORMAL_PKG_SMALL)
+formal-lists: $(FORMAL_PKG) $(FORMAL_PKG_SMALL) $(FORMAL_PKG_TINY)
 	@printf '%s\n' $(abspath $(FORMAL_PKG) $(FORMAL_TRK_RTL) dv/formal/eyd_trk_formal.sv) \
 	  > $(FORMAL_BUILD)/trk_files.f
 	@printf '%s\n' $(abspath $(FORMAL_PKG_SMALL) $(FORMAL_TRK_RTL) dv/formal/eyd_trk_formal.sv) \
 	  > $(FORMAL_BUILD)/trk_small_files.f
+	@printf '%s\n' $(abspath $(FORMAL_PKG_TINY) $(FORMAL_TRK_RTL) dv/formal/eyd_trk_formal.sv) \
+	  > $(FORMAL_BUILD)/trk_tiny_files.f
 	@printf '%s\n' $(abspath $(FORMAL_PKG_SMALL) rtl/slice/eyd_trk_pick.sv rtl/slice/eyd_trk_wake.sv \
 	  dv/formal/eyd_trk_wake_formal.sv) > $(FORMAL_BUILD)/wake_files.f
 	@printf '%s\n' $(abspath rtl/common/eyd_fifo.sv dv/formal/eyd_fifo_formal.sv) \
@@ -122,7 +131,7 @@ formal run-formal:
 	  for p in $(FORMAL_NAMES); do \
 	    if [ -f $(FORMAL_BUILD)/$$p.result ]; then read -r verdict secs reason < $(FORMAL_BUILD)/$$p.result; \
 	    else verdict=FAIL; secs=0; reason="no result"; fi; \
-	    printf '%-12s %-4s %4s s %s\n' $$p $$verdict $$secs "$$reason"; \
+	    printf '%-15s %-4s %4s s %s\n' $$p $$verdict $$secs "$$reason"; \
 	    [ "$$verdict" = PASS ] || bad=1; \
 	  done; \
 	  if [ $$bad -eq 0 ]; then echo "TEST PASSED formal"; \

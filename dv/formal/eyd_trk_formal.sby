@@ -9,8 +9,8 @@ wake
 rsp
 bmc
 cover
+life_parts
 life
-life_two
 
 [options]
 order: mode prove
@@ -28,8 +28,9 @@ bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 14
+life_parts: mode prove
 life: mode prove
-life_two: mode prove
+life: depth 4
 
 [engines]
 order: abc pdr
@@ -42,8 +43,8 @@ wake: abc pdr
 rsp: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
-life: abc pdr
-life_two: abc pdr
+life_parts: abc scorr; dc2; pdr
+life: smtbmc yices
 
 [script]
 order: read_slang -D FORMAL --top eyd_trk_formal -G Slots=2 -G Timeout=2 -G Visits=2 -G PipeMax=3 -G FenceHold=0 -G Budget=2 -G Victims=0 -G Check=1 -F trk_small_files.f
@@ -56,10 +57,11 @@ wake: read_slang -D FORMAL --top eyd_trk_formal -G Budget=2 -G Victims=0 -G Chec
 rsp: read_slang -D FORMAL --top eyd_trk_formal -G Budget=2 -G Victims=0 -G Check=8 -F trk_files.f
 bmc: read_slang -D FORMAL --top eyd_trk_formal -G Budget=0 -G Check=15 -F trk_files.f
 cover: read_slang -D FORMAL --top eyd_trk_formal -G Budget=3 -G Check=0 -F trk_files.f
-life: read_slang -D FORMAL --top eyd_trk_formal -G Slots=3 -G Timeout=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=3 -G Check=16 -G Assume=15 -F trk_small_files.f
-life_two: read_slang -D FORMAL --top eyd_trk_formal -G Slots=2 -G Timeout=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=2 -G Check=16 -G Assume=15 -F trk_small_files.f
+life_parts: read_slang -D FORMAL --top eyd_trk_formal -G Slots=2 -G Timeout=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=0 -G Check=15 -F trk_tiny_files.f
+life: read_slang -D FORMAL --top eyd_trk_formal -G Slots=2 -G Timeout=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=0 -G Check=48 -G Assume=15 -F trk_tiny_files.f
 prep -top eyd_trk_formal
 
 [files]
 ../../build/formal/trk_files.f
 ../../build/formal/trk_small_files.f
+../../build/formal/trk_tiny_files.f

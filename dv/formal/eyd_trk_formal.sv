@@ -25,7 +25,7 @@ module eyd_trk_formal
     parameter bit                       FenceHold = 1'b1,
     parameter bit                       Restart   = 1'b1,
     parameter bit                       MetCover  = 1'b0,
-    parameter logic        [       4:0] Check     = '1,
+    parameter logic        [       5:0] Check     = 6'h1f,
     parameter logic        [       4:0] Assume    = '0,
     parameter logic        [SliceW-1:0] SliceId   = 2'd1
 ) (
@@ -93,6 +93,15 @@ module eyd_trk_formal
   localparam int unsigned LifeBound = Slots * (ReqTurn + VicTurn);
   localparam int unsigned Bound = Queue + 3;
   localparam int unsigned ParkBound = ResMax + Queue + 2;
+
+  // Turn limits of the life proof at two slots. A woken tracker has waited
+  // at most WakeMax cycles since its last update, a visit from one update
+  // to the next takes fewer than VisitMax cycles, and a turn of at most three
+  // visits (one of them a fill restart) fewer than TurnMax.
+  localparam int unsigned WakeMax = (Timeout + Bound + 1 > ParkBound - 1)
+                                    ? Timeout + Bound + 1 : ParkBound - 1;
+  localparam int unsigned VisitMax = WakeMax + ToP + 2;
+  localparam int unsigned TurnMax = 3 * VisitMax;
 
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned WaitW = $clog2(Bound + ParkBound + 2);
@@ -170,6 +179,8 @@ module eyd_trk_formal
   logic        [Slots-1:0][ RspW-1:0] rsp_age_q;
   logic        [Slots-1:0][      1:0] visits_q;
   logic        [Slots-1:0][LifeW-1:0] life_q;
+  logic        [Slots-1:0][LifeW-1:0] turn_q;
+  logic        [Slots-1:0][LifeW-1:0] since_q;
   logic        [      1:0]            evicted_q;
   logic        [      1:0]            fence_q;
   logic        [      1:0]            named_q;
@@ -506,10 +517,12 @@ module eyd_trk_formal
   logic [Slots-1:0] cmpl_ready;
   logic [Slots-1:0] park_ready;
   logic [Slots-1:0] live_now;
+  logic [Slots-1:0] at_head;
   logic             vic_take;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
+      at_head[s]     = (older_q[s] & used_q) == '0;
       wake_hit[s]    = wake_fire && used_q[s] && (id_q[s] == trk.wake_op.trk);
       chain_ready[s] = used_q[s] && (state_q[s] == SL_CHAIN) && ((older_q[s] & used_q) == '0);
       cmpl_ready[s]  = used_q[s] && (state_q[s] == SL_RSP) && (pend_q[s] == '0);
@@ -533,6 +546,10 @@ module eyd_trk_formal
       for (int s = 0; s < Slots; s++) begin
         if (used_q[s] && (env_q[s] != '1)) env_q[s] <= env_q[s] + 1'b1;
         if (used_q[s] && (life_q[s] != '1)) life_q[s] <= life_q[s] + 1'b1;
+
+        // turn and visit clocks of the life proof, stopped behind an older tracker
+        if (used_q[s] && at_head[s] && (turn_q[s] != '1)) turn_q[s] <= turn_q[s] + 1'b1;
+        if (used_q[s] && at_head[s] && (since_q[s] != '1)) since_q[s] <= since_q[s] + 1'b1;
         if (used_q[s] && (state_q[s] == SL_RSP) && (rsp_age_q[s] != '1)) begin
           rsp_age_q[s] <= rsp_age_q[s] + 1'b1;
         end
@@ -549,7 +566,8 @@ module eyd_trk_formal
         end
 
         if (trk.upd_valid && (upd_slot == SlotW'(s))) begin
-          env_q[s] <= '0;
+          env_q[s]   <= '0;
+          since_q[s] <= '0;
           if (!upd_head) visits_q[s] <= visits_q[s] + 1'b1;
           case (trk.upd_action)
             TRK_WAIT_RSP: begin
@@ -598,6 +616,8 @@ module eyd_trk_formal
         wait_q[free_slot]     <= '0;
         visits_q[free_slot]   <= '0;
         life_q[free_slot]     <= '0;
+        turn_q[free_slot]     <= '0;
+        since_q[free_slot]    <= '0;
         rsp_age_q[free_slot]  <= '0;
         for (int s = 0; s < Slots; s++) begin
           older_q[free_slot][s] <= live_now[s] && (line_q[s] == new_line);
@@ -622,6 +642,8 @@ module eyd_trk_formal
         wait_q[vic_slot]        <= '0;
         visits_q[vic_slot]      <= '0;
         life_q[vic_slot]        <= '0;
+        turn_q[vic_slot]        <= '0;
+        since_q[vic_slot]       <= '0;
         rsp_age_q[vic_slot]     <= '0;
       end
     end
@@ -696,6 +718,82 @@ module eyd_trk_formal
 
   assign met_all = used_q & ~victim_q & met_victim_q & met_timeout_q & met_replay_q;
 
+  // ==========================================================================
+  // Turn invariants of the life proof
+  // ==========================================================================
+
+  // With two slots no victim fits, so a tracker waits behind at most one
+  // older request, which heads its line. The turn clock counts from the
+  // head, the visit clock from the last update, and each state bounds the
+  // visit clock by the wait that group 2 or 3 bounds. Together they make
+  // the life bound inductive.
+  if (Check[5] && ((Slots != 2) || (Visits != 2))) begin : g_turn_size
+    $error("eyd_trk_formal: the turn invariants hold at two slots and two visits only");
+  end
+
+  logic [Slots-1:0] turn_slots_ok;
+  logic [Slots-1:0] turn_behind_ok;
+  logic [Slots-1:0] turn_count_ok;
+  logic [Slots-1:0] turn_state_ok;
+  logic             turn_file_ok;
+  logic             turn_ok;
+
+  // the tracker file holds no victim, so no request is parked at the head
+  assign turn_file_ok = !dut.vic_q_valid && ((dut.valid_q & dut.victim_q) == '0);
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      turn_slots_ok[s]  = 1'b1;
+      turn_behind_ok[s] = 1'b1;
+      turn_count_ok[s]  = 1'b1;
+      turn_state_ok[s]  = 1'b1;
+      if (used_q[s]) begin
+        // slot bookkeeping
+        turn_slots_ok[s] = !victim_q[s] && !older_q[s][s] && ((older_q[s] & ~used_q) == '0);
+        for (int t = 0; t < Slots; t++) begin
+          if ((t != s) && used_q[t]) begin
+            if (id_q[s] == id_q[t]) turn_slots_ok[s] = 1'b0;
+            if ((state_q[s] == state_q[t]) && (state_q[s] inside {SL_PIPE, SL_FILL})
+                && (env_q[s] == env_q[t]))
+              turn_slots_ok[s] = 1'b0;
+          end
+        end
+
+        // behind an older tracker that heads the line
+        if (!at_head[s]) begin
+          turn_behind_ok[s] = (state_q[s] == SL_CHAIN) && (visits_q[s] == '0)
+                              && (turn_q[s] == '0) && (since_q[s] == '0);
+          for (int t = 0; t < Slots; t++) begin
+            if (older_q[s][t] && used_q[t]
+                && ((line_q[t] != line_q[s]) || !at_head[t] || (life_q[s] >= turn_q[t])))
+              turn_behind_ok[s] = 1'b0;
+          end
+        end else begin
+          // turn and life against the visits made
+          turn_count_ok[s] = (visits_q[s] <= 2'd2)
+                             && (32'(turn_q[s]) <= 32'(visits_q[s]) * VisitMax + 32'(since_q[s]))
+                             && (32'(life_q[s]) <= TurnMax + 32'(turn_q[s]));
+
+          // visit clock against the wait of each state
+          case (state_q[s])
+            SL_CHAIN: turn_state_ok[s] = (visits_q[s] == '0) && (32'(since_q[s]) == 32'(wait_q[s]));
+            SL_PIPE:
+            turn_state_ok[s] = (32'(env_q[s]) <= ToP)
+                               && (32'(since_q[s]) <= WakeMax + 1 + 32'(env_q[s]));
+            SL_RSP:
+            turn_state_ok[s] = (visits_q[s] == 2'd1) && (32'(since_q[s]) == 32'(rsp_age_q[s]));
+            SL_FILL:
+            turn_state_ok[s] = (visits_q[s] == 2'd1) && (32'(since_q[s]) == 32'(env_q[s]))
+                               && (32'(env_q[s]) < FillMax + Slots);
+            SL_PARK: turn_state_ok[s] = (visits_q[s] != '0) && (32'(since_q[s]) == 32'(wait_q[s]));
+            default: turn_state_ok[s] = 1'b0;
+          endcase
+        end
+      end
+    end
+    turn_ok = &(turn_slots_ok & turn_behind_ok & turn_count_ok & turn_state_ok) && turn_file_ok;
+  end
+
 `ifdef FORMAL
 
   // one reset cycle, then none
@@ -708,9 +806,9 @@ module eyd_trk_formal
   end
 
   // Check selects the groups asserted in one run: order, naming, wake
-  // bound, response bound and tracker life. Each group is one assertion,
-  // which pdr closes faster than one per slot. Assume takes groups proved
-  // elsewhere as assumptions of the life proof.
+  // bound, response bound, tracker life and the turn invariants. Each group
+  // is one assertion, which pdr closes faster than one per slot. Assume
+  // takes groups proved elsewhere as assumptions of the life proof.
   logic order_ok;
   logic name_ok;
   logic wake_ok;
@@ -745,6 +843,7 @@ module eyd_trk_formal
       if (Check[2]) assert (wake_ok);
       if (Check[3]) assert (rsp_ok);
       if (Check[4]) assert (life_ok);
+      if (Check[5]) assert (turn_ok);
       if (Assume[0]) assume (order_ok);
       if (Assume[1]) assume (name_ok);
       if (Assume[2]) assume (wake_ok);
@@ -805,6 +904,25 @@ module eyd_trk_formal
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         used_q[s]
     ) |-> ##[1:LifeBound] !used_q[s]);
+
+    if (Check[5]) begin : g_turn
+      turn_slots :
+      assert property (@(posedge clk) disable iff (!rst_n) turn_slots_ok[s]);
+
+      turn_behind :
+      assert property (@(posedge clk) disable iff (!rst_n) turn_behind_ok[s]);
+
+      turn_count :
+      assert property (@(posedge clk) disable iff (!rst_n) turn_count_ok[s]);
+
+      turn_state :
+      assert property (@(posedge clk) disable iff (!rst_n) turn_state_ok[s]);
+    end
+  end
+
+  if (Check[5]) begin : g_turn_file
+    turn_file :
+    assert property (@(posedge clk) disable iff (!rst_n) turn_file_ok);
   end
 
   alloc_order :

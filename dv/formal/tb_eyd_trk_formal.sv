@@ -40,6 +40,22 @@ module tb_eyd_trk_formal
 
   eyd_trk_formal harness (.*);
 
+  // the settings of the life proof, with the turn invariants
+  eyd_trk_formal #(
+      .Slots   (2),
+      .ReadyGap(0),
+      .PipeMax (2),
+      .FillMax (1),
+      .ResMax  (1),
+      .Visits  (2),
+      .Timeout (1),
+      .Stray   (1'b0),
+      .Stalls  (1'b0),
+      .Check   (6'h3f)
+  ) life_harness (
+      .*
+  );
+
   initial clk = 1'b0;
   always #1 clk = !clk;
 
@@ -62,6 +78,11 @@ module tb_eyd_trk_formal
   int unsigned met_all;
   int unsigned restarts;
   int unsigned fill_restarts;
+  int unsigned life_replays;
+  int unsigned life_timeouts;
+  int unsigned life_fill_restarts;
+  int unsigned life_longest;
+  int unsigned life_turn;
 
   always_ff @(negedge clk) begin
     new_valid        <= chance(30);
@@ -95,17 +116,36 @@ module tb_eyd_trk_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      replays       <= 0;
-      completions   <= 0;
-      timeouts      <= 0;
-      head_parks    <= 0;
-      victims       <= 0;
-      longest_wait  <= 0;
-      longest_life  <= 0;
-      met_all       <= 0;
-      restarts      <= 0;
-      fill_restarts <= 0;
+      replays            <= 0;
+      completions        <= 0;
+      timeouts           <= 0;
+      head_parks         <= 0;
+      victims            <= 0;
+      longest_wait       <= 0;
+      longest_life       <= 0;
+      met_all            <= 0;
+      restarts           <= 0;
+      fill_restarts      <= 0;
+      life_replays       <= 0;
+      life_timeouts      <= 0;
+      life_fill_restarts <= 0;
+      life_longest       <= 0;
+      life_turn          <= 0;
     end else begin
+      // life proof settings
+      if (life_harness.trk.upd_valid && (life_harness.trk.upd_action == TRK_RESTART)
+          && !life_harness.p_due)
+        life_fill_restarts <= life_fill_restarts + 1;
+      for (int s = 0; s < life_harness.Slots; s++) begin
+        if (life_harness.chain_wake[s]) life_replays <= life_replays + 1;
+        if (life_harness.tmo_wake[s]) life_timeouts <= life_timeouts + 1;
+        if (life_harness.used_q[s] && (32'(life_harness.life_q[s]) > life_longest))
+          life_longest <= 32'(life_harness.life_q[s]);
+        if (life_harness.used_q[s] && (32'(life_harness.turn_q[s]) > life_turn))
+          life_turn <= 32'(life_harness.turn_q[s]);
+      end
+
+      // default settings
       if (harness.trk.upd_valid && (harness.trk.upd_action == TRK_RESTART)) begin
         if (harness.p_due) restarts <= restarts + 1;
         else fill_restarts <= fill_restarts + 1;
@@ -150,8 +190,14 @@ module tb_eyd_trk_formal
         longest_wait, harness.Bound, longest_life, harness.LifeBound);
     $display("cycles with a request past a victim, a timeout and a replay on its line %0d",
              met_all);
+    $display(
+        "life at two slots: longest tracker life %0d cycles (bound %0d), longest turn %0d cycles (bound %0d)",
+        life_longest, life_harness.LifeBound, life_turn, life_harness.TurnMax);
+    $display("life at two slots: chain replays %0d, timeouts %0d, fill restarts %0d", life_replays,
+             life_timeouts, life_fill_restarts);
     if (replays == 0 || completions == 0 || timeouts == 0 || head_parks == 0 || victims == 0
-        || met_all == 0 || restarts == 0 || fill_restarts == 0) begin
+        || met_all == 0 || restarts == 0 || fill_restarts == 0 || life_replays == 0
+        || life_timeouts == 0 || life_fill_restarts == 0) begin
       $display(
           "TEST FAILED trk_formal_sva: a chain replay, completion, timeout, head park, victim or restart was never reached");
       $finish;

@@ -152,6 +152,7 @@ model runs.
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
 | Tracker wake queue order and waits (6-tracker package copy) | proved | unbounded (abc pdr) proof `wake_prove` passes | `make formal` | 3da96af |
 | Tracker waits of the completion bound, two agents (6-tracker package copy) | proved | 24-step BMC `trk_bound` passes | `make formal` | 3da96af |
+| Tracker life bound, two agents, two live requests (4-tracker package copy, 140 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | COMMIT |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
 | Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01, r02, r04 and r05 killed | `make test TEST=mutants` | decc4ff |
@@ -169,7 +170,7 @@ of `dv/known_failures.txt`.
 - `slice_victim_stale_park` and its `_macro` build fail: their stimulus held a replay behind a run of completions, and with replay ageing no round now reaches an op at stage P in the cycle in which a victim of its line retires, so the test misses its corner (no design fault is shown, and assertion `a_park_head_linked` still runs in every slice test).
 - `make pnr` does not pass. `out_err` and `arb_maint` pass on RTL unchanged since b95df35, and `tag_p`, `pipe_wd`, `trk_file`, `wb_buf`, `axi_master` and `data_array` have no verdict for their current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
 - `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e, whose RTL is that of this commit, have no failing end.
-- The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at no size. Its parts are proved (`wake_prove`, `trk_bound`), the assume-guarantee pdr tasks `life` and `life_two` of `dv/formal/eyd_trk_formal.sby` gave no verdict within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
+- The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
 - A fill buffer bit that flips after the fill has been dispatched is not detected, because the second read of a fill op by the pipeline (P to W) is not parity-checked.
 - The comment of the RAM wrapper `eyd_ram_1r1w_mask` says that no user reads and writes one address in a cycle, but the tag and RRIP RAMs do and take their data from the bypass. The file is shared by every layout block, so it was left unchanged.
 - Style findings of the last read of the RTL are not applied: register fields picked by literal bit positions in `eyd_regs`, modport lists with several ports per line in `rtl/if`, an op kind (`OPK_EMPTY`) that is never produced, four payload RAM rows of the reserved trackers that are read and never written, and `eyd_llc.sv` at 619 lines of wiring.
