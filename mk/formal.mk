@@ -46,8 +46,10 @@ FORMAL_EXTRA := trk_order:eyd_trk_formal:order
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(p))))
 FORMAL_ALL   := $(FORMAL_PROOFS) $(FORMAL_EXTRA)
 
-# the 24-step bound proof takes the longest, every other proof gets the default
-FORMAL_LIMIT_trk_bound ?= 1200
+# the 24-step bound proof and the life parts take the longest, every other
+# proof gets the default
+FORMAL_LIMIT_trk_bound      ?= 1200
+FORMAL_LIMIT_trk_life_parts ?= 1200
 formal_limit = $(or $(FORMAL_LIMIT_$(1)),$(FORMAL_LIMIT))
 formal_file   = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_ALL))))
 formal_task   = $(word 3,$(subst :, ,$(filter $(1):%,$(FORMAL_ALL))))
