@@ -39,6 +39,9 @@ SLICE_TB_SRC := rtl/pkg/eyd_pkg.sv \
   dv/unit/slice/slice_axi_mem.sv \
   dv/unit/slice/slice_tb.sv
 
+# test groups, included by the testbench module
+SLICE_TB_INC := $(wildcard dv/unit/slice/*.svh)
+
 # the testbench keeps unused DUT outputs and assigns its models blocking
 SLICE_TB_WAIVE := -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ
 
@@ -48,13 +51,13 @@ SLICE_TB_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # slice_tb_build: $(1) binary, $(2) extra sources and defines
 define slice_tb_build
-$(1): $(SLICE_TB_SRC) $(filter %.sv,$(2)) $(COV_VLT)
+$(1): $(SLICE_TB_SRC) $(SLICE_TB_INC) $(filter %.sv,$(2)) $(COV_VLT)
 	@mkdir -p $$(@D)
 	@{ $$(VERILATE) --main --exe --timing --timescale 1ns/1ps --assert -Wall $$(SLICE_TB_WAIVE) \
 	     $$(COV_VFLAGS) \
 	     --output-split-cfuncs 200 \
 	     --x-initial unique --x-assign unique \
-	     --Mdir $$(@D) -o $$(@F) --top-module slice_tb $(2) $$(SLICE_TB_SRC) \
+	     -Idv/unit/slice --Mdir $$(@D) -o $$(@F) --top-module slice_tb $(2) $$(SLICE_TB_SRC) \
 	   && $$(call VL_MAKE,$$(@D),slice_tb,$$(SLICE_TB_OPT)); } \
 	  > $$(@D)/build.txt 2>&1 \
 	  || { cat $$(@D)/build.txt; rm -f $$@; exit 1; }
