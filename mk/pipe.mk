@@ -116,8 +116,9 @@ $(call slice_both,slice_put_race,+turn=0)
 $(call slice_both,slice_victim_replay,)
 
 # an op behind a victim whose owner answers the recall at once, with 0 to 6
-# cycles between requests, then a GetM from the replay queue that reaches P
-# in the cycle in which the victim of its line retires
+# cycles between requests, then a GetM replayed after a run of replays, whose
+# victim's recall is answered 0 to 24 cycles after the run, so that in one
+# round it reaches P in the cycle in which the victim of its line retires
 $(call slice_both,slice_victim_stale_park,)
 
 # coherent byte-masked DMA writes over an M copy and into a one-way partition

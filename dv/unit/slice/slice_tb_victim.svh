@@ -214,20 +214,35 @@
     $display("[%0d] %s: done", cycle, name);
   endtask
 
-  localparam int unsigned RunLines = 32;
+  localparam int unsigned RunLines = 21;
 
-  // Agent 4 takes L1 from agent 3, and the GetM L1 of agent 1 waits behind it.
-  // Held answers then release a run of completions, which go ahead of every
-  // replay, so the GetM L1 stays in the replay queue, and the miss on L0
-  // enters only once it has aged out. The miss picks L1 as its victim. Agent
-  // 4 answers the recall some cycles after the run, and in some round the
-  // replay of L1 enters A right behind the completion of the victim.
+  function automatic int unsigned run_reader(int unsigned k);
+    return 5 + k % 3;
+  endfunction
+
+  function automatic int unsigned run_follower(int unsigned k);
+    return 5 + (k + 1) % 3;
+  endfunction
+
+  // Agent 4 takes L1 from agent 3, and the GetM L1 of agent 1 waits behind
+  // it. Each line of a run is read by one agent while its owner holds the
+  // answer, and again by a second agent that waits behind the first. The
+  // GetM L1 is sent last, so its tracker number is above those of the run.
+  // Held answers then release the run, and each completion wakes its second
+  // reader. The wake queue takes replays in rotating order of tracker number
+  // and ages a replay past completions only, so the GetM L1 stays queued
+  // behind the second readers. The miss on L0 enters once it has aged in A
+  // and picks L1 as its victim, which links the GetM L1 behind the victim
+  // tracker. Agent 4 answers the recall some cycles after the run, and in
+  // one round the completion of the victim is taken right before the replay
+  // of L1.
   task automatic victim_stale_park_run(input int unsigned round, input int unsigned delay);
     logic            [   AddrW-1:0] z;
     logic            [   AddrW-1:0] l0;
     logic            [   AddrW-1:0] l1;
-    logic            [   AddrW-1:0] run_line [RunLines];
-    logic            [  TagIdW-1:0] run_tid  [RunLines];
+    logic            [   AddrW-1:0] run_line     [RunLines];
+    logic            [  TagIdW-1:0] run_tid      [RunLines];
+    logic            [  TagIdW-1:0] follower_tid [RunLines];
     logic            [  TagIdW-1:0] tid_z;
     logic            [  TagIdW-1:0] tid_take;
     logic            [  TagIdW-1:0] tid_wait;
@@ -262,18 +277,23 @@
     // agent 0 withholds Z, so the partition offers the miss no other way
     hold_z(name, z, 1, tid_z);
 
-    // agent 4 takes L1 from agent 3, agent 1 waits behind it
+    // agent 4 takes L1 from agent 3
     hold_answers(3, line_of(l1));
     request(OP_GETM, 4, PartTwo, l1, tid_take, accepted);
     wait_held(3, 1, name);
-    request(OP_GETM, 1, PartTwo, l1, tid_wait, accepted);
 
-    // agents 5 to 7 read the lines of the run, and the owners hold every answer
+    // agents 5 to 7 read the lines of the run twice, and the owners hold every answer
     for (int a = 8; a < 12; a++) hold_all[a] = 1;
     for (int k = 0; k < RunLines; k++) begin
-      request(OP_GETS, 5 + k % 3, '0, run_line[k], run_tid[k], accepted);
+      request(OP_GETS, run_reader(k), '0, run_line[k], run_tid[k], accepted);
     end
-    for (int a = 8; a < 12; a++) wait_held(a, RunLines / 4, name);
+    for (int a = 8; a < 12; a++) wait_held(a, (RunLines + 3 - (a - 8)) / 4, name);
+    for (int k = 0; k < RunLines; k++) begin
+      request(OP_GETS, run_follower(k), '0, run_line[k], follower_tid[k], accepted);
+    end
+
+    // agent 1 waits behind agent 4
+    request(OP_GETM, 1, PartTwo, l1, tid_wait, accepted);
 
     // the answer of agent 3 first, then the run
     hold_answers(4, line_of(l1));
@@ -294,8 +314,10 @@
 
     take_data({name, " l1 to agent 4"}, 4, tid_take, l1, GRANT_M, seen);
     for (int k = 0; k < RunLines; k++) begin
-      take_data($sformatf("%s run %0d to agent %0d", name, k, 5 + k % 3), 5 + k % 3, run_tid[k],
-                run_line[k], GRANT_S, seen);
+      take_data($sformatf("%s run %0d to agent %0d", name, k, run_reader(k)), run_reader(k),
+                run_tid[k], run_line[k], GRANT_S, seen);
+      take_data($sformatf("%s run %0d to agent %0d", name, k, run_follower(k)),
+                run_follower(k), follower_tid[k], run_line[k], GRANT_S, seen);
     end
     take_data({name, " l0"}, 2, tid_miss, l0, GRANT_M, seen);
     take_data({name, " l1 to agent 1"}, 1, tid_wait, l1, GRANT_M, seen);
@@ -309,7 +331,7 @@
     auto_copy    = 1;
     fast_answers = 1;
     for (int unsigned gap = 0; gap <= 6; gap++) victim_stale_park_round(gap, gap);
-    for (int unsigned delay = 0; delay <= 4; delay++) victim_stale_park_run(delay, delay);
+    for (int unsigned delay = 0; delay <= 24; delay++) victim_stale_park_run(delay, delay);
     $display("ops at P while a victim of their line retired: %0d", stale_meets);
     if (stale_meets == 0) fail("no op reached P in the cycle in which a victim of its line retired");
   endtask

@@ -166,7 +166,6 @@ Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`.
 
-- `slice_victim_stale_park` and its `_macro` build fail: their stimulus held a replay behind a run of completions, and with replay ageing no round now reaches an op at stage P in the cycle in which a victim of its line retires, so the test misses its corner (no design fault is shown, and assertion `a_park_head_linked` still runs in every slice test).
 - `make pnr` does not pass. `out_err` and `arb_maint` pass on RTL unchanged since b95df35, and `tag_p`, `pipe_wd`, `trk_file`, `wb_buf`, `axi_master` and `data_array` have no verdict for their current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
 - `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e, whose RTL is that of this commit, have no failing end.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at no size. Its parts are proved (`wake_prove`, `trk_bound`), the assume-guarantee pdr tasks `life` and `life_two` of `dv/formal/eyd_trk_formal.sby` gave no verdict within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
