@@ -985,7 +985,7 @@ module slice_tb;
   // Tests
   // ==========================================================================
 
-  // lines in distinct sets, and two lines that share set 17
+  // a line that no test writes back to memory
   localparam logic [AddrW-1:0] LineX = AddrW'({26'd1, 8'd5, 6'd0});
 
   `include "slice_tb_basic.svh"

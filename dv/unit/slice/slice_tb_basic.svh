@@ -16,6 +16,7 @@
   // Directed sequence
   // ==========================================================================
 
+  // lines in distinct sets, and two lines that share set 17
   localparam logic [AddrW-1:0] LineY = AddrW'({26'd2, 8'd9, 6'd0});
   localparam logic [AddrW-1:0] LineZ1 = AddrW'({26'd3, 8'd17, 6'd0});
   localparam logic [AddrW-1:0] LineZ2 = AddrW'({26'd4, 8'd17, 6'd0});
