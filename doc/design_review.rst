@@ -293,8 +293,8 @@ The following table lists the findings.
        the pipeline and then proceeds.
      - pipeline model (``make model``), ``trk_unit`` (lookup on a retiring
        victim), ``model_victim_stale_park``, assertion
-       ``a_park_head_linked``; ``slice_victim_stale_park`` no longer reaches
-       the case since replays age in the wake queue and is a known failure
+       ``a_park_head_linked``, ``slice_victim_stale_park`` and its macro
+       build (fix removal r03)
    * - DR-26
      - Found by the protocol model. Agent 1 is fenced while its Data(E)
        waits at the head of its rsp_out queue, or while one of its requests
