@@ -78,10 +78,7 @@ pnr_units  = $(if $(PNR_UNITS_$(1)),$(PNR_UNITS_$(1)),$(1))
 pnr_select = $(foreach unit,$(filter-out -%,$(call pnr_units,$(1))),eyd_slice/c:u_$(unit) eyd_slice/c:u_$(unit)_u_*) %% \
              $(foreach child,$(patsubst -%,%,$(filter -%,$(call pnr_units,$(1)))),eyd_slice/c:u_$(child) %d)
 pnr_assert = $(foreach unit,$(patsubst -%,%,$(call pnr_units,$(1))),select -assert-min 1 eyd_slice/c:u_$(unit);)
-pnr_comma  := ,
-pnr_empty  :=
-pnr_spec   = $(1)=$(subst $(pnr_empty) $(pnr_empty),$(pnr_comma),$(strip $(call pnr_units,$(1))))
-PNR_STATUS = python3 syn/pnr/pnr_status.py --files rtl/eyd_slice.f
+PNR_STATUS = python3 syn/pnr/pnr_status.py
 PNR_TABLE  := syn/pnr/verdicts.txt
 
 define PNR_BLOCK_RULE
@@ -103,7 +100,7 @@ $(PNR_BUILD)/$(1)/eyd_pnr.v: $(call pnr_carved,$(1)) syn/pnr/block_ports.py mk/p
 	@cd $(PNR_BUILD)/$(1) && TMPDIR=/tmp $$(YOSYS) -q \
 	  -p "read_json block_ports.json; write_verilog -noattr eyd_pnr.v" \
 	  || { echo "pnr: block netlist failed for $(1)"; exit 1; }
-	@$$(PNR_STATUS) stamp $(call pnr_spec,$(1)) > $(PNR_BUILD)/$(1)/commit.txt \
+	@$$(PNR_STATUS) stamp > $(PNR_BUILD)/$(1)/commit.txt \
 	  || { rm -f $$@; echo "pnr: no source commit for $(1)"; exit 1; }
 endef
 
@@ -113,8 +110,17 @@ $(foreach block,$(PNR_BLOCKS),$(eval $(call PNR_BLOCK_RULE,$(block))))
 # Flow, then routing and timing checks
 # ----------------------------------------------------------------------------
 
+# $(1) run folder, $(2) block, $(3) layout key
+PNR_JUDGE = python3 syn/pnr/pnr_check.py $(1)/pnr.rpt $(1)/run_seconds.txt \
+              --logs $(1)/logs/asap7/eyd_pnr_$(2)/base --record $(PNR_TABLE) \
+              --block $(2) --commit $(1)/commit.txt --key $(3)
+
+# The key is taken before the flow and again after it, because every flow
+# step reads config.mk anew.
 pnr-%: $(PNR_BUILD)/%/eyd_pnr.v
 	@echo "pnr: $* from $(shell git rev-parse --short HEAD), started $$(date -u +%H:%M)"
+	@$(PNR_STATUS) key $* --netlist $(PNR_BUILD)/$*/eyd_pnr.v > $(PNR_BUILD)/$*/key.txt \
+	  || { rm -f $(PNR_BUILD)/$*/key.txt; echo "pnr: no layout key for $*"; exit 1; }
 	@cd $(PNR_BUILD)/$* && start=$$(date +%s) \
 	  && TMPDIR=/tmp $(call PNR_FLOW,$*) synth floorplan place cts route finish > flow.log 2>&1 \
 	  && echo $$(( $$(date +%s) - start )) > run_seconds.txt \
@@ -123,17 +129,30 @@ pnr-%: $(PNR_BUILD)/%/eyd_pnr.v
 	@cd $(PNR_BUILD)/$* && $(call PNR_FLOW,$*) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr/report.tcl RUN_LOG_NAME_STEM=pnr_report > report.log 2>&1; \
 	  test -s pnr.rpt || { tail -n 30 report.log; echo "pnr: report failed for $*"; exit 1; }
-	@python3 syn/pnr/pnr_check.py $(PNR_BUILD)/$*/pnr.rpt $(PNR_BUILD)/$*/run_seconds.txt \
-	  --logs $(PNR_BUILD)/$*/logs/asap7/eyd_pnr_$*/base --record $(PNR_TABLE) \
-	  --block $* --commit $(PNR_BUILD)/$*/commit.txt \
+	@$(PNR_STATUS) key $* --netlist $(PNR_BUILD)/$*/eyd_pnr.v | cmp -s - $(PNR_BUILD)/$*/key.txt \
+	  || { echo "pnr: netlist or settings of $* changed during the run, no verdict"; exit 1; }
+	@$(call PNR_JUDGE,$(PNR_BUILD)/$*,$*,$(PNR_BUILD)/$*/key.txt) \
+	  || { echo "pnr: $* fails the layout checks"; exit 1; }
+
+# A finished run of another checkout or of an older target, judged anew:
+# make pnr-record-<block> PNR_RUN=<run folder> PNR_ROOT=<its checkout>.
+# The key is that of the run's netlist and of the checkout's settings as
+# they are now, so the checkout must not have changed since the run.
+PNR_ROOT ?= .
+
+pnr-record-%:
+	@test -s "$(PNR_RUN)/pnr.rpt" || { echo "pnr: no pnr.rpt in PNR_RUN ($(PNR_RUN))"; exit 1; }
+	@mkdir -p $(PNR_BUILD)/$*
+	@$(PNR_STATUS) key $* --root $(PNR_ROOT) --netlist $(PNR_RUN)/eyd_pnr.v > $(PNR_BUILD)/$*/record_key.txt \
+	  || { rm -f $(PNR_BUILD)/$*/record_key.txt; echo "pnr: no layout key for $*"; exit 1; }
+	@$(call PNR_JUDGE,$(PNR_RUN),$*,$(PNR_BUILD)/$*/record_key.txt) \
 	  || { echo "pnr: $* fails the layout checks"; exit 1; }
 
 # ----------------------------------------------------------------------------
-# Verdict of every block at the current sources
+# Verdict of every block at the current checkout
 # ----------------------------------------------------------------------------
 
-# A verdict stays valid while no RTL file of the block's units, their
-# children and the packages and interfaces they use differs from the
-# commit of the verdict.
-pnr-status:
-	@$(PNR_STATUS) check --table $(PNR_TABLE) $(foreach block,$(PNR_BLOCKS),$(call pnr_spec,$(block)))
+# A verdict stays valid while the block netlist and the block's flow
+# settings have the key recorded with it.
+pnr-status: pnr-netlists
+	@$(PNR_STATUS) check --table $(PNR_TABLE) --build $(PNR_BUILD) $(PNR_BLOCKS)

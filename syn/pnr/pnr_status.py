@@ -1,228 +1,176 @@
 #!/usr/bin/env python3
 # ============================================================================
-# pnr_status.py : block source files and verdict validity
+# pnr_status.py : layout keys and verdict validity
 # ============================================================================
 
 import argparse
+import hashlib
+import os
 import re
 import subprocess
 import sys
 
+KEY_LENGTH = 16
+
 # ----------------------------------------------------------------------------
-# RTL file list
+# Layout key
 # ----------------------------------------------------------------------------
 
-KEYWORDS = ("module", "package", "interface")
+
+def digest(text):
+    return hashlib.sha256(text.encode()).hexdigest()[:KEY_LENGTH]
 
 
-def read_file_list(path):
+def netlist_key(path):
+    """Hash of the block netlist, its modules in name order.
+
+    Yosys numbers some names from counters of the whole slice, and some hold
+    the path of the carved netlist and a line in it. Every name with a $ and
+    every port named by number (net_0232) is therefore renamed in order of
+    first use, one to one over the whole netlist, so the logic is kept.
+    """
     with open(path) as handle:
-        return [line.strip() for line in handle
-                if line.strip() and not line.startswith("//") and not line.startswith("-")]
+        modules = re.findall(r"^module\s.*?^endmodule$", handle.read(), flags=re.M | re.S)
+    if not modules:
+        raise RuntimeError(f"no module in {path}")
+    names = {}
+    text = re.sub(r"\\\S*\$\S*|\bnet_\d+(?:_\d+)?\b",
+                  lambda match: names.setdefault(match.group(0), f"\\${len(names)} "),
+                  "\n".join(sorted(modules)))
+    return digest(text)
 
 
-def strip_comments(text):
-    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
-    return re.sub(r"//[^\n]*", " ", text)
+def settings_key(root, block):
+    """Hash of the variables that config.mk exports for one block.
 
+    They are resolved in the flow's own makefile, so a value left to the
+    platform gets the platform's. An empty value is left out, because the
+    flow takes it as unset. A file of the checkout named in a value (the
+    SDC, a Tcl hook) adds its contents. VERILOG_FILES has its own key.
+    """
+    root = os.path.abspath(root)
+    config = os.path.join(root, "syn/pnr/config.mk")
+    with open(config) as handle:
+        names = set(re.findall(r"^export\s+(\w+)", handle.read(), flags=re.M)) - {"VERILOG_FILES"}
+    names = sorted(names)
 
-def skip_parens(text, index):
-    depth = 0
-    while index < len(text):
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return index + 1
-        index += 1
-    return index
+    show = "pnr-settings: ; @$(foreach name,%s,$(info setting $(name)=$(strip $($(name)))))" % " ".join(names)
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    flow = os.path.join(environment.get("FLOW_HOME", ""), "Makefile")
+    result = subprocess.run(["make", "-s", "--no-print-directory", "-f", flow, f"DESIGN_CONFIG={config}",
+                             f"PNR_UNIT={block}", f"WORK_HOME={root}/build/pnr/{block}",
+                             "--eval", show, "pnr-settings"],
+                            cwd=root, env=environment, capture_output=True, text=True)
+    lines = [line[len("setting "):] for line in result.stdout.splitlines() if line.startswith("setting ")]
+    if result.returncode != 0 or len(lines) != len(names):
+        raise RuntimeError(f"flow settings of {block} not resolved in {root}: "
+                           f"{' '.join(result.stderr.split())[-300:] or 'no output'}")
 
-
-def instances(text, names):
-    """(module, instance) pairs of every instantiation of a known name."""
-    found = []
-    for match in re.finditer(r"\b([A-Za-z_]\w*)\b", text):
-        if match.group(1) not in names:
+    text = []
+    for line in lines:
+        name, _, value = line.partition("=")
+        if not value:
             continue
-        index = match.end()
-        while index < len(text) and text[index].isspace():
-            index += 1
-        if text.startswith("#", index):
-            index = text.find("(", index)
-            if index < 0:
-                continue
-            index = skip_parens(text, index)
-        rest = re.match(r"\s*([A-Za-z_]\w*)\s*[\[(]", text[index:])
-        if rest:
-            found.append((match.group(1), rest.group(1)))
-    return found
+        words = [word[len(root) + 1:] if word.startswith(root + "/") else word for word in value.split()]
+        text.append(f"{name}={' '.join(words)}")
+        for word in words:
+            if not os.path.isabs(word) and os.path.isfile(os.path.join(root, word)):
+                with open(os.path.join(root, word)) as handle:
+                    text.append(f"file {word}\n{handle.read()}")
+    return digest("\n".join(text))
 
 
-class Design:
-    def __init__(self, file_list):
-        self.files = read_file_list(file_list)
-        self.text = {}
-        self.defined = {}
-        for path in self.files:
-            with open(path) as handle:
-                self.text[path] = strip_comments(handle.read())
-            for match in re.finditer(r"\b(?:%s)\s+(?:automatic\s+)?([A-Za-z_]\w*)" % "|".join(KEYWORDS),
-                                     self.text[path]):
-                self.defined.setdefault(match.group(1), path)
-
-    def used(self, path, dropped=()):
-        """Files named in one file, less the modules of dropped instances."""
-        text = self.text[path]
-        names = set(re.findall(r"\b[A-Za-z_]\w*\b", text)) & set(self.defined)
-        pairs = instances(text, self.defined)
-        for module in {module for module, _ in pairs}:
-            kept = [name for mod, name in pairs if mod == module and name not in dropped]
-            if not kept:
-                names.discard(module)
-        return {self.defined[name] for name in names} - {path}
-
-    def closure(self, path, dropped=()):
-        seen = {path}
-        todo = list(self.used(path, dropped))
-        while todo:
-            item = todo.pop()
-            if item in seen:
-                continue
-            seen.add(item)
-            todo.extend(self.used(item))
-        return seen
-
-    def instance_module(self, parent, instance):
-        for module, name in instances(self.text[self.defined[parent]], self.defined):
-            if name == instance:
-                return module
-        return None
-
-    def unit_path(self, top, unit):
-        """Module of a unit name such as wb_buf_u_lost (u_wb_buf.u_lost)."""
-        module = top
-        for part in unit.split("_u_"):
-            module = self.instance_module(module, "u_" + part)
-            if module is None:
-                raise LookupError(f"no instance for unit {unit}")
-        return module
-
-    def sources(self, top, units):
-        dropped = {}
-        for unit in units:
-            if unit.startswith("-"):
-                parent, _, child = unit[1:].rpartition("_u_")
-                dropped.setdefault(parent, set()).add("u_" + child)
-        files = set()
-        for unit in units:
-            if unit.startswith("-"):
-                continue
-            module = self.unit_path(top, unit)
-            files |= self.closure(self.defined[module], dropped.get(unit, ()))
-        return sorted(files, key=self.files.index)
-
-
-# ----------------------------------------------------------------------------
-# Git
-# ----------------------------------------------------------------------------
-
-def git(*args):
-    return subprocess.run(["git", *args], capture_output=True, text=True)
-
-
-def changed_since(commit, files):
-    """True when a file differs between the commit and the work tree."""
-    result = git("diff", "--quiet", commit, "--", *files)
-    if result.returncode not in (0, 1):
-        raise RuntimeError(result.stderr.strip() or f"git diff failed for {commit}")
-    return result.returncode == 1
-
-
-def stamp(files):
-    head = git("rev-parse", "--short=7", "HEAD").stdout.strip()
-    if not head:
+def stamp():
+    head = subprocess.run(["git", "rev-parse", "--short=7", "HEAD"], capture_output=True, text=True)
+    if head.returncode != 0:
         raise RuntimeError("no git commit")
-    return head + ("-dirty" if changed_since("HEAD", files) else "")
+    dirty = subprocess.run(["git", "diff", "--quiet", "HEAD"]).returncode != 0
+    return head.stdout.strip() + ("-dirty" if dirty else "")
 
 
 # ----------------------------------------------------------------------------
-# Verdict table
+# Verdicts
 # ----------------------------------------------------------------------------
 
 def read_verdicts(path):
+    """Rows by block, empty for a row that does not fit the header."""
     rows = {}
-    try:
-        with open(path) as handle:
-            for line in handle:
-                if not line.strip() or line.startswith("#"):
-                    continue
-                fields = line.split()
-                if fields[0] == "block":
-                    continue
-                rows[fields[0]] = fields
-    except FileNotFoundError:
-        pass
+    columns = ()
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or line.startswith("#"):
+                continue
+            if fields[0] == "block":
+                columns = fields
+            else:
+                rows[fields[0]] = dict(zip(columns, fields)) if len(fields) == len(columns) else {}
     return rows
 
 
-def block_units(specs):
-    blocks = []
-    for spec in specs:
-        block, _, units = spec.partition("=")
-        blocks.append((block, [unit for unit in units.split(",") if unit]))
-    return blocks
+def state_of(row, build, block):
+    if row is None:
+        return "no verdict"
+    if not all(re.fullmatch(r"[0-9a-f]{%d}" % KEY_LENGTH, row.get(name, "")) for name in ("netlist", "settings")):
+        return "row without layout key"
+    try:
+        changed = []
+        if netlist_key(os.path.join(build, block, "eyd_pnr.v")) != row["netlist"]:
+            changed.append("netlist")
+        if settings_key(".", block) != row["settings"]:
+            changed.append("settings")
+    except (OSError, RuntimeError) as error:
+        return f"not comparable ({error})"
+    return " and ".join(changed) + " changed" if changed else "valid"
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=("sources", "stamp", "check"))
-    parser.add_argument("--files", required=True, help="RTL file list")
-    parser.add_argument("--top", default="eyd_slice")
-    parser.add_argument("--table", help="verdict table")
-    parser.add_argument("blocks", nargs="+", help="BLOCK=UNIT,UNIT,-CHILD")
-    args = parser.parse_args()
-
-    design = Design(args.files)
-    blocks = block_units(args.blocks)
-
-    if args.command == "sources":
-        for block, units in blocks:
-            for path in design.sources(args.top, units):
-                print(f"{block} {path}")
-        return 0
-
-    if args.command == "stamp":
-        files = sorted({path for _, units in blocks for path in design.sources(args.top, units)})
-        print(stamp(files))
-        return 0
-
-    verdicts = read_verdicts(args.table)
+def check(table, build, blocks):
+    verdicts = read_verdicts(table)
     invalid = []
-    print(f"{'block':14s} {'verdict':8s} {'commit':14s} sources")
-    for block, units in blocks:
+    print(f"layout verdicts at {stamp()}")
+    print(f"{'block':12s} {'verdict':8s} {'commit':14s} state")
+    for block in blocks:
         row = verdicts.get(block)
-        if row is None:
-            print(f"{block:14s} {'none':8s} {'-':14s} -")
-            invalid.append(block)
-            continue
-        commit, verdict = row[1], row[2]
-        try:
-            files = design.sources(args.top, units)
-            if commit.endswith("-dirty"):
-                state = "uncommitted at the run"
-            else:
-                state = "changed since" if changed_since(commit, files) else "unchanged"
-        except (LookupError, RuntimeError) as error:
-            state = f"not comparable ({error})"
-        print(f"{block:14s} {verdict:8s} {commit:14s} {state}")
-        if verdict != "pass" or state != "unchanged":
+        state = state_of(row, build, block)
+        verdict = (row or {}).get("verdict", "-")
+        print(f"{block:12s} {verdict:8s} {(row or {}).get('commit', '-'):14s} {state}")
+        if verdict != "pass" or state != "valid":
             invalid.append(block)
 
     if invalid:
         print("FAIL no valid pass: " + " ".join(invalid))
         return 1
     print("PASS")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=("stamp", "key", "check"))
+    parser.add_argument("blocks", nargs="*")
+    parser.add_argument("--root", default=".", help="checkout whose settings are keyed")
+    parser.add_argument("--netlist", help="block netlist to key")
+    parser.add_argument("--table", help="verdict table")
+    parser.add_argument("--build", help="folder of the block netlists")
+    args = parser.parse_intermixed_args()
+
+    try:
+        if args.command == "stamp":
+            print(stamp())
+        elif args.command == "key":
+            if len(args.blocks) != 1 or not args.netlist:
+                parser.error("key needs one block and --netlist")
+            netlist = netlist_key(args.netlist)
+            settings = settings_key(args.root, args.blocks[0])
+            print(f"netlist  {netlist}\nsettings {settings}")
+        else:
+            if not (args.blocks and args.table and args.build):
+                parser.error("check needs blocks, --table and --build")
+            return check(args.table, args.build, args.blocks)
+    except (OSError, RuntimeError) as error:
+        print(f"pnr_status.py: {error}", file=sys.stderr)
+        return 1
     return 0
 
 
