@@ -56,13 +56,13 @@ def settings_key(root, block):
     names = sorted(names)
 
     show = "pnr-settings: ; @$(foreach name,%s,$(info setting $(name)=$(strip $($(name)))))" % " ".join(names)
-    environment = {name: value for name, value in os.environ.items()
-                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    flow = os.path.join(environment.get("FLOW_HOME", ""), "Makefile")
+    # A variable given on the make command line reaches the flow through
+    # MAKEFLAGS, and so reaches the key.
+    flow = os.path.join(os.environ.get("FLOW_HOME", ""), "Makefile")
     result = subprocess.run(["make", "-s", "--no-print-directory", "-f", flow, f"DESIGN_CONFIG={config}",
                              f"PNR_UNIT={block}", f"WORK_HOME={root}/build/pnr/{block}",
                              "--eval", show, "pnr-settings"],
-                            cwd=root, env=environment, capture_output=True, text=True)
+                            cwd=root, capture_output=True, text=True)
     lines = [line[len("setting "):] for line in result.stdout.splitlines() if line.startswith("setting ")]
     if result.returncode != 0 or len(lines) != len(names):
         raise RuntimeError(f"flow settings of {block} not resolved in {root}: "
