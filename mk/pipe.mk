@@ -39,6 +39,9 @@ SLICE_TB_SRC := rtl/pkg/eyd_pkg.sv \
   dv/unit/slice/slice_axi_mem.sv \
   dv/unit/slice/slice_tb.sv
 
+# test groups, included by the testbench module
+SLICE_TB_INC := $(wildcard dv/unit/slice/*.svh)
+
 # the testbench keeps unused DUT outputs and assigns its models blocking
 SLICE_TB_WAIVE := -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ
 
@@ -48,13 +51,13 @@ SLICE_TB_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # slice_tb_build: $(1) binary, $(2) extra sources and defines
 define slice_tb_build
-$(1): $(SLICE_TB_SRC) $(wildcard dv/unit/slice/*.svh) $(filter %.sv,$(2)) $(COV_VLT)
+$(1): $(SLICE_TB_SRC) $(SLICE_TB_INC) $(filter %.sv,$(2)) $(COV_VLT)
 	@mkdir -p $$(@D)
 	@{ $$(VERILATE) --main --exe --timing --timescale 1ns/1ps --assert -Wall $$(SLICE_TB_WAIVE) \
 	     $$(COV_VFLAGS) \
-	     --output-split-cfuncs 200 +incdir+dv/unit/slice \
+	     --output-split-cfuncs 200 \
 	     --x-initial unique --x-assign unique \
-	     --Mdir $$(@D) -o $$(@F) --top-module slice_tb $(2) $$(SLICE_TB_SRC) \
+	     -Idv/unit/slice --Mdir $$(@D) -o $$(@F) --top-module slice_tb $(2) $$(SLICE_TB_SRC) \
 	   && $$(call VL_MAKE,$$(@D),slice_tb,$$(SLICE_TB_OPT)); } \
 	  > $$(@D)/build.txt 2>&1 \
 	  || { cat $$(@D)/build.txt; rm -f $$@; exit 1; }
@@ -113,8 +116,9 @@ $(call slice_both,slice_put_race,+turn=0)
 $(call slice_both,slice_victim_replay,)
 
 # an op behind a victim whose owner answers the recall at once, with 0 to 6
-# cycles between requests, then a GetM from the replay queue that reaches P
-# in the cycle in which the victim of its line retires
+# cycles between requests, then a GetM replayed after a run of replays, whose
+# victim's recall is answered 0 to 24 cycles after the run, so that in one
+# round it reaches P in the cycle in which the victim of its line retires
 $(call slice_both,slice_victim_stale_park,)
 
 # coherent byte-masked DMA writes over an M copy and into a one-way partition
@@ -141,10 +145,8 @@ $(call slice_both,slice_lb_owner_parity,)
 $(call slice_both,slice_lb_victim_parity,)
 
 # a masked DMA write miss whose fill buffer row has one bit inverted after
-# dispatch and before stage P reads it, run under the test profile of
-# slice_buf_parity_poison (DMA acks and ERR_BUF_PARITY of the DMA port)
-$(eval $(call slice_tb_run,slice_fb_late_parity,+fb_late,$(SLICE_TB_BIN),slice_buf_parity_poison))
-$(eval $(call slice_tb_run,slice_fb_late_parity_macro,+fb_late,$(SLICE_MACRO_BIN),slice_buf_parity_poison))
+# dispatch checked it and before stage P reads it again
+$(call slice_both,slice_fb_late_parity,)
 
 # one reset edge while the configuration input holds other values
 $(call slice_both,slice_cfg_reset,)

@@ -1,16 +1,22 @@
 // ============================================================================
-// slice_tb_fill.svh : fill buffer tests of the slice testbench
+// slice_tb_fill.svh : parity errors in the fill buffer
 // ============================================================================
+
+  task automatic run_fill(output bit found);
+    found = 1;
+    case (test_name)
+      "slice_fb_late_parity": run_fb_late_parity();
+      default:                found = 0;
+    endcase
+  endtask
 
   // ==========================================================================
   // Fill buffer row read again by the pipeline
   // ==========================================================================
 
-  // With +fb_late, one data bit of the fill buffer row of a merge fill is
-  // inverted in the RAM model in the cycle after dispatch has checked the
-  // row at F1, before stage P reads it again. The run keeps the test name
-  // slice_buf_parity_poison, whose DMA response and ERR_BUF_PARITY checks
-  // (source, address) it shares.
+  // One data bit of the fill buffer row of a merge fill is inverted in the
+  // RAM model in the cycle after dispatch has checked the row at F1, before
+  // stage P reads it again.
   localparam logic [AddrW-1:0] LineFbLate = AddrW'({26'd53, 8'd93, 6'd0});
   localparam logic [AddrW-1:0] LineFbLateOther = AddrW'({26'd54, 8'd93, 6'd0});
 
@@ -18,15 +24,12 @@
   localparam int unsigned FbLateBit = 200;
   localparam logic [15:0] FbLateSyndrome = 16'h0040;
 
-  bit              fb_late_on;
   bit              fb_late_armed;
   bit              fb_late_due;
   logic [TrkW-1:0] fb_late_trk;
   int unsigned     fb_late_flips;
   int unsigned     fb_late_reads;
   logic [    15:0] fb_late_syndromes[$];
-
-  initial fb_late_on = $test$plusargs("fb_late");
 
   always @(posedge clk) begin
     if (rst_n && fb_late_armed && u_dut.u_axi_master.f1_valid && u_dut.u_axi_master.f1_is_op &&
@@ -39,7 +42,7 @@
         (u_dut.u_mem_if.fb_rd_trk == fb_late_trk)) begin
       fb_late_reads++;
     end
-    if (rst_n && fb_late_on && err_valid && err_ready && (err_ev.cls == ERR_BUF_PARITY)) begin
+    if (rst_n && err_valid && err_ready && (err_ev.cls == ERR_BUF_PARITY)) begin
       fb_late_syndromes.push_back(err_ev.syndrome);
     end
   end
@@ -74,31 +77,15 @@
   // the DMA port, the line and the group, a later GetS must get the line
   // poisoned, and its eviction must write it once with wuser high.
   task automatic run_fb_late_parity();
-    dma_line_t        msg;
-    dma_line_rsp_t    ack;
-    logic [LineW-1:0] data;
-    int unsigned      latency;
-    buf_err_line  = line_of(LineFbLate);
-    data          = agent_line(buf_err_line, 11);
-    msg           = '0;
-    msg.write     = 1'b1;
-    msg.coherent  = 1'b1;
-    msg.port      = 2'(buf_err_port);
-    msg.slot      = DmaSlotW'(11);
-    msg.part      = 3'd1;
-    msg.line      = buf_err_line;
-    msg.mask      = 64'h0000_0000_0000_0ff0;
-    msg.data      = data;
-    msg.parity    = line_parity(data);
-    fb_late_armed = 1;
-    dma_send(msg);
-    wait_dma_ack();
-    if (dma_rsp_q.size() == 0) begin
-      fail("fb_late: no DMA write ack");
-    end else begin
-      ack = dma_rsp_q.pop_front();
-      if (!ack.write || !ack.poison) fail("fb_late: DMA write ack not poisoned");
-    end
+    int unsigned latency;
+    dma_rsp_on      = 1;
+    buf_err_on      = 1;
+    buf_err_port_on = 1;
+    buf_err_line    = line_of(LineFbLate);
+    fb_late_armed   = 1;
+    dma_send(dma_line(1'b1, buf_err_port, 11, 3'd1, buf_err_line, 64'h0000_0000_0000_0ff0,
+                      agent_line(buf_err_line, 11)));
+    check_dma_rsp("fb_late_ack", 1'b1, 1'b1, buf_err_port, 11);
     idle(20);
     $display("[%0d] fb_late: %0d bits inverted, %0d pipeline reads after, %0d parity events",
              cycle, fb_late_flips, fb_late_reads, buf_err_events);
@@ -115,9 +102,5 @@
     put_s("fb_late_puts", 0, LineFbLate);
     get("fb_late_evict", 1, OP_GETS, 3'd1, LineFbLateOther, GRANT_E, latency);
     wait_mem_write(line_of(LineFbLate));
-    if (u_mem.write_count(line_of(LineFbLate)) != 1)
-      fail($sformatf("fb_late: %0d writes of the evicted line, expected 1",
-                     u_mem.write_count(line_of(LineFbLate))));
-    else if (!u_mem.peek_poison(line_of(LineFbLate)))
-      fail("fb_late: evicted line written without poison");
+    check_written_poisoned("fb_late_evict", line_of(LineFbLate));
   endtask
