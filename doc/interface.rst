@@ -527,8 +527,8 @@ DMA partial write   merge under the mask, V, d = 1, p = 0 merged, p = 1, d = 1
 
 A fill poisoned by the lost-line table or the set loss flag also sets d, so a
 later eviction writes the poison back to memory. An AXI read error does not
-set d, because memory may still hold good data. ERR_AXI_READ is logged for an
-AXI error or ``ruser``.
+set d, because memory may still hold good data. ERR_AXI_READ is logged once
+per line for an AXI error or ``ruser``.
 
 Victim Choice and RRIP
 ----------------------

@@ -559,7 +559,8 @@ Code  Class                Mask  Syndrome
 10    ERR_TAG_DOUBLE       0     [11:8] way, [6:0] SECDED syndrome
 11    ERR_DATA_CORRECTED   1     [14:12] word, [11:8] way, [7:0] syndrome
 12    ERR_DATA_DOUBLE      0     [14:12] word, [11:8] way, [7:0] syndrome
-13    ERR_AXI_READ         0     [2] RUSER poison, [1:0] RRESP
+13    ERR_AXI_READ         0     [2] RUSER poison, [1:0] RRESP, both of the
+                                 first failing beat of the line
 14    ERR_AXI_WRITE        0     [1:0] BRESP of the first failed write
 15    ERR_AXI_WRITE_LOST   0     [4] table full and merged, [1:0] BRESP
 16    ERR_BUF_PARITY       0     [15:0] failing parity groups of the line

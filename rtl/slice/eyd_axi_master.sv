@@ -62,6 +62,7 @@ module eyd_axi_master
   localparam logic [1:0] AxiIncr = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
+  localparam int unsigned RSyndromeW = 3;
   localparam int unsigned DmaPortW = $clog2(NumDmaPorts);
   localparam int unsigned GrantW = $bits(grant_e);
   localparam int unsigned ArOutDepth = 2;
@@ -418,6 +419,17 @@ module eyd_axi_master
   assign r_done      = r_valid_q && r_last_q;
   assign credit_back = r_done;
 
+  // The event of a line names its first failing beat, so the response and
+  // poison of a failed first beat are kept until the last one.
+  logic [  Trackers-1:0][RSyndromeW-1:0] first_syndrome;
+  logic [RSyndromeW-1:0]                 r_syndrome;
+
+  always_ff @(posedge clk) begin
+    if (r_valid_q && !r_beat) first_syndrome[r_id] <= {r_user_q, r_resp_q};
+  end
+
+  assign r_syndrome = fb_poison[r_id] ? first_syndrome[r_id] : {r_user_q, r_resp_q};
+
   // Each beat is stored with its parity, which is checked at every read.
   logic            fb_re;
   logic [TrkW-1:0] fb_raddr;
@@ -529,7 +541,7 @@ module eyd_axi_master
     ev_in.source_valid = 1'b0;
     ev_in.slice        = SliceId;
     ev_in.slice_valid  = 1'b1;
-    ev_in.syndrome     = 16'({r_user_q, r_resp_q});
+    ev_in.syndrome     = 16'(r_syndrome);
   end
 
   // one event per line, on its last beat

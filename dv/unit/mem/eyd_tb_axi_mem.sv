@@ -57,6 +57,14 @@ module eyd_tb_axi_mem
   // directed write errors: number of coming writes to the line that fail
   int unsigned             force_wr_err                    [logic [LineAddrW-1:0]];
 
+  // directed answer of the next read of a line: rresp and ruser per beat
+  typedef struct packed {
+    logic [1:0][1:0] resp;
+    logic [1:0]      user;
+  } rd_force_t;
+
+  rd_force_t               force_rd                        [logic [LineAddrW-1:0]];
+
   // ==========================================================================
   // Storage
   // ==========================================================================
@@ -109,7 +117,7 @@ module eyd_tb_axi_mem
     int unsigned          beat;
     logic [LineW-1:0]     data;
     logic [1:0]           poison;
-    logic [1:0]           err;
+    logic [1:0][1:0]      resp;
   } rd_t;
 
   rd_t rd_pend[$];
@@ -145,7 +153,7 @@ module eyd_tb_axi_mem
         r.beat = 0;
         r.data = '0;
         r.poison = '0;
-        r.err  = '0;
+        r.resp = '0;
         if (arlen != 8'd1) $error("arlen %0d", arlen);
         rd_pend.push_back(r);
         if (trace) $display("[%0d] mem AR id %0d line %h due %0d", cycle, r.id, r.line, r.due);
@@ -174,10 +182,16 @@ module eyd_tb_axi_mem
         if (rd_pend[sel].beat == 0) begin
           rd_pend[sel].data   = peek(rd_pend[sel].line);
           rd_pend[sel].poison = peek_poison(rd_pend[sel].line);
-          rd_pend[sel].err[0] = ($urandom_range(99) < rd_err_pct);
-          rd_pend[sel].err[1] = ($urandom_range(99) < rd_err_pct);
+          rd_pend[sel].resp[0] = ($urandom_range(99) < rd_err_pct) ? RespSlvErr : RespOkay;
+          rd_pend[sel].resp[1] = ($urandom_range(99) < rd_err_pct) ? RespSlvErr : RespOkay;
           if ($urandom_range(99) < ruser_pct) rd_pend[sel].poison[$urandom_range(1)] = 1'b1;
-          if (rd_pend[sel].err != 0 || rd_pend[sel].poison != 0) begin
+          if (force_rd.exists(rd_pend[sel].line)) begin
+            rd_pend[sel].resp   = force_rd[rd_pend[sel].line].resp;
+            rd_pend[sel].poison = rd_pend[sel].poison | force_rd[rd_pend[sel].line].user;
+            force_rd.delete(rd_pend[sel].line);
+          end
+          // SLVERR and DECERR fail a beat, OKAY and EXOKAY do not
+          if (rd_pend[sel].resp[0][1] || rd_pend[sel].resp[1][1] || rd_pend[sel].poison != 0) begin
             rd_injected[rd_pend[sel].id] = 1;
           end else begin
             rd_injected[rd_pend[sel].id] = 0;
@@ -188,7 +202,7 @@ module eyd_tb_axi_mem
         rvalid <= 1'b1;
         rid    <= rd_pend[sel].id;
         rdata  <= rd_pend[sel].data[AxiDataW*rd_pend[sel].beat+:AxiDataW];
-        rresp  <= rd_pend[sel].err[rd_pend[sel].beat] ? RespSlvErr : RespOkay;
+        rresp  <= rd_pend[sel].resp[rd_pend[sel].beat];
         ruser  <= rd_pend[sel].poison[rd_pend[sel].beat];
         rlast  <= (rd_pend[sel].beat == 1);
       end

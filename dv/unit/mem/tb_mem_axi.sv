@@ -326,7 +326,16 @@ module tb_mem_axi;
   int   peak_live = 0;
   bit   avail_low_seen = 0;
   int   n_expect_rd_events = 0;
-  logic [LineAddrW-1:0] rd_err_lines[$];
+
+  // expected ERR_AXI_READ records, in order: the line and the response and
+  // poison of its first failing beat
+  typedef struct {
+    logic [LineAddrW-1:0] line;
+    logic [2:0]           syndrome;
+  } rd_ev_t;
+
+  rd_ev_t      rd_err_exp  [$];
+  logic [15:0] rd_err_seen [logic [LineAddrW-1:0]];
   int   n_fenced_ops = 0;
   int   n_dirty_ops = 0;
   int   n_loss_acks = 0;
@@ -754,9 +763,16 @@ module tb_mem_axi;
         n_rd_events++;
         if (rd_err_ev.cls != ERR_AXI_READ || rd_err_ev.slice != 2'd1 || !rd_err_ev.slice_valid)
           fail("read event fields");
-        if (rd_err_lines.size() == 0) fail("read event without a failed read");
-        else if (rd_err_ev.addr != {rd_err_lines.pop_front(), LineOffW'(0)})
-          fail($sformatf("read event address %h", rd_err_ev.addr));
+        rd_err_seen[rd_err_ev.addr[AddrW-1:LineOffW]] = rd_err_ev.syndrome;
+        if (rd_err_exp.size() == 0) begin
+          fail("read event without a failed read");
+        end else begin
+          rd_ev_t e;
+          e = rd_err_exp.pop_front();
+          if (rd_err_ev.addr != {e.line, LineOffW'(0)} || rd_err_ev.syndrome != 16'(e.syndrome))
+            fail($sformatf("read event addr %h syndrome %h, expected %h %h", rd_err_ev.addr,
+                           rd_err_ev.syndrome, {e.line, LineOffW'(0)}, e.syndrome));
+        end
       end
       if (wr_err_valid && wr_err_ready) begin
         if (wr_err_ev.cls == ERR_AXI_WRITE) n_wr_events++;
@@ -771,11 +787,27 @@ module tb_mem_axi;
     end
   end
 
-  // the R side counts the reads that should raise an event
+  // The R side counts the reads that should raise an event. A beat fails
+  // with SLVERR or DECERR (rresp[1]) or with ruser, and the event of a line
+  // holds {ruser, rresp} of its first failing beat.
+  bit         r_first_bad [NumTrackers];
+  logic [2:0] r_first_resp[NumTrackers];
+
   always @(posedge clk) begin
-    if (rst_n && m_axi_rvalid && m_axi_rlast && u_mem.rd_injected[m_axi_rid] != 0) begin
-      n_expect_rd_events++;
-      rd_err_lines.push_back(trk[m_axi_rid].line);
+    if (rst_n && m_axi_rvalid && m_axi_rready) begin
+      int         t;
+      bit         bad;
+      logic [2:0] beat;
+      t    = int'(m_axi_rid);
+      beat = {m_axi_ruser, m_axi_rresp};
+      bad  = m_axi_rresp[1] || m_axi_ruser;
+      if (!m_axi_rlast) begin
+        r_first_bad[t]  = bad;
+        r_first_resp[t] = beat;
+      end else if (r_first_bad[t] || bad) begin
+        n_expect_rd_events++;
+        rd_err_exp.push_back('{line: trk[t].line, syndrome: r_first_bad[t] ? r_first_resp[t] : beat});
+      end
     end
   end
 
@@ -1143,6 +1175,57 @@ module tb_mem_axi;
       fail($sformatf("read events %0d, expected %0d", n_rd_events, n_expect_rd_events));
   endtask
 
+  // ==========================================================================
+  // Read errors per beat
+  // ==========================================================================
+
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
+
+  int n_answer_events = 0;
+
+  // One read of a fresh line with the given rresp and ruser on each beat.
+  // A logged read must leave one ERR_AXI_READ with the given syndrome.
+  task automatic read_answer(string what, logic [1:0] resp0, bit user0, logic [1:0] resp1,
+                             bit user1, kind_e kind, bit logged, logic [2:0] syndrome);
+    logic [LineAddrW-1:0] line;
+    int                   events;
+    line                 = fresh_line();
+    u_mem.force_rd[line] = '{resp: {resp1, resp0}, user: {user1, user0}};
+    events               = n_rd_events;
+    issue_read(line, kind);
+    wait_reads_idle();
+    repeat (4) @(negedge clk);
+    if (u_mem.force_rd.exists(line)) fail($sformatf("%s: line never read", what));
+    if (!logged) begin
+      if (n_rd_events != events || rd_err_seen.exists(line))
+        fail($sformatf("%s: ERR_AXI_READ logged", what));
+    end else begin
+      n_answer_events++;
+      if (n_rd_events != events + 1) fail($sformatf("%s: %0d events", what, n_rd_events - events));
+      else if (rd_err_seen[line] != 16'(syndrome))
+        fail($sformatf("%s: syndrome %h, expected %h", what, rd_err_seen[line], syndrome));
+    end
+  endtask
+
+  // An error or poison on one beat alone, and on both beats with different
+  // answers. The syndrome is {ruser, rresp} of the first failing beat.
+  task automatic t_rd_err_beat();
+    read_answer("slverr_first", RespSlvErr, 0, RespOkay, 0, K_AGENT, 1, 3'b010);
+    read_answer("ruser_first", RespOkay, 1, RespOkay, 0, K_DMA_READ, 1, 3'b100);
+    read_answer("decerr_first", RespDecErr, 0, RespSlvErr, 1, K_DMA_WRITE_PART, 1, 3'b011);
+    read_answer("ruser_slverr_first", RespSlvErr, 1, RespOkay, 0, K_AGENT, 1, 3'b110);
+    read_answer("decerr_last", RespOkay, 0, RespDecErr, 1, K_AGENT, 1, 3'b111);
+    read_answer("slverr_last", RespOkay, 0, RespSlvErr, 0, K_DMA_READ, 1, 3'b010);
+    $display("rd_err_beat: %0d read events, %0d error ops, %0d fills", n_rd_events, n_err_ops,
+             n_fill_done);
+    if (n_rd_events != n_answer_events || n_rd_events != n_expect_rd_events)
+      fail($sformatf("%0d read events, expected %0d", n_rd_events, n_answer_events));
+    if (n_err_ops != n_answer_events)
+      fail($sformatf("%0d error ops, expected %0d", n_err_ops, n_answer_events));
+  endtask
+
   // streaming reads with the fixed 80-cycle memory, all fills ordinary
   task automatic t_stream();
     longint start;
@@ -1386,6 +1469,7 @@ module tb_mem_axi;
       wb_data_q.delete();
       wb_pending_line.delete();
       op_q.delete();
+      rd_err_exp.delete();
       exp_mem.delete();
       exp_poison.delete();
       ref_base.delete();
@@ -1588,6 +1672,7 @@ module tb_mem_axi;
       "mem_fb_parity": t_fb_parity();
       "mem_fb_late_parity": t_fb_late_parity();
       "mem_set_drop": t_set_drop();
+      "mem_rd_err_beat": t_rd_err_beat();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 
