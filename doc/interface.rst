@@ -443,8 +443,8 @@ S           every Inv-Ack or timeout, d = 0  none
 
 The data beats of a write with ``wuser`` = 1 are undefined. A memory read of
 the victim line, by any operation ordered after the eviction, is issued only
-after the write has its OKAY response or has been recorded as lost, or,
-where no write is made, after the recall has completed.
+after the write has been answered without error or has been recorded as lost,
+or, where no write is made, after the recall has completed.
 
 Responses and Transient States
 ------------------------------
@@ -510,9 +510,10 @@ Memory Data
 
 A miss gets its data from an AXI read of one line. The fill is written to the
 LLC and answered as the following table shows. The fill is poisoned when
-either beat has ``rresp`` other than OKAY or ``ruser`` high, when the line is
-covered by a record of the lost-line table (`Lost-Line Table`_), or when
-the set loss flag of its set is set (`Set Recall`_).
+either beat has an error response (`Memory Interface`_) or ``ruser`` high,
+when the line is covered by a record of the lost-line table
+(`Lost-Line Table`_), or when the set loss flag of its set is set
+(`Set Recall`_).
 
 =================== ===================================== =====================
 Miss                Fill without poison                   Poisoned fill
@@ -825,8 +826,8 @@ or resource.
        cover the new copy. Every line held at DONE was therefore installed
        after the command write
    * - Dirty writeback and a memory read of the same line
-     - the read is not issued until the write has its OKAY response (or has
-       been recorded as lost)
+     - the read is not issued until the write has been answered without error
+       (or has been recorded as lost)
    * - Two writes to memory
      - issued on one AXI ID, in the order the slice decided them
    * - Two writes of one line
@@ -1256,10 +1257,10 @@ only the first failing check is logged.
    * - Double-bit data error
      - line poisoned. A dirty victim is written with ``wuser`` poison
      - ERR_DATA_DOUBLE
-   * - AXI read with ``rresp`` not OKAY, or ``ruser`` high
+   * - AXI read with ``rresp`` SLVERR or DECERR, or ``ruser`` high
      - fill poisoned (`Memory Data`_)
      - ERR_AXI_READ
-   * - AXI write with ``bresp`` not OKAY
+   * - AXI write with ``bresp`` SLVERR or DECERR
      - the write is repeated once with ``wuser`` high on both beats
      - ERR_AXI_WRITE
    * - The repeated write also fails
@@ -1420,6 +1421,12 @@ writes outstanding. Read data of different IDs may return in any order, and
 ``rready`` and ``bready`` may be held low while the fill path is busy. The
 slave must follow AXI4. An R or B beat with an ID that has no transfer
 outstanding is outside this specification.
+
+A response on R or B is an error when it is SLVERR or DECERR, that is when
+bit 1 of ``rresp`` or ``bresp`` is set. OKAY is the only other answer that the
+master can expect, because it never issues an exclusive access. An EXOKAY
+answer is taken as OKAY on both channels: it neither poisons a fill nor
+repeats a write, and it logs no error.
 
 Reset
 =====

@@ -99,7 +99,7 @@ endef
 
 MEM_TESTS := mem_data_array mem_data_array_full mem_axi mem_stream mem_wb mem_dr08 mem_retry mem_lost mem_lost_clear \
              mem_reset mem_axi_macro mem_fence mem_loss mem_wb_order mem_op_queue mem_fb_parity \
-             mem_fb_late_parity mem_set_drop mem_rd_err_beat
+             mem_fb_late_parity mem_set_drop mem_rd_err_beat mem_exokay
 
 TESTS += $(MEM_TESTS)
 
@@ -119,7 +119,7 @@ run-mem_data_array_full: $(MEM_BUILD)/data_array_full/sim
 
 run-mem_axi run-mem_stream run-mem_wb run-mem_dr08 run-mem_retry run-mem_lost run-mem_lost_clear run-mem_reset \
 run-mem_fence run-mem_loss run-mem_wb_order run-mem_op_queue run-mem_fb_parity run-mem_fb_late_parity \
-run-mem_set_drop run-mem_rd_err_beat: run-%: $(MEM_BUILD)/axi/sim
+run-mem_set_drop run-mem_rd_err_beat run-mem_exokay: run-%: $(MEM_BUILD)/axi/sim
 	$(call mem_run,$*,$<,+test=$*)
 
 run-mem_axi_macro: $(MEM_BUILD)/axi_macro/sim

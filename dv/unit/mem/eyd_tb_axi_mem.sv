@@ -65,6 +65,9 @@ module eyd_tb_axi_mem
 
   rd_force_t               force_rd                        [logic [LineAddrW-1:0]];
 
+  // directed bresp of the next write of a line
+  logic        [      1:0] force_wr_resp                   [logic [LineAddrW-1:0]];
+
   // ==========================================================================
   // Storage
   // ==========================================================================
@@ -220,6 +223,7 @@ module eyd_tb_axi_mem
     logic [LineW-1:0]     data;
     logic [1:0]           poison;
     logic                 error;
+    logic [1:0]           resp;
     longint unsigned      due;
   } wr_t;
 
@@ -264,6 +268,12 @@ module eyd_tb_axi_mem
             w.error = 1'b1;
             force_wr_err[w.line]--;
           end
+          w.resp = w.error ? RespSlvErr : RespOkay;
+          if (force_wr_resp.exists(w.line)) begin
+            w.resp = force_wr_resp[w.line];
+            force_wr_resp.delete(w.line);
+          end
+          w.error = w.resp[1];
           aw_user_log.push_back(w_user);
           b_q.push_back(w);
         end
@@ -295,7 +305,7 @@ module eyd_tb_axi_mem
         if (b_q.size() != 0 && b_q[0].due <= cycle && ($urandom_range(99) < ready_pct)) begin
           bvalid <= 1'b1;
           bid    <= '0;
-          bresp  <= b_q[0].error ? RespSlvErr : RespOkay;
+          bresp  <= b_q[0].resp;
         end
       end
     end

@@ -342,6 +342,7 @@ module tb_mem_axi;
   int   n_buf_events = 0;
   int   n_unexpected_events = 0;
   int   n_fb_bad_reads = 0;
+  logic [15:0] wr_err_syndrome = '0;
 
   // expected ERR_BUF_PARITY records, in order
   typedef struct {
@@ -775,7 +776,10 @@ module tb_mem_axi;
         end
       end
       if (wr_err_valid && wr_err_ready) begin
-        if (wr_err_ev.cls == ERR_AXI_WRITE) n_wr_events++;
+        if (wr_err_ev.cls == ERR_AXI_WRITE) begin
+          n_wr_events++;
+          wr_err_syndrome = wr_err_ev.syndrome;
+        end
         else if (wr_err_ev.cls == ERR_AXI_WRITE_LOST) n_lost_events++;
         else if (wr_err_ev.cls == ERR_UNEXPECTED) begin
           n_unexpected_events++;
@@ -1180,6 +1184,7 @@ module tb_mem_axi;
   // ==========================================================================
 
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespExOkay = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
 
@@ -1224,6 +1229,46 @@ module tb_mem_axi;
       fail($sformatf("%0d read events, expected %0d", n_rd_events, n_answer_events));
     if (n_err_ops != n_answer_events)
       fail($sformatf("%0d error ops, expected %0d", n_err_ops, n_answer_events));
+  endtask
+
+  // EXOKAY is no error on R or B: reads answered EXOKAY on one or both
+  // beats fill clean unless the other beat fails, and a write answered
+  // EXOKAY is neither repeated nor logged, unlike one answered DECERR.
+  task automatic t_exokay();
+    logic [LineAddrW-1:0] line;
+    int unsigned          n_aw;
+    read_answer("exokay_first", RespExOkay, 0, RespOkay, 0, K_AGENT, 0, '0);
+    read_answer("exokay_both", RespExOkay, 0, RespExOkay, 0, K_DMA_WRITE_PART, 0, '0);
+    read_answer("exokay_last", RespOkay, 0, RespExOkay, 0, K_DMA_READ, 0, '0);
+    read_answer("exokay_then_slverr", RespExOkay, 0, RespSlvErr, 0, K_AGENT, 1, 3'b010);
+    read_answer("exokay_ruser", RespExOkay, 1, RespOkay, 0, K_DMA_READ, 1, 3'b101);
+
+    line = fresh_line();
+    n_aw = u_mem.aw_log.size();
+    u_mem.force_wr_resp[line] = RespExOkay;
+    alloc_wb(line, 0);
+    wait_wb_idle();
+    if (u_mem.aw_log.size() != n_aw + 1) fail("write answered EXOKAY was repeated");
+    if (n_wr_events != 0 || n_lost_events != 0) fail("write answered EXOKAY was logged");
+    if (u_mem.line_data[line] !== exp_mem[line] || u_mem.line_poison[line] != 2'b00)
+      fail("write answered EXOKAY did not keep its line");
+    issue_read(line, K_AGENT);
+    wait_reads_idle();
+
+    line = fresh_line();
+    u_mem.force_wr_resp[line] = RespDecErr;
+    alloc_wb(line, 0);
+    wait_wb_idle();
+    if (u_mem.aw_log.size() != n_aw + 3) fail("write answered DECERR not repeated once");
+    if (n_wr_events != 1 || wr_err_syndrome != 16'(RespDecErr))
+      fail($sformatf("%0d ERR_AXI_WRITE with syndrome %h for a DECERR write", n_wr_events,
+                     wr_err_syndrome));
+    if (u_mem.line_poison[line] != 2'b11) fail("repeated write without poison");
+
+    $display("exokay: %0d read events, %0d error ops, %0d merge ops, %0d fills, %0d writes",
+             n_rd_events, n_err_ops, n_mrg_ops, n_fill_done, u_mem.aw_log.size() - n_aw);
+    if (n_rd_events != 2 || n_err_ops != 2 || n_mrg_ops != 1 || n_fill_done != 3)
+      fail("EXOKAY reads: events, error ops, merge ops or fills differ from 2, 2, 1 and 3");
   endtask
 
   // streaming reads with the fixed 80-cycle memory, all fills ordinary
@@ -1673,6 +1718,7 @@ module tb_mem_axi;
       "mem_fb_late_parity": t_fb_late_parity();
       "mem_set_drop": t_set_drop();
       "mem_rd_err_beat": t_rd_err_beat();
+      "mem_exokay":   t_exokay();
       default:        fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -109,7 +109,7 @@ model.
 | Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner`, `formal`, `formal_sva` |
 | Maintenance sequencer, release sweep and patrol scrub | built | `proto_maint`, `slice_maint_flush` |
 | Tracker file with replay ageing, line buffer RAM with parity, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `trk_unit_replay_age`, `formal`, `formal_sva`, `slice_lb_owner_parity`, `slice_lb_victim_parity` |
-| Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_fb_late_parity`, `mem_set_drop`, `mem_rd_err_beat`), `slice_fb_late_parity` |
+| Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_fb_late_parity`, `mem_set_drop`, `mem_rd_err_beat`, `mem_exokay`), `slice_fb_late_parity` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` and their `_macro` builds, `slice_cfg_reset` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
 | Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
