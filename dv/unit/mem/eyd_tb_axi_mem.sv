@@ -102,9 +102,9 @@ module eyd_tb_axi_mem
   logic            [LineAddrW-1:0] aw_log             [$];
   logic            [          1:0] aw_user_log        [$];
   logic            [LineAddrW-1:0] ar_log             [$];
-  logic            [LineAddrW-1:0] lost_log           [$];
   logic            [LineAddrW-1:0] b_line_log         [$];
-  logic            [          1:0] b_kind_log         [$];
+  bit                              b_fail_log         [$];
+  bit                              b_user_log         [$];
   int unsigned                     rd_injected        [logic [   AxiIdW-1:0]];
   longint unsigned                 last_b_cycle       [logic [LineAddrW-1:0]];
   longint unsigned                 cycle;
@@ -287,12 +287,12 @@ module eyd_tb_axi_mem
           line_poison[w.line] = w.poison;
         end else begin
           b_err_count++;
-          if (w.poison != 2'b00) lost_log.push_back(w.line);
         end
         last_b_cycle[w.line] = cycle;
-        // 0 written, 1 failed, 2 failed retry
+        // every answered write, whether it failed, and whether it carried wuser
         b_line_log.push_back(w.line);
-        b_kind_log.push_back(!w.error ? 2'd0 : (w.poison != 2'b00) ? 2'd2 : 2'd1);
+        b_fail_log.push_back(w.error);
+        b_user_log.push_back(w.poison != 2'b00);
       end
 
       awready <= ($urandom_range(99) < ready_pct);

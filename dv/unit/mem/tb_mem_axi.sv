@@ -263,18 +263,6 @@ module tb_mem_axi;
     ref_base[best] = (ref_base[best] >> size) << size;
   endfunction
 
-  // the memory model reports each failed retry, which is what makes a line lost
-  int unsigned lost_seen = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      while (u_mem.lost_log.size() > lost_seen) begin
-        ref_insert(u_mem.lost_log[lost_seen]);
-        lost_seen++;
-      end
-    end
-  end
-
   // ==========================================================================
   // Trackers
   // ==========================================================================
@@ -642,7 +630,7 @@ module tb_mem_axi;
     forever begin
       @(negedge clk);
       op_ready = ($urandom_range(99) < op_ready_pct);
-      if (op_q.size() != 0 && $urandom_range(3) == 0) begin
+      if (rst_n && op_q.size() != 0 && $urandom_range(3) == 0) begin
         op_t   o;
         int    t;
         pexp_e pe;
@@ -869,16 +857,27 @@ module tb_mem_axi;
   end
 
   // A line stays pending until its write is answered OKAY or its retry
-  // fails. A first failure poisons the expected line.
+  // fails, which makes the line lost. A first failure poisons the expected
+  // line. A retry carries wuser, and so does the first write of a poisoned
+  // line, so a write with wuser counts as a retry only while an earlier
+  // failed write of its line has not been repeated.
   int unsigned b_seen = 0;
+  int unsigned retry_due[logic [LineAddrW-1:0]];
 
   always @(posedge clk) begin
     if (rst_n) begin
       while (u_mem.b_line_log.size() > b_seen) begin
         logic [LineAddrW-1:0] l;
-        l = u_mem.b_line_log[b_seen];
-        if (u_mem.b_kind_log[b_seen] != 2'd1) wb_pending_line.delete(l);
-        if (u_mem.b_kind_log[b_seen] != 2'd0) exp_poison[l] = 1;
+        bit                   failed;
+        bit                   retry;
+        l      = u_mem.b_line_log[b_seen];
+        failed = u_mem.b_fail_log[b_seen];
+        retry  = u_mem.b_user_log[b_seen] && retry_due.exists(l) && (retry_due[l] != 0);
+        if (retry) retry_due[l]--;
+        else if (failed) retry_due[l] = retry_due.exists(l) ? retry_due[l] + 1 : 1;
+        if (failed && retry) ref_insert(l);
+        if (!failed || retry) wb_pending_line.delete(l);
+        if (failed) exp_poison[l] = 1;
         b_seen++;
       end
     end
@@ -1519,7 +1518,7 @@ module tb_mem_axi;
       exp_poison.delete();
       ref_base.delete();
       ref_size.delete();
-      lost_seen = u_mem.lost_log.size();
+      retry_due.delete();
       b_seen    = u_mem.b_line_log.size();
       tb_live   = 0;
       line_base += 32'h0001_0000;
