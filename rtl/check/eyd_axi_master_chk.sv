@@ -9,21 +9,26 @@ module eyd_axi_master_chk
     input logic rst_n,
 
     // memory reads and fill ops
-    input logic            rd_valid,
-    input logic            rd_avail,
-    input logic [TrkW-1:0] rd_trk,
-    input logic            op_valid,
-    input logic            op_ready,
-    input op_t             op,
-    input logic            op_done_valid,
-    input logic [TrkW-1:0] op_done_trk,
-    input logic            fb_rd_valid,
-    input logic [TrkW-1:0] fb_rd_trk,
-    input logic            fb_rd_bad,
-    input logic            fill_done_valid,
-    input logic [TrkW-1:0] fill_done_id,
-    input logic            read_free,
-    input logic [  TrkW:0] reads_live,
+    input logic                          rd_valid,
+    input logic                          rd_avail,
+    input logic          [     TrkW-1:0] rd_trk,
+    input logic          [LineAddrW-1:0] rd_line,
+    input logic                          rd_to_dma,
+    input rsp_t                          rd_rsp,
+    input dma_line_rsp_t                 rd_dma_rsp,
+    input logic                          rd_needs_op,
+    input logic                          op_valid,
+    input logic                          op_ready,
+    input op_t                           op,
+    input logic                          op_done_valid,
+    input logic          [     TrkW-1:0] op_done_trk,
+    input logic                          fb_rd_valid,
+    input logic          [     TrkW-1:0] fb_rd_trk,
+    input logic                          fb_rd_bad,
+    input logic                          fill_done_valid,
+    input logic          [     TrkW-1:0] fill_done_id,
+    input logic                          read_free,
+    input logic          [       TrkW:0] reads_live,
 
     // fill outputs
     input logic                      fill_valid,
@@ -208,6 +213,20 @@ module eyd_axi_master_chk
   assert property (reads_live >= (TrkW + 1)'(NumReads) |-> !rd_avail);
 
   // ==========================================================================
+  // Read templates
+  // ==========================================================================
+
+  // Every DMA write that reads memory merges in the pipeline, so no fill
+  // leaves without an op as a write ack. The fill path keeps only the
+  // fields of a template that differ between reads.
+  a_dma_write_merges :
+  assert property (rd_valid && rd_to_dma && rd_dma_rsp.write |-> rd_needs_op);
+  a_rd_template :
+  assert property (rd_valid |-> rd_rsp.opcode == OP_DATA_RSP && rd_rsp.has_data &&
+                   !rd_rsp.dirty && rd_rsp.addr == {rd_line, LineOffW'(0)} &&
+                   !rd_dma_rsp.error);
+
+  // ==========================================================================
   // Per-tracker reads
   // ==========================================================================
 
@@ -276,6 +295,11 @@ bind eyd_axi_master eyd_axi_master_chk u_chk (
     .rd_valid       (mem.rd_valid),
     .rd_avail       (mem.rd_avail),
     .rd_trk         (mem.rd_trk),
+    .rd_line        (mem.rd_line),
+    .rd_to_dma      (mem.rd_to_dma),
+    .rd_rsp         (mem.rd_rsp),
+    .rd_dma_rsp     (mem.rd_dma_rsp),
+    .rd_needs_op    (mem.rd_needs_op),
     .op_valid       (mem.op_valid),
     .op_ready       (mem.op_ready),
     .op             (mem.op),

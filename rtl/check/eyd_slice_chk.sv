@@ -193,8 +193,7 @@ module eyd_slice_chk
                      dup_held[a]);
   end
 
-  // The AXI master also takes a DMA write fill without a merge, which the
-  // slice never issues.
+  // the AXI master takes no DMA write fill without a merge
   a_dma_write_read_merges :
   assert property (mem_rd_valid && mem_rd_dma_write |-> mem_rd_needs_op);
 

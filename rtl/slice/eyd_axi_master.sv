@@ -2,8 +2,6 @@
 // eyd_axi_master.sv : slice AXI4 master, reads and fill path
 // ============================================================================
 
-// FIFO ready and count outputs stay open where the depth covers every entry
-/* verilator lint_off PINCONNECTEMPTY */
 module eyd_axi_master
   import eyd_pkg::*;
 #(
@@ -75,24 +73,18 @@ module eyd_axi_master
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotCountW = $clog2(Slots + 1);
 
-  // per-read context, kept until the fill leaves
+  // Per-read context, kept until the fill leaves. A fill that leaves
+  // without an op is an unpoisoned Data or DMA read answer, so the rest of
+  // its response is fixed, and a DMA write always leaves as a merge op.
   typedef struct packed {
     logic [SetW-1:0]      set;
     logic [WayW-1:0]      way;
     logic                 to_dma;
-    logic [OpcodeW-1:0]   opcode;
     logic [AgentW-1:0]    dest;
     logic [TagIdW-1:0]    tid;
     logic [GrantW-1:0]    grant;
-    logic                 poison;
-    logic                 dirty;
-    logic [AddrW-1:0]     addr;
-    logic                 has_data;
-    logic                 dma_write;
     logic [DmaPortW-1:0]  dma_port;
     logic [DmaSlotW-1:0]  dma_slot;
-    logic                 dma_poison;
-    logic                 dma_error;
     logic                 dma_full;
     logic [LineAddrW-1:0] line;
   } meta_t;
@@ -162,13 +154,10 @@ module eyd_axi_master
   end
 
   // The pipeline poisons the response template of a miss only for a set
-  // whose loss flag is set. A DMA write that needs no merge already has its
-  // data in the array, so the flag poisons only its ack.
-  logic dma_fills;
+  // whose loss flag is set.
   logic rd_loss;
 
-  assign dma_fills = mem.rd_needs_op || !mem.rd_dma_rsp.write;
-  assign rd_loss   = mem.rd_to_dma ? (mem.rd_dma_rsp.poison && dma_fills) : mem.rd_rsp.poison;
+  assign rd_loss = mem.rd_to_dma ? mem.rd_dma_rsp.poison : mem.rd_rsp.poison;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,25 +175,17 @@ module eyd_axi_master
   logic [TrkW-1:0] meta_raddr;
 
   always_comb begin
-    meta_in            = '0;
-    meta_in.set        = mem.rd_set;
-    meta_in.way        = mem.rd_way;
-    meta_in.to_dma     = mem.rd_to_dma;
-    meta_in.opcode     = mem.rd_rsp.opcode;
-    meta_in.dest       = mem.rd_rsp.dest;
-    meta_in.tid        = mem.rd_rsp.tid;
-    meta_in.grant      = mem.rd_rsp.grant;
-    meta_in.poison     = mem.rd_rsp.poison;
-    meta_in.dirty      = mem.rd_rsp.dirty;
-    meta_in.addr       = mem.rd_rsp.addr;
-    meta_in.has_data   = mem.rd_rsp.has_data;
-    meta_in.dma_write  = mem.rd_dma_rsp.write;
-    meta_in.dma_port   = mem.rd_dma_rsp.port;
-    meta_in.dma_slot   = mem.rd_dma_rsp.slot;
-    meta_in.dma_poison = mem.rd_dma_rsp.poison;
-    meta_in.dma_error  = mem.rd_dma_rsp.error;
-    meta_in.dma_full   = mem.rd_dma_full;
-    meta_in.line       = mem.rd_line;
+    meta_in          = '0;
+    meta_in.set      = mem.rd_set;
+    meta_in.way      = mem.rd_way;
+    meta_in.to_dma   = mem.rd_to_dma;
+    meta_in.dest     = mem.rd_rsp.dest;
+    meta_in.tid      = mem.rd_rsp.tid;
+    meta_in.grant    = mem.rd_rsp.grant;
+    meta_in.dma_port = mem.rd_dma_rsp.port;
+    meta_in.dma_slot = mem.rd_dma_rsp.slot;
+    meta_in.dma_full = mem.rd_dma_full;
+    meta_in.line     = mem.rd_line;
   end
 
   eyd_ram_1r1w #(
@@ -231,6 +212,8 @@ module eyd_axi_master
   logic            arq_pop;
   logic [TrkW-1:0] arq_head;
 
+  // ready and count open, one entry per tracker
+  /* verilator lint_off PINCONNECTEMPTY */
   eyd_fifo #(
       .Width(TrkW),
       .Depth(Trackers)
@@ -245,6 +228,7 @@ module eyd_axi_master
       .out_data (arq_head),
       .count    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   logic [Trackers-1:0] wait_mask;
   logic [Trackers-1:0] armed;
@@ -353,6 +337,8 @@ module eyd_axi_master
   assign ar_in.id   = c1_id;
   assign ar_in.line = c1_line;
 
+  // count open, C1 takes the room from in_ready
+  /* verilator lint_off PINCONNECTEMPTY */
   eyd_fifo #(
       .Width($bits(ar_t)),
       .Depth(ArOutDepth)
@@ -367,6 +353,7 @@ module eyd_axi_master
       .out_data (ar_head),
       .count    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign m_axi_arid    = ar_head.id;
   assign m_axi_araddr  = {ar_head.line, {LineOffW{1'b0}}};
@@ -497,6 +484,8 @@ module eyd_axi_master
   logic            done_pop;
   logic [TrkW-1:0] done_head;
 
+  // ready and count open, one entry per tracker
+  /* verilator lint_off PINCONNECTEMPTY */
   eyd_fifo #(
       .Width(TrkW),
       .Depth(Trackers)
@@ -511,6 +500,7 @@ module eyd_axi_master
       .out_data (done_head),
       .count    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Read error events
@@ -547,6 +537,8 @@ module eyd_axi_master
   // one event per line, on its last beat
   assign ev_push = r_done && (r_bad || fb_poison[r_id]);
 
+  // ready open, the depth covers every event still due once dispatch stops
+  /* verilator lint_off PINCONNECTEMPTY */
   eyd_fifo #(
       .Width($bits(err_event_t)),
       .Depth(BufEvDepth)
@@ -561,6 +553,7 @@ module eyd_axi_master
       .out_data (buf_ev_head),
       .count    (buf_ev_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign buf_ev_pop = buf_ev_valid && !ev_push;
 
@@ -626,6 +619,7 @@ module eyd_axi_master
   logic                  f1_poison;
   logic                  f1_dirty;
   logic                  f1_fenced;
+  logic                  f1_merge;
   logic [SlotCountW-1:0] free_slots;
   logic [  OpCountW-1:0] opq_count;
   logic                  op_room;
@@ -639,8 +633,10 @@ module eyd_axi_master
   // A fill whose buffer line fails parity at F1 is poisoned. An ordinary
   // fill is then sent again from the redo queue, ahead of the done queue,
   // as an error op, because only the pipeline can poison its directory
-  // entry. Dispatch waits while a parity event waits, so that neither
-  // queue can overflow.
+  // entry. Each redo push comes with a parity event, and F0 waits while
+  // one waits, so only the fills in F1 and F0 in the cycle of the first
+  // push can enter the queue. Its ready and count outputs stay open.
+  /* verilator lint_off PINCONNECTEMPTY */
   eyd_fifo #(
       .Width(TrkW),
       .Depth(RedoDepth)
@@ -655,6 +651,7 @@ module eyd_axi_master
       .out_data (redo_head),
       .count    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign head_valid = redo_valid || done_valid;
   assign head       = redo_valid ? redo_head : done_head;
@@ -681,6 +678,7 @@ module eyd_axi_master
       f1_poison <= 1'b0;
       f1_dirty  <= 1'b0;
       f1_fenced <= 1'b0;
+      f1_merge  <= 1'b0;
     end else begin
       f1_valid <= f0_go;
       if (f0_go) begin
@@ -689,6 +687,7 @@ module eyd_axi_master
         f1_poison <= f0_poison;
         f1_dirty  <= fb_lost[head];
         f1_fenced <= f0_fenced;
+        f1_merge  <= needs_op[head];
       end
     end
   end
@@ -777,12 +776,12 @@ module eyd_axi_master
     op_in.kind = (f1_poison || f1_bad) ? OPK_FILL_ERR : OPK_FILL_MRG;
     op_in.trk = f1_trk;
     op_in.trk_valid = 1'b1;
-    op_in.opcode = meta_out.opcode;
+    op_in.opcode = OP_DATA_RSP;
     op_in.source = meta_source;
     op_in.tid = meta_out.tid;
     op_in.line = meta_out.line;
     op_in.has_data = 1'b1;
-    op_in.dma_write = meta_out.to_dma && meta_out.dma_write;
+    op_in.dma_write = f1_merge;
     op_in.dma_full_mask = meta_out.to_dma && meta_out.dma_full;
     op_in.dma_port = meta_out.dma_port;
     op_in.dma_slot = meta_out.dma_slot;
@@ -793,6 +792,8 @@ module eyd_axi_master
     op_in.rsp.requester_fenced = f1_fenced;
   end
 
+  // ready open, F0 sends an op only with op_room, which counts the op in F1
+  /* verilator lint_off PINCONNECTEMPTY */
   eyd_fifo #(
       .Width($bits(op_t)),
       .Depth(OpDepth)
@@ -807,61 +808,48 @@ module eyd_axi_master
       .out_data (mem.op),
       .count    (opq_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Ordinary fills
   // ==========================================================================
 
-  rsp_t          load_rsp;
-  dma_line_rsp_t load_dma;
+  rsp_t load_rsp;
 
   always_comb begin
     load_rsp          = '0;
-    load_rsp.opcode   = meta_out.opcode;
+    load_rsp.opcode   = OP_DATA_RSP;
     load_rsp.dest     = meta_out.dest;
     load_rsp.tid      = meta_out.tid;
     load_rsp.grant    = meta_out.grant;
-    load_rsp.poison   = meta_out.poison;
-    load_rsp.dirty    = meta_out.dirty;
-    load_rsp.addr     = meta_out.addr;
-    load_rsp.has_data = meta_out.has_data;
+    load_rsp.addr     = {meta_out.line, {LineOffW{1'b0}}};
+    load_rsp.has_data = 1'b1;
     load_rsp.data     = fb_data;
     load_rsp.parity   = fb_parity;
-
-    load_dma          = '0;
-    load_dma.write    = meta_out.dma_write;
-    load_dma.port     = meta_out.dma_port;
-    load_dma.slot     = meta_out.dma_slot;
-    load_dma.poison   = meta_out.dma_poison;
-    load_dma.error    = meta_out.dma_error;
   end
 
-  // A DMA write fill without a merge has its data in the array already, so
-  // only the write ack is sent. The slice never issues one, because every
-  // DMA write that reads memory merges, but the unit takes it.
   eyd_fill_out #(
       .Slots(Slots)
   ) u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load_valid (f1_valid && !f1_is_op && !f1_bad),
-      .load_trk   (f1_trk),
-      .load_set   (meta_out.set),
-      .load_way   (meta_out.way),
-      .load_write (!(meta_out.to_dma && meta_out.dma_write)),
-      .load_to_dma(meta_out.to_dma),
-      .load_rsp   (load_rsp),
-      .load_dma   (load_dma),
-      .free_slots (free_slots),
-      .data       (data),
-      .rsp_out    (rsp_out),
-      .dma_out    (dma_out),
-      .done_valid (fill_done_take),
-      .done_trk   (fill_done_trk)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load_valid   (f1_valid && !f1_is_op && !f1_bad),
+      .load_trk     (f1_trk),
+      .load_set     (meta_out.set),
+      .load_way     (meta_out.way),
+      .load_to_dma  (meta_out.to_dma),
+      .load_rsp     (load_rsp),
+      .load_dma_port(meta_out.dma_port),
+      .load_dma_slot(meta_out.dma_slot),
+      .free_slots   (free_slots),
+      .data         (data),
+      .rsp_out      (rsp_out),
+      .dma_out      (dma_out),
+      .done_valid   (fill_done_take),
+      .done_trk     (fill_done_trk)
   );
 
   assign trk.fill_done_valid = fill_done_take;
   assign trk.fill_done_id    = fill_done_trk;
 
 endmodule
-/* verilator lint_on PINCONNECTEMPTY */

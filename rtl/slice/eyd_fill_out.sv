@@ -5,24 +5,23 @@
 module eyd_fill_out
   import eyd_pkg::*;
 #(
-    parameter  int unsigned Slots  = 4,
-    localparam int unsigned CountW = $clog2(Slots + 1)
+    parameter  int unsigned Slots    = 4,
+    localparam int unsigned CountW   = $clog2(Slots + 1),
+    localparam int unsigned DmaPortW = $clog2(NumDmaPorts)
 ) (
     input logic clk,
     input logic rst_n,
 
     // completed fill, space reserved through free_slots
-    input  logic                       load_valid,
-    input  logic          [  TrkW-1:0] load_trk,
-    input  logic          [  SetW-1:0] load_set,
-    input  logic          [  WayW-1:0] load_way,
-    input  logic                       load_write,
-    input  logic                       load_to_dma,
-    input  rsp_t                       load_rsp,
-    /* verilator lint_off UNUSEDSIGNAL */  // DMA read data comes in load_rsp
-    input  dma_line_rsp_t              load_dma,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic          [CountW-1:0] free_slots,
+    input  logic                load_valid,
+    input  logic [    TrkW-1:0] load_trk,
+    input  logic [    SetW-1:0] load_set,
+    input  logic [    WayW-1:0] load_way,
+    input  logic                load_to_dma,
+    input  rsp_t                load_rsp,
+    input  logic [DmaPortW-1:0] load_dma_port,
+    input  logic [DmaSlotW-1:0] load_dma_slot,
+    output logic [  CountW-1:0] free_slots,
 
     // array write, response channels, tracker completion
            eyd_data_if.fill            data,
@@ -33,7 +32,6 @@ module eyd_fill_out
 );
 
   localparam int unsigned PtrW = $clog2(Slots);
-  localparam int unsigned DmaPortW = $clog2(NumDmaPorts);
 
   // ==========================================================================
   // Slots
@@ -44,47 +42,39 @@ module eyd_fill_out
   // A response is offered only once its line is in the array, and the slot
   // and its tracker are freed when the response is taken. The tracker is
   // then gone before the requester can answer its data with a Put, and a
-  // same-line request behind it reads the new line.
+  // same-line request behind it reads the new line. A DMA fill is always
+  // a read, because every DMA write that reads memory merges in the
+  // pipeline, and a fill that leaves here is never poisoned.
   typedef struct packed {
     logic [TrkW-1:0]     trk;
     logic [SetW-1:0]     set;
     logic [WayW-1:0]     way;
     logic                to_dma;
     rsp_t                rsp;
-    logic                dma_write;
     logic [DmaPortW-1:0] dma_port;
     logic [DmaSlotW-1:0] dma_slot;
-    logic                dma_poison;
-    logic                dma_error;
   } slot_t;
 
-  slot_t              slot      [Slots];
-  slot_t              load_slot;
+  slot_t             slot      [Slots];
+  slot_t             load_slot;
   // the array write and the response each use only their own fields
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t              wr_slot;
-  slot_t              rsp_slot;
+  slot_t             wr_slot;
+  slot_t             rsp_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [ Slots-1:0] occupied;
-  logic  [ Slots-1:0] wr_done;
-  logic  [  PtrW-1:0] load_ptr;
-  logic  [  PtrW-1:0] wr_ptr;
-  logic  [  PtrW-1:0] rsp_ptr;
+  logic  [Slots-1:0] occupied;
+  logic  [Slots-1:0] wr_done;
+  logic  [ PtrW-1:0] load_ptr;
+  logic  [ PtrW-1:0] wr_ptr;
+  logic  [ PtrW-1:0] rsp_ptr;
 
-  logic  [CountW-1:0] wr_ahead;
-  logic               wr_busy;
-  logic               rsp_busy;
-  logic               wr_skip;
-  logic               wr_take;
-  logic               rsp_take;
+  logic              wr_busy;
+  logic              rsp_busy;
+  logic              wr_take;
+  logic              rsp_take;
 
   assign wr_busy  = occupied[wr_ptr] && !wr_done[wr_ptr];
   assign rsp_busy = occupied[rsp_ptr] && wr_done[rsp_ptr];
-
-  // The write pointer steps over slots loaded without a write. It counts
-  // the slots it has yet to pass, because a full ring looks the same at
-  // the pointer as an empty one.
-  assign wr_skip  = (wr_ahead != '0) && wr_done[wr_ptr];
 
   assign wr_take  = wr_busy && data.fill_ready;
   assign rsp_take = rsp_busy && (rsp_slot.to_dma ? dma_out.ready : rsp_out.ready);
@@ -103,19 +93,19 @@ module eyd_fill_out
       occupied <= '0;
       wr_done  <= '0;
       load_ptr <= '0;
-      wr_ahead <= '0;
       wr_ptr   <= '0;
       rsp_ptr  <= '0;
     end else begin
       if (load_valid) begin
         occupied[load_ptr] <= 1'b1;
-        wr_done[load_ptr]  <= !load_write;
+        wr_done[load_ptr]  <= 1'b0;
         load_ptr           <= next_ptr(load_ptr);
       end
 
-      if (wr_take) wr_done[wr_ptr] <= 1'b1;
-      if (wr_take || wr_skip) wr_ptr <= next_ptr(wr_ptr);
-      wr_ahead <= wr_ahead + CountW'(load_valid) - CountW'(wr_take || wr_skip);
+      if (wr_take) begin
+        wr_done[wr_ptr] <= 1'b1;
+        wr_ptr          <= next_ptr(wr_ptr);
+      end
 
       if (rsp_take) begin
         occupied[rsp_ptr] <= 1'b0;
@@ -127,16 +117,13 @@ module eyd_fill_out
   // Slots are written and read whole, so elaboration builds one write port
   // and two read ports rather than one of each per field.
   always_comb begin
-    load_slot.trk        = load_trk;
-    load_slot.set        = load_set;
-    load_slot.way        = load_way;
-    load_slot.to_dma     = load_to_dma;
-    load_slot.rsp        = load_rsp;
-    load_slot.dma_write  = load_dma.write;
-    load_slot.dma_port   = load_dma.port;
-    load_slot.dma_slot   = load_dma.slot;
-    load_slot.dma_poison = load_dma.poison;
-    load_slot.dma_error  = load_dma.error;
+    load_slot.trk      = load_trk;
+    load_slot.set      = load_set;
+    load_slot.way      = load_way;
+    load_slot.to_dma   = load_to_dma;
+    load_slot.rsp      = load_rsp;
+    load_slot.dma_port = load_dma_port;
+    load_slot.dma_slot = load_dma_slot;
   end
 
   always_ff @(posedge clk) begin
@@ -166,15 +153,10 @@ module eyd_fill_out
 
   always_comb begin
     dma_out.msg        = '0;
-    dma_out.msg.write  = rsp_slot.dma_write;
     dma_out.msg.port   = rsp_slot.dma_port;
     dma_out.msg.slot   = rsp_slot.dma_slot;
-    dma_out.msg.poison = rsp_slot.dma_poison;
-    dma_out.msg.error  = rsp_slot.dma_error;
-    if (!rsp_slot.dma_write) begin
-      dma_out.msg.data   = rsp_slot.rsp.data;
-      dma_out.msg.parity = rsp_slot.rsp.parity;
-    end
+    dma_out.msg.data   = rsp_slot.rsp.data;
+    dma_out.msg.parity = rsp_slot.rsp.parity;
   end
 
   // ==========================================================================

@@ -326,7 +326,7 @@ module tb_mem_axi;
   logic [15:0] rd_err_seen [logic [LineAddrW-1:0]];
   int   n_fenced_ops = 0;
   int   n_dirty_ops = 0;
-  int   n_loss_acks = 0;
+  int   n_full_loss_ops = 0;
   int   n_buf_events = 0;
   int   n_unexpected_events = 0;
   int   n_fb_bad_reads = 0;
@@ -385,7 +385,7 @@ module tb_mem_axi;
     mem_rd_set            = trk[t].set;
     mem_rd_way            = trk[t].way;
     mem_rd_to_dma         = (kind != K_AGENT);
-    mem_rd_needs_op       = (kind == K_DMA_WRITE_PART);
+    mem_rd_needs_op       = (kind == K_DMA_WRITE_PART) || (kind == K_DMA_WRITE_FULL);
     mem_rd_dma_full       = (kind == K_DMA_WRITE_FULL);
     mem_rd_rsp            = '0;
     mem_rd_rsp.opcode     = OP_DATA_RSP;
@@ -418,8 +418,7 @@ module tb_mem_axi;
     line = trk[t].line;
     if (trk[t].must_be_lost) return P_POISON;
     if (fb_flipped[t]) return P_POISON;
-    // a DMA write without a merge keeps its own data, only the ack is poisoned
-    if (trk[t].loss && trk[t].kind != K_DMA_WRITE_FULL) return P_POISON;
+    if (trk[t].loss) return P_POISON;
     if (u_mem.rd_injected.exists(
             AxiIdW'(t)
         ) && u_mem.rd_injected[AxiIdW'(t)] != 0 && trk[t].ar_seen)
@@ -438,10 +437,9 @@ module tb_mem_axi;
   endfunction
 
   // Poison from the lost-line table or the loss flag makes the LLC copy
-  // dirty, poison from memory alone does not. The loss flag leaves a DMA
-  // write without a merge alone, because it replaces the whole line.
+  // dirty, poison from memory alone does not.
   function automatic bit lost_poison(int t);
-    return trk[t].must_be_lost || (trk[t].loss && trk[t].kind != K_DMA_WRITE_FULL);
+    return trk[t].must_be_lost || trk[t].loss;
   endfunction
 
   function automatic bit memory_poison_only(int t);
@@ -552,22 +550,16 @@ module tb_mem_axi;
       int t;
       t = int'({dma_rsp_msg.port, dma_rsp_msg.slot});
       n_dma++;
-      if (!trk[t].busy || trk[t].kind == K_AGENT || trk[t].kind == K_DMA_WRITE_PART || trk[t].rsp_seen) begin
+      // every DMA write that reads memory leaves as a merge op
+      if (!trk[t].busy || trk[t].kind != K_DMA_READ || trk[t].rsp_seen) begin
         fail($sformatf("unexpected DMA response for trk %0d", t));
       end else begin
         trk[t].rsp_seen = 1;
         if (poison_expect(t) == P_POISON) fail($sformatf("trk %0d DMA answered without poison", t));
-        if (trk[t].kind == K_DMA_READ) begin
-          if (dma_rsp_msg.write) fail("DMA read answered as write");
-          if (dma_rsp_msg.data !== exp_data(trk[t].line)) fail($sformatf("trk %0d DMA data", t));
-          if (dma_rsp_msg.parity !== line_parity(dma_rsp_msg.data)) fail("DMA parity");
-        end else if (!dma_rsp_msg.write) begin
-          fail("DMA write answered as read");
-        end
-        if (trk[t].loss) begin
-          n_loss_acks++;
-          if (!dma_rsp_msg.poison) fail($sformatf("trk %0d DMA ack of a lost set not poisoned", t));
-        end
+        if (dma_rsp_msg.write || dma_rsp_msg.poison || dma_rsp_msg.error)
+          fail($sformatf("trk %0d DMA read answer flags", t));
+        if (dma_rsp_msg.data !== exp_data(trk[t].line)) fail($sformatf("trk %0d DMA data", t));
+        if (dma_rsp_msg.parity !== line_parity(dma_rsp_msg.data)) fail("DMA parity");
       end
     end
 
@@ -587,8 +579,6 @@ module tb_mem_axi;
       n_fill_done++;
       if (!trk[t].busy || !trk[t].rsp_seen || trk[t].op_seen) begin
         fail($sformatf("fill_done for trk %0d busy %0d rsp %0d", t, trk[t].busy, trk[t].rsp_seen));
-      end else if (trk[t].kind == K_DMA_WRITE_FULL) begin
-        trk[t].busy = 0;
       end else begin
         rb_t r;
         r.set   = trk[t].set;
@@ -657,9 +647,14 @@ module tb_mem_axi;
           if (!o.has_data || !o.rsp.data_valid)
             fail($sformatf("op for trk %0d does not carry its fill data", t));
           if (o.rsp.requester_fenced) n_fenced_ops++;
+          if (o.dma_write != (trk[t].kind inside {K_DMA_WRITE_FULL, K_DMA_WRITE_PART}))
+            fail($sformatf("trk %0d op dma_write %0d", t, o.dma_write));
+          if (o.opcode != OP_DATA_RSP || o.tid != TagIdW'(t) || o.way != trk[t].way)
+            fail($sformatf("trk %0d op opcode, tid or way", t));
           if (o.dma_full_mask != (trk[t].kind == K_DMA_WRITE_FULL))
             fail($sformatf("trk %0d op dma_full_mask %0d", t, o.dma_full_mask));
           if (o.rsp.data_dirty) n_dirty_ops++;
+          if (o.rsp.data_dirty && trk[t].loss && trk[t].kind == K_DMA_WRITE_FULL) n_full_loss_ops++;
           if (o.rsp.requester_fenced != exp_fenced(t))
             fail($sformatf(
                  "trk %0d op requester_fenced %0d, expected %0d",
@@ -685,7 +680,7 @@ module tb_mem_axi;
           end else if (o.kind == OPK_FILL_MRG) begin
             if (o.rsp.data_dirty || o.rsp.data_poison)
               fail($sformatf("trk %0d merge op flagged dirty or poisoned", t));
-            if (trk[t].kind != K_DMA_WRITE_PART && !exp_fenced(t))
+            if (trk[t].kind inside {K_AGENT, K_DMA_READ} && !exp_fenced(t))
               fail($sformatf("trk %0d merge op for a plain read", t));
             if (fb_rd_poison) fail($sformatf("trk %0d merge op with poison", t));
             if (pe == P_POISON) fail($sformatf("trk %0d merge op, poison expected", t));
@@ -1587,15 +1582,15 @@ module tb_mem_axi;
   endtask
 
   // Fills of a set with the loss flag, mixed with AXI errors: poisoned and
-  // dirty ops, except a DMA write without a merge, whose ack is poisoned.
+  // dirty ops, also for a full-mask DMA write, which the pipeline ends clean.
   task automatic t_loss();
     u_mem.rd_err_pct = 3;
     u_mem.ruser_pct  = 2;
     for (int i = 0; i < 600; i++) issue_read(fresh_line(), rand_kind(), 0, $urandom_range(2) == 0);
     wait_reads_idle();
-    $display("loss: %0d dirty ops, %0d error ops, %0d poisoned write acks", n_dirty_ops, n_err_ops,
-             n_loss_acks);
-    if (n_dirty_ops == 0 || n_loss_acks == 0) fail("loss-flag fills not exercised");
+    $display("loss: %0d dirty ops, %0d error ops, %0d of full-mask writes", n_dirty_ops, n_err_ops,
+             n_full_loss_ops);
+    if (n_dirty_ops == 0 || n_full_loss_ops == 0) fail("loss-flag fills not exercised");
     if (n_dirty_ops >= n_err_ops) fail("no clean error op from an AXI error");
   endtask
 
