@@ -29,11 +29,15 @@ MEM_RTL     := rtl/slice/eyd_data_array.sv \
                rtl/slice/eyd_lost_lines.sv \
                rtl/slice/eyd_wb_buf.sv \
                rtl/slice/eyd_fill_out.sv \
+               rtl/slice/eyd_axi_fill.sv \
+               rtl/slice/eyd_axi_read.sv \
                rtl/slice/eyd_axi_master.sv
 
 MEM_CHK     := rtl/check/eyd_data_array_chk.sv \
                rtl/check/eyd_wb_buf_chk.sv \
                rtl/check/eyd_axi_master_chk.sv \
+               rtl/check/eyd_axi_read_chk.sv \
+               rtl/check/eyd_axi_fill_chk.sv \
                rtl/check/eyd_lost_lines_chk.sv \
                rtl/check/eyd_fill_out_chk.sv
 

@@ -13,7 +13,7 @@ SYN_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                SETS=$(1) NUM_CORES=$(SYN_CORES)
 
 # units mapped one level deeper, because ABC time grows fast with module size
-SYN_SPLIT   ?= u_pipe_p,u_pipe_p.u_proto,u_trk_file,u_axi_master,u_wb_buf
+SYN_SPLIT   ?= u_pipe_p,u_pipe_p.u_proto,u_trk_file,u_axi_master,u_axi_master.u_read,u_axi_master.u_fill,u_wb_buf
 SYN_YOSYS    = cd $(SYN_BUILD)/sets$(1) && TMPDIR=/tmp $(YOSYS) -q
 SYN_READ     = $(foreach lib,$(SYN_LIBS),read_liberty -lib $(lib);) \
                read_slang -D SYNTHESIS -D EYD_ASAP7_MACROS --ignore-assertions \

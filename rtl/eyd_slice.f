@@ -18,7 +18,9 @@ rtl/common/eyd_ram_1rw.sv
 rtl/common/eyd_secded_dec.sv
 rtl/common/eyd_secded_enc.sv
 rtl/slice/eyd_arb.sv
+rtl/slice/eyd_axi_fill.sv
 rtl/slice/eyd_axi_master.sv
+rtl/slice/eyd_axi_read.sv
 rtl/slice/eyd_data_array.sv
 rtl/slice/eyd_data_dec.sv
 rtl/slice/eyd_fill_out.sv

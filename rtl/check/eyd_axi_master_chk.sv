@@ -67,39 +67,9 @@ module eyd_axi_master_chk
     input logic                bvalid,
     input logic [  AxiIdW-1:0] bid,
 
-    // queue pushes and pops
-    input logic ar_q_push,
-    input logic ar_q_room,
-    input logic ar_q_pop,
-    input logic ar_q_valid,
-    input logic ar_out_push,
-    input logic ar_out_room,
-    input logic done_q_push,
-    input logic done_q_room,
-    input logic done_q_pop,
-    input logic done_q_valid,
-    input logic op_q_push,
-    input logic op_q_room,
-    input logic redo_q_push,
-    input logic redo_q_room,
+    // fill buffer parity event queue
     input logic buf_ev_push,
-    input logic buf_ev_room,
-    input logic buf_ev_f1,
-    input logic buf_ev_pr,
-
-    // RAM ports
-    input logic            meta_re,
-    input logic [TrkW-1:0] meta_raddr,
-    input logic            meta_we,
-    input logic [TrkW-1:0] meta_waddr,
-    input logic            fb_re,
-    input logic [TrkW-1:0] fb_raddr,
-    input logic            fb_we,
-    input logic [TrkW-1:0] fb_waddr,
-    input logic            line_re,
-    input logic [TrkW-1:0] line_raddr,
-    input logic            line_we,
-    input logic [TrkW-1:0] line_waddr
+    input logic buf_ev_room
 );
 
   default clocking cb @(posedge clk);
@@ -144,41 +114,10 @@ module eyd_axi_master_chk
   // Queues
   // ==========================================================================
 
-  // The read and done queues hold one entry per tracker and leave their
-  // ready output open. A queue drops a push when full and ignores a pop when
-  // empty.
-  a_ar_q_room :
-  assert property (ar_q_push |-> ar_q_room);
-  a_ar_q_pop :
-  assert property (ar_q_pop |-> ar_q_valid);
-  a_ar_out_room :
-  assert property (ar_out_push |-> ar_out_room);
-  a_done_q_room :
-  assert property (done_q_push |-> done_q_room);
-  a_done_q_pop :
-  assert property (done_q_pop |-> done_q_valid);
-  a_op_q_room :
-  assert property (op_q_push |-> op_q_room);
-  a_redo_q_room :
-  assert property (redo_q_push |-> redo_q_room);
+  // The parity event queue leaves its ready output open, and a queue drops
+  // a push when full.
   a_buf_ev_room :
   assert property (buf_ev_push |-> buf_ev_room);
-  // F1 follows a cycle without a pipeline read, so the two never push at once
-  a_buf_ev_one_source :
-  assert property (!(buf_ev_f1 && buf_ev_pr));
-
-  // ==========================================================================
-  // RAM port rule
-  // ==========================================================================
-
-  // the macros return undefined data for a read of the row written in the
-  // same cycle
-  a_meta_read_not_written :
-  assert property (meta_re && meta_we |-> meta_raddr != meta_waddr);
-  a_fb_read_not_written :
-  assert property (fb_re && fb_we |-> fb_raddr != fb_waddr);
-  a_line_read_not_written :
-  assert property (line_re && line_we |-> line_raddr != line_waddr);
 
   // ==========================================================================
   // Fixed AXI attributes
@@ -274,9 +213,6 @@ module eyd_axi_master_chk
   // the parity flag belongs to the data of the pipeline read
   a_fb_bad_after_read :
   assert property (fb_rd_bad |-> $past(fb_rd_valid));
-  // a line that passed dispatch fails at the pipeline read
-  c_fb_bad_pipeline_read :
-  cover property (buf_ev_pr);
   a_op_kind :
   assert property (op_valid |-> (op.kind == OPK_FILL_ERR) || (op.kind == OPK_FILL_MRG));
   // dirty comes only with poison, and only agents are fenced
@@ -345,34 +281,6 @@ bind eyd_axi_master eyd_axi_master_chk u_chk (
     .wvalid         (m_axi_wvalid),
     .bvalid         (m_axi_bvalid),
     .bid            (m_axi_bid),
-    .ar_q_push      (rd_take),
-    .ar_q_room      (u_ar_q.in_ready),
-    .ar_q_pop       (arq_pop),
-    .ar_q_valid     (arq_valid),
-    .ar_out_push    (u_ar_out.in_valid),
-    .ar_out_room    (ar_in_ready),
-    .done_q_push    (r_done),
-    .done_q_room    (u_done_q.in_ready),
-    .done_q_pop     (done_pop),
-    .done_q_valid   (done_valid),
-    .op_q_push      (u_op_q.in_valid),
-    .op_q_room      (u_op_q.in_ready),
-    .redo_q_push    (u_redo_q.in_valid),
-    .redo_q_room    (u_redo_q.in_ready),
     .buf_ev_push    (buf_ev_push),
-    .buf_ev_room    (u_buf_ev_q.in_ready),
-    .buf_ev_f1      (f1_par_bad),
-    .buf_ev_pr      (pr_par_bad),
-    .meta_re        (meta_re),
-    .meta_raddr     (meta_raddr),
-    .meta_we        (rd_take),
-    .meta_waddr     (mem.rd_trk),
-    .fb_re          (fb_re),
-    .fb_raddr       (fb_raddr),
-    .fb_we          (r_valid_q),
-    .fb_waddr       (r_id),
-    .line_re        (c0_take || ev_push),
-    .line_raddr     (ev_push ? r_id : cand_id),
-    .line_we        (rd_take),
-    .line_waddr     (mem.rd_trk)
+    .buf_ev_room    (u_buf_ev_q.in_ready)
 );

@@ -55,39 +55,10 @@ module eyd_axi_master
     input  logic [         1:0] m_axi_bresp
 );
 
-  localparam int unsigned Trackers = NumTrackers;
   localparam logic [2:0] AxiSize = 3'd5;
   localparam logic [1:0] AxiIncr = 2'b01;
-  localparam logic [1:0] RespSlvErr = 2'b10;
-  localparam logic [1:0] RespDecErr = 2'b11;
-  localparam int unsigned RSyndromeW = 3;
-  localparam int unsigned DmaPortW = $clog2(NumDmaPorts);
-  localparam int unsigned GrantW = $bits(grant_e);
-  localparam int unsigned ArOutDepth = 2;
-  localparam int unsigned OpDepth = 2;
-  localparam int unsigned RedoDepth = 2;
   localparam int unsigned BufEvDepth = 6;
   localparam int unsigned BufEvCountW = $clog2(BufEvDepth + 1);
-  localparam int unsigned FbW = AxiDataW + BeatParW;
-  localparam int unsigned OpCountW = $clog2(OpDepth + 1);
-  localparam int unsigned Slots = 4;
-  localparam int unsigned SlotCountW = $clog2(Slots + 1);
-
-  // Per-read context, kept until the fill leaves. A fill that leaves
-  // without an op is an unpoisoned Data or DMA read answer, so the rest of
-  // its response is fixed, and a DMA write always leaves as a merge op.
-  typedef struct packed {
-    logic [SetW-1:0]      set;
-    logic [WayW-1:0]      way;
-    logic                 to_dma;
-    logic [AgentW-1:0]    dest;
-    logic [TagIdW-1:0]    tid;
-    logic [GrantW-1:0]    grant;
-    logic [DmaPortW-1:0]  dma_port;
-    logic [DmaSlotW-1:0]  dma_slot;
-    logic                 dma_full;
-    logic [LineAddrW-1:0] line;
-  } meta_t;
 
   // ==========================================================================
   // Write channels
@@ -113,257 +84,16 @@ module eyd_axi_master
   assign trk.wb_free   = wbq.free_valid;
 
   // ==========================================================================
-  // Read accept, stage P
+  // Read beats
   // ==========================================================================
 
-  logic                            rd_take;
-  logic [Trackers-1:0]             needs_op;
-  logic [Trackers-1:0][AgentW-1:0] trk_dest;
-  logic [Trackers-1:0]             trk_agent;
-  logic [Trackers-1:0]             fb_poison;
-  logic [Trackers-1:0]             fb_lost;
-  logic [Trackers-1:0]             fb_beat;
-  logic [Trackers-1:0]             fb_bad;
-  logic [      TrkW:0]             inflight;
-  logic                            credit_back;
-
   // no port takes a transfer before the first cycle out of reset
-  logic                            running;
+  logic running;
 
   always_ff @(posedge clk) begin
     if (!rst_n) running <= 1'b0;
     else running <= 1'b1;
   end
-
-  assign rd_take      = mem.rd_valid && mem.rd_avail;
-  assign mem.rd_avail = running && (inflight < (TrkW + 1)'(NumReads));
-  assign reads_live   = inflight;
-
-  // These flags steer the fill of a tracker at F0 through a select by
-  // done_head, so they are reset to keep the entries of unused trackers known.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      needs_op  <= '0;
-      trk_dest  <= '0;
-      trk_agent <= '0;
-    end else if (rd_take) begin
-      needs_op[mem.rd_trk]  <= mem.rd_needs_op;
-      trk_dest[mem.rd_trk]  <= mem.rd_rsp.dest;
-      trk_agent[mem.rd_trk] <= !mem.rd_to_dma;
-    end
-  end
-
-  // The pipeline poisons the response template of a miss only for a set
-  // whose loss flag is set.
-  logic rd_loss;
-
-  assign rd_loss = mem.rd_to_dma ? mem.rd_dma_rsp.poison : mem.rd_rsp.poison;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      inflight <= '0;
-    end else begin
-      inflight <= inflight + (TrkW + 1)'(rd_take) - (TrkW + 1)'(credit_back);
-    end
-  end
-
-  assign trk.read_free = credit_back;
-
-  meta_t meta_in;
-  meta_t meta_out;
-  logic meta_re;
-  logic [TrkW-1:0] meta_raddr;
-
-  always_comb begin
-    meta_in          = '0;
-    meta_in.set      = mem.rd_set;
-    meta_in.way      = mem.rd_way;
-    meta_in.to_dma   = mem.rd_to_dma;
-    meta_in.dest     = mem.rd_rsp.dest;
-    meta_in.tid      = mem.rd_rsp.tid;
-    meta_in.grant    = mem.rd_rsp.grant;
-    meta_in.dma_port = mem.rd_dma_rsp.port;
-    meta_in.dma_slot = mem.rd_dma_rsp.slot;
-    meta_in.dma_full = mem.rd_dma_full;
-    meta_in.line     = mem.rd_line;
-  end
-
-  eyd_ram_1r1w #(
-      .Width($bits(meta_t)),
-      .Depth(Trackers)
-  ) u_meta (
-      .clk  (clk),
-      .re   (meta_re),
-      .raddr(meta_raddr),
-      .rdata(meta_out),
-      .we   (rd_take),
-      .waddr(mem.rd_trk),
-      .wdata(meta_in)
-  );
-
-  // ==========================================================================
-  // Read check and issue
-  // ==========================================================================
-
-  // A read whose line still has a writeback entry parks in wait_mask and
-  // is checked again after every entry free. A read of a line that a
-  // lost-line record covers still goes to memory, and its fill is poisoned.
-  logic            arq_valid;
-  logic            arq_pop;
-  logic [TrkW-1:0] arq_head;
-
-  // ready and count open, one entry per tracker
-  /* verilator lint_off PINCONNECTEMPTY */
-  eyd_fifo #(
-      .Width(TrkW),
-      .Depth(Trackers)
-  ) u_ar_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rd_take),
-      .in_ready (),
-      .in_data  (mem.rd_trk),
-      .out_valid(arq_valid),
-      .out_ready(arq_pop),
-      .out_data (arq_head),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  logic [Trackers-1:0] wait_mask;
-  logic [Trackers-1:0] armed;
-  logic                armed_any;
-  logic [    TrkW-1:0] armed_id;
-
-  always_comb begin
-    armed_any = 1'b0;
-    armed_id  = '0;
-    for (int t = Trackers - 1; t >= 0; t--) begin
-      if (armed[t]) begin
-        armed_any = 1'b1;
-        armed_id  = TrkW'(t);
-      end
-    end
-  end
-
-  // C0 picks a read and registers its line, C1 compares it against the
-  // writeback entries and the lost-line records.
-  logic                 cand_valid;
-  logic [     TrkW-1:0] cand_id;
-  logic                 c0_take;
-  logic                 c1_valid;
-  logic [     TrkW-1:0] c1_id;
-  logic [LineAddrW-1:0] c1_line;
-  logic                 c1_wait;
-  logic                 c1_lost;
-  logic                 c1_issue;
-  logic                 c1_go;
-  logic                 ar_in_ready;
-  logic                 r_done;
-  logic                 ev_push;
-  logic                 c1_fresh;
-  logic [LineAddrW-1:0] c1_line_q;
-  logic [LineAddrW-1:0] line_rdata;
-
-  // The line RAM has one read port, and an error event of a read takes it
-  // ahead of C0.
-  assign cand_valid = armed_any || arq_valid;
-  assign cand_id = armed_any ? armed_id : arq_head;
-  assign c0_take = cand_valid && (!c1_valid || c1_go) && !ev_push;
-  assign arq_pop = c0_take && !armed_any;
-
-  assign wbq.check_line = c1_line;
-  assign c1_wait = wbq.check_hit;
-  assign c1_lost = !wbq.check_hit && wbq.check_lost;
-  assign c1_issue = !wbq.check_hit;
-  assign c1_go = c1_valid && (c1_wait || (c1_issue && ar_in_ready));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c1_valid <= 1'b0;
-      c1_id    <= '0;
-      c1_fresh <= 1'b0;
-    end else begin
-      c1_fresh <= c0_take;
-      if (c0_take) begin
-        c1_valid <= 1'b1;
-        c1_id    <= cand_id;
-      end else if (c1_go) begin
-        c1_valid <= 1'b0;
-      end
-    end
-  end
-
-  // The RAM output is good only in the cycle after the read, so C1 keeps
-  // the line in a register from its second cycle on.
-  always_ff @(posedge clk) begin
-    if (!rst_n) c1_line_q <= '0;
-    else if (c1_fresh) c1_line_q <= line_rdata;
-  end
-
-  assign c1_line = c1_fresh ? line_rdata : c1_line_q;
-
-  // A read leaves wait_mask when C0 takes it again and returns if C1 still
-  // finds the entry. A free re-arms everything waiting, including a read
-  // that C1 parks in the same cycle, because its compare saw the entry
-  // before the free.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wait_mask <= '0;
-      armed     <= '0;
-    end else begin
-      logic [Trackers-1:0] next_wait;
-      logic [Trackers-1:0] next_armed;
-      next_wait  = wait_mask;
-      next_armed = armed;
-      if (c0_take && armed_any) begin
-        next_wait[cand_id]  = 1'b0;
-        next_armed[cand_id] = 1'b0;
-      end
-      if (c1_go && c1_wait) next_wait[c1_id] = 1'b1;
-      wait_mask <= next_wait;
-      armed     <= wbq.free_valid ? next_wait : next_armed;
-    end
-  end
-
-  typedef struct packed {
-    logic [TrkW-1:0]      id;
-    logic [LineAddrW-1:0] line;
-  } ar_t;
-
-  ar_t ar_in;
-  ar_t ar_head;
-
-  assign ar_in.id   = c1_id;
-  assign ar_in.line = c1_line;
-
-  // count open, C1 takes the room from in_ready
-  /* verilator lint_off PINCONNECTEMPTY */
-  eyd_fifo #(
-      .Width($bits(ar_t)),
-      .Depth(ArOutDepth)
-  ) u_ar_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (c1_go && c1_issue),
-      .in_ready (ar_in_ready),
-      .in_data  (ar_in),
-      .out_valid(m_axi_arvalid),
-      .out_ready(m_axi_arready),
-      .out_data (ar_head),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign m_axi_arid    = ar_head.id;
-  assign m_axi_araddr  = {ar_head.line, {LineOffW{1'b0}}};
-  assign m_axi_arlen   = 8'(AxiLen);
-  assign m_axi_arsize  = AxiSize;
-  assign m_axi_arburst = AxiIncr;
-
-  // ==========================================================================
-  // Read data into the fill buffer
-  // ==========================================================================
 
   // R is never refused. Each beat is registered at the port, then goes to
   // its tracker's fill buffer line.
@@ -373,9 +103,7 @@ module eyd_axi_master
   logic [         1:0] r_resp_q;
   logic                r_last_q;
   logic                r_user_q;
-  logic                r_beat;
-  logic                r_bad;
-  logic [BeatParW-1:0] r_parity;
+  logic                r_done;
 
   assign m_axi_rready = running;
 
@@ -397,145 +125,100 @@ module eyd_axi_master
     end
   end
 
-  always_comb begin
-    for (int g = 0; g < BeatParW; g++) r_parity[g] = ^r_data_q[32*g+:32];
-  end
-
-  assign r_beat      = fb_beat[r_id];
-  assign r_bad       = (r_resp_q == RespSlvErr) || (r_resp_q == RespDecErr) || r_user_q;
-  assign r_done      = r_valid_q && r_last_q;
-  assign credit_back = r_done;
-
-  // The event of a line names its first failing beat, so the response and
-  // poison of a failed first beat are kept until the last one.
-  logic [  Trackers-1:0][RSyndromeW-1:0] first_syndrome;
-  logic [RSyndromeW-1:0]                 r_syndrome;
-
-  always_ff @(posedge clk) begin
-    if (r_valid_q && !r_beat) first_syndrome[r_id] <= {r_user_q, r_resp_q};
-  end
-
-  assign r_syndrome = fb_poison[r_id] ? first_syndrome[r_id] : {r_user_q, r_resp_q};
-
-  // Each beat is stored with its parity, which is checked at every read.
-  logic            fb_re;
-  logic [TrkW-1:0] fb_raddr;
-  logic [ FbW-1:0] fb_lo_rdata;
-  logic [ FbW-1:0] fb_hi_rdata;
-
-  eyd_ram_1r1w #(
-      .Width(FbW),
-      .Depth(Trackers)
-  ) u_fb_lo (
-      .clk  (clk),
-      .re   (fb_re),
-      .raddr(fb_raddr),
-      .rdata(fb_lo_rdata),
-      .we   (r_valid_q && !r_beat),
-      .waddr(r_id),
-      .wdata({r_parity, r_data_q})
-  );
-
-  eyd_ram_1r1w #(
-      .Width(FbW),
-      .Depth(Trackers)
-  ) u_fb_hi (
-      .clk  (clk),
-      .re   (fb_re),
-      .raddr(fb_raddr),
-      .rdata(fb_hi_rdata),
-      .we   (r_valid_q && r_beat),
-      .waddr(r_id),
-      .wdata({r_parity, r_data_q})
-  );
-
-  logic            fill_done_take;
-  logic [TrkW-1:0] fill_done_trk;
-  logic            f1_par_bad;
-  logic [TrkW-1:0] f1_trk;
-  logic            pr_par_bad;
-  logic [TrkW-1:0] pr_trk;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fb_poison <= '0;
-      fb_lost   <= '0;
-      fb_beat   <= '0;
-      fb_bad    <= '0;
-    end else begin
-      if (rd_take) begin
-        fb_poison[mem.rd_trk] <= 1'b0;
-        fb_lost[mem.rd_trk]   <= rd_loss;
-        fb_beat[mem.rd_trk]   <= 1'b0;
-        fb_bad[mem.rd_trk]    <= 1'b0;
-      end
-      if (r_valid_q) begin
-        fb_beat[r_id] <= !r_beat;
-        if (r_bad) fb_poison[r_id] <= 1'b1;
-      end
-      if (c1_go && c1_lost) fb_lost[c1_id] <= 1'b1;
-      if (f1_par_bad) fb_bad[f1_trk] <= 1'b1;
-      if (pr_par_bad) fb_bad[pr_trk] <= 1'b1;
-    end
-  end
-
-  // completed reads
-  logic            done_valid;
-  logic            done_pop;
-  logic [TrkW-1:0] done_head;
-
-  // ready and count open, one entry per tracker
-  /* verilator lint_off PINCONNECTEMPTY */
-  eyd_fifo #(
-      .Width(TrkW),
-      .Depth(Trackers)
-  ) u_done_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (r_done),
-      .in_ready (),
-      .in_data  (r_id),
-      .out_valid(done_valid),
-      .out_ready(done_pop),
-      .out_data (done_head),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // the last beat of a read returns its credit
+  assign r_done        = r_valid_q && r_last_q;
+  assign trk.read_free = r_done;
 
   // ==========================================================================
-  // Read error events
+  // Read issue and fill path
   // ==========================================================================
 
-  // R cannot be held, so the event leaves as a one-cycle pulse that the
-  // slice error merge always takes. The line is poisoned either way. The
-  // address comes from the line RAM, read in the cycle of the push. Fill
-  // buffer parity events wait in their own queue for a cycle without one.
-  // Dispatch stops while one waits, but each fill op already past F0 (at
-  // most six: two at F1 or in the op queue, three in T1 to P, one in W) can
-  // still add one at its pipeline read, and interleaved R bursts can hold
-  // the pop for many cycles, so the queue has an entry for each.
-  err_event_t                   ev_in;
+  logic                       rd_take;
+  logic                       lost_valid;
+  logic       [     TrkW-1:0] lost_trk;
+  logic                       ev_push;
+  err_event_t                 ev_in;
+  logic       [LineAddrW-1:0] ev_line;
+  logic                       buf_ev_push;
+  err_event_t                 buf_ev_in;
+  logic                       buf_ev_idle;
+
+  eyd_axi_read u_read (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .running      (running),
+      .rd_valid     (mem.rd_valid),
+      .rd_avail     (mem.rd_avail),
+      .rd_take      (rd_take),
+      .rd_trk       (mem.rd_trk),
+      .rd_line      (mem.rd_line),
+      .read_done    (r_done),
+      .reads_live   (reads_live),
+      .check_line   (wbq.check_line),
+      .check_hit    (wbq.check_hit),
+      .check_lost   (wbq.check_lost),
+      .wb_free      (wbq.free_valid),
+      .lost_valid   (lost_valid),
+      .lost_trk     (lost_trk),
+      .ev_push      (ev_push),
+      .ev_trk       (r_id),
+      .ev_line      (ev_line),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst)
+  );
+
+  eyd_axi_fill #(
+      .SliceId(SliceId)
+  ) u_fill (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mem            (mem),
+      .rd_take        (rd_take),
+      .lost_valid     (lost_valid),
+      .lost_trk       (lost_trk),
+      .fence          (fence),
+      .r_valid        (r_valid_q),
+      .r_trk          (r_id),
+      .r_data         (r_data_q),
+      .r_resp         (r_resp_q),
+      .r_user         (r_user_q),
+      .read_done      (r_done),
+      .ev_push        (ev_push),
+      .ev             (ev_in),
+      .buf_ev_push    (buf_ev_push),
+      .buf_ev         (buf_ev_in),
+      .buf_ev_idle    (buf_ev_idle),
+      .data           (data),
+      .rsp_out        (rsp_out),
+      .dma_out        (dma_out),
+      .fill_done_valid(trk.fill_done_valid),
+      .fill_done_trk  (trk.fill_done_id)
+  );
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+
+  // R cannot be held, so a read error event leaves as a one-cycle pulse
+  // that the slice error merge always takes. The line is poisoned either
+  // way. The address comes from the line RAM, read in the cycle of the
+  // push. Fill buffer parity events wait in their own queue for a cycle
+  // without one. Dispatch stops while one waits, but each fill op already
+  // past F0 (at most six: two at F1 or in the op queue, three in T1 to P,
+  // one in W) can still add one at its pipeline read, and interleaved R
+  // bursts can hold the pop for many cycles, so the queue has an entry for
+  // each.
   err_event_t                   ev_q;
   logic                         ev_axi_q;
-  logic                         buf_ev_push;
-  err_event_t                   buf_ev_in;
   logic                         buf_ev_valid;
   logic                         buf_ev_pop;
   err_event_t                   buf_ev_head;
   logic       [BufEvCountW-1:0] buf_ev_count;
-
-  always_comb begin
-    ev_in              = '0;
-    ev_in.cls          = ERR_AXI_READ;
-    ev_in.source       = SourceNone;
-    ev_in.source_valid = 1'b0;
-    ev_in.slice        = SliceId;
-    ev_in.slice_valid  = 1'b1;
-    ev_in.syndrome     = 16'(r_syndrome);
-  end
-
-  // one event per line, on its last beat
-  assign ev_push = r_done && (r_bad || fb_poison[r_id]);
 
   // ready open, the depth covers every event still due once dispatch stops
   /* verilator lint_off PINCONNECTEMPTY */
@@ -555,7 +238,8 @@ module eyd_axi_master
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign buf_ev_pop = buf_ev_valid && !ev_push;
+  assign buf_ev_pop  = buf_ev_valid && !ev_push;
+  assign buf_ev_idle = (buf_ev_count == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -574,282 +258,7 @@ module eyd_axi_master
 
   always_comb begin
     err.ev = ev_q;
-    if (ev_axi_q) err.ev.addr = {line_rdata, {LineOffW{1'b0}}};
+    if (ev_axi_q) err.ev.addr = {ev_line, {LineOffW{1'b0}}};
   end
-
-  // ==========================================================================
-  // Line addresses
-  // ==========================================================================
-
-  eyd_ram_1r1w #(
-      .Width       (LineAddrW),
-      .Depth       (Trackers),
-      .MacroMinBits(1)
-  ) u_line (
-      .clk  (clk),
-      .re   (c0_take || ev_push),
-      .raddr(ev_push ? r_id : cand_id),
-      .rdata(line_rdata),
-      .we   (rd_take),
-      .waddr(mem.rd_trk),
-      .wdata(mem.rd_line)
-  );
-
-  // ==========================================================================
-  // Fill dispatch
-  // ==========================================================================
-
-  // The pipeline owns the fill buffer read port in the cycles it asserts
-  // fb_rd_valid. Dispatch reads the buffer and the context in F0 and sends
-  // the fill on in F1, to the op queue or to a response slot reserved at F0.
-  // The fence is sampled in F0. A requester fenced later keeps its Data
-  // response and is handled as a lost owner by the next use of the line.
-  logic [ NumAgents-1:0] fence_q;
-  logic                  head_valid;
-  logic [      TrkW-1:0] head;
-  logic                  f0_free;
-  logic                  redo_valid;
-  logic [      TrkW-1:0] redo_head;
-  logic                  f0_poison;
-  logic                  f0_fenced;
-  logic                  f0_is_op;
-  logic                  f0_go;
-  logic                  f1_valid;
-  logic                  f1_is_op;
-  logic                  f1_poison;
-  logic                  f1_dirty;
-  logic                  f1_fenced;
-  logic                  f1_merge;
-  logic [SlotCountW-1:0] free_slots;
-  logic [  OpCountW-1:0] opq_count;
-  logic                  op_room;
-  logic                  slot_room;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) fence_q <= '0;
-    else fence_q <= fence;
-  end
-
-  // A fill whose buffer line fails parity at F1 is poisoned. An ordinary
-  // fill is then sent again from the redo queue, ahead of the done queue,
-  // as an error op, because only the pipeline can poison its directory
-  // entry. Each redo push comes with a parity event, and F0 waits while
-  // one waits, so only the fills in F1 and F0 in the cycle of the first
-  // push can enter the queue. Its ready and count outputs stay open.
-  /* verilator lint_off PINCONNECTEMPTY */
-  eyd_fifo #(
-      .Width(TrkW),
-      .Depth(RedoDepth)
-  ) u_redo_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (f1_valid && !f1_is_op && f1_par_bad),
-      .in_ready (),
-      .in_data  (f1_trk),
-      .out_valid(redo_valid),
-      .out_ready(f0_go && redo_valid),
-      .out_data (redo_head),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign head_valid = redo_valid || done_valid;
-  assign head       = redo_valid ? redo_head : done_head;
-  assign f0_free    = !mem.fb_rd_valid && (buf_ev_count == '0);
-
-  assign f0_poison  = fb_poison[head] || fb_lost[head] || fb_bad[head];
-  assign f0_fenced  = trk_agent[head] && fence_q[trk_dest[head]];
-  assign f0_is_op   = f0_poison || f0_fenced || needs_op[head];
-  assign op_room    = (32'(opq_count) + 32'(f1_valid && f1_is_op)) < OpDepth;
-  assign slot_room  = (32'(free_slots) > 32'(f1_valid && !f1_is_op));
-  assign f0_go      = head_valid && f0_free && (f0_is_op ? op_room : slot_room);
-  assign done_pop   = f0_go && !redo_valid;
-
-  assign fb_re      = f0_go || mem.fb_rd_valid;
-  assign fb_raddr   = mem.fb_rd_valid ? mem.fb_rd_trk : head;
-  assign meta_re    = f0_go || mem.fb_rd_valid;
-  assign meta_raddr = mem.fb_rd_valid ? mem.fb_rd_trk : head;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      f1_valid  <= 1'b0;
-      f1_is_op  <= 1'b0;
-      f1_trk    <= '0;
-      f1_poison <= 1'b0;
-      f1_dirty  <= 1'b0;
-      f1_fenced <= 1'b0;
-      f1_merge  <= 1'b0;
-    end else begin
-      f1_valid <= f0_go;
-      if (f0_go) begin
-        f1_is_op  <= f0_is_op;
-        f1_trk    <= head;
-        f1_poison <= f0_poison;
-        f1_dirty  <= fb_lost[head];
-        f1_fenced <= f0_fenced;
-        f1_merge  <= needs_op[head];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Fill buffer parity, F1 and the pipeline read
-  // ==========================================================================
-
-  // Both reads of a line take the same check at the buffer output, the
-  // dispatch read in F1 and the pipeline read (pr) in the cycle after
-  // fb_rd_valid. The context RAM is read with the pipeline read too, for
-  // the source and line of its event.
-  logic                fb_rd_poison_q;
-  logic                pr_valid;
-  logic [   LineW-1:0] fb_data;
-  logic [LineParW-1:0] fb_parity;
-  logic [LineParW-1:0] fb_fails;
-  logic                f1_bad;
-  logic                pr_bad;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pr_valid       <= 1'b0;
-      pr_trk         <= '0;
-      fb_rd_poison_q <= 1'b0;
-    end else begin
-      pr_valid <= mem.fb_rd_valid;
-      if (mem.fb_rd_valid) begin
-        pr_trk <= mem.fb_rd_trk;
-        fb_rd_poison_q <= fb_poison[mem.fb_rd_trk] || fb_lost[mem.fb_rd_trk] ||
-                          fb_bad[mem.fb_rd_trk];
-      end
-    end
-  end
-
-  assign fb_data   = {fb_hi_rdata[AxiDataW-1:0], fb_lo_rdata[AxiDataW-1:0]};
-  assign fb_parity = {fb_hi_rdata[FbW-1:AxiDataW], fb_lo_rdata[FbW-1:AxiDataW]};
-
-  always_comb begin
-    for (int g = 0; g < LineParW; g++) fb_fails[g] = (^fb_data[32*g+:32]) != fb_parity[g];
-  end
-
-  // A redone fill, or the pipeline read of a line that failed at F1, fails
-  // again, but its event was sent the first time.
-  assign f1_bad           = f1_valid && (fb_fails != '0);
-  assign f1_par_bad       = f1_bad && !fb_bad[f1_trk];
-  assign pr_bad           = pr_valid && (fb_fails != '0);
-  assign pr_par_bad       = pr_bad && !fb_bad[pr_trk];
-  assign buf_ev_push      = f1_par_bad || pr_par_bad;
-
-  // The flag of the pipeline read poisons the directory entry and the
-  // outputs of the op, but not its data array write, to keep the parity
-  // tree off that path.
-  assign mem.fb_rd_data   = fb_data;
-  assign mem.fb_rd_poison = fb_rd_poison_q;
-  assign mem.fb_rd_bad    = pr_bad;
-
-  logic [SourceW-1:0] meta_source;
-
-  assign meta_source = meta_out.to_dma ? SourceW'(NumAgents + 32'(meta_out.dma_port)) :
-                                         meta_out.dest;
-
-  always_comb begin
-    buf_ev_in              = '0;
-    buf_ev_in.cls          = ERR_BUF_PARITY;
-    buf_ev_in.source       = meta_source;
-    buf_ev_in.source_valid = 1'b1;
-    buf_ev_in.slice        = SliceId;
-    buf_ev_in.slice_valid  = 1'b1;
-    buf_ev_in.addr         = {meta_out.line, {LineOffW{1'b0}}};
-    buf_ev_in.syndrome     = fb_fails;
-  end
-
-  // ==========================================================================
-  // Fill ops
-  // ==========================================================================
-
-  // A clean fill for a fenced requester goes as OPK_FILL_MRG, which the
-  // protocol engine ends in V with an error response. Poison taken from the
-  // lost-line table or the set loss flag is marked dirty so that an
-  // eviction writes it back, while an AXI error leaves memory as it was.
-  op_t op_in;
-
-  always_comb begin
-    op_in = '0;
-    op_in.kind = (f1_poison || f1_bad) ? OPK_FILL_ERR : OPK_FILL_MRG;
-    op_in.trk = f1_trk;
-    op_in.trk_valid = 1'b1;
-    op_in.opcode = OP_DATA_RSP;
-    op_in.source = meta_source;
-    op_in.tid = meta_out.tid;
-    op_in.line = meta_out.line;
-    op_in.has_data = 1'b1;
-    op_in.dma_write = f1_merge;
-    op_in.dma_full_mask = meta_out.to_dma && meta_out.dma_full;
-    op_in.dma_port = meta_out.dma_port;
-    op_in.dma_slot = meta_out.dma_slot;
-    op_in.way = meta_out.way;
-    op_in.rsp.data_valid = 1'b1;
-    op_in.rsp.data_poison = f1_poison || f1_bad;
-    op_in.rsp.data_dirty = f1_dirty;
-    op_in.rsp.requester_fenced = f1_fenced;
-  end
-
-  // ready open, F0 sends an op only with op_room, which counts the op in F1
-  /* verilator lint_off PINCONNECTEMPTY */
-  eyd_fifo #(
-      .Width($bits(op_t)),
-      .Depth(OpDepth)
-  ) u_op_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (f1_valid && f1_is_op),
-      .in_ready (),
-      .in_data  (op_in),
-      .out_valid(mem.op_valid),
-      .out_ready(mem.op_ready),
-      .out_data (mem.op),
-      .count    (opq_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ==========================================================================
-  // Ordinary fills
-  // ==========================================================================
-
-  rsp_t load_rsp;
-
-  always_comb begin
-    load_rsp          = '0;
-    load_rsp.opcode   = OP_DATA_RSP;
-    load_rsp.dest     = meta_out.dest;
-    load_rsp.tid      = meta_out.tid;
-    load_rsp.grant    = meta_out.grant;
-    load_rsp.addr     = {meta_out.line, {LineOffW{1'b0}}};
-    load_rsp.has_data = 1'b1;
-    load_rsp.data     = fb_data;
-    load_rsp.parity   = fb_parity;
-  end
-
-  eyd_fill_out #(
-      .Slots(Slots)
-  ) u_out (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load_valid   (f1_valid && !f1_is_op && !f1_bad),
-      .load_trk     (f1_trk),
-      .load_set     (meta_out.set),
-      .load_way     (meta_out.way),
-      .load_to_dma  (meta_out.to_dma),
-      .load_rsp     (load_rsp),
-      .load_dma_port(meta_out.dma_port),
-      .load_dma_slot(meta_out.dma_slot),
-      .free_slots   (free_slots),
-      .data         (data),
-      .rsp_out      (rsp_out),
-      .dma_out      (dma_out),
-      .done_valid   (fill_done_take),
-      .done_trk     (fill_done_trk)
-  );
-
-  assign trk.fill_done_valid = fill_done_take;
-  assign trk.fill_done_id    = fill_done_trk;
 
 endmodule

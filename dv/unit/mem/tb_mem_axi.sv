@@ -982,7 +982,7 @@ module tb_mem_axi;
   bit  fb_flip_due;
 
   always @(posedge clk) begin
-    if (rst_n && fb_flip_trk >= 0 && dut.u_axi.r_valid_q && !dut.u_axi.r_beat &&
+    if (rst_n && fb_flip_trk >= 0 && dut.u_axi.r_valid_q && !dut.u_axi.u_fill.r_beat &&
         int'(dut.u_axi.r_id) == fb_flip_trk) begin
       fb_flip_due = 1;
     end
@@ -994,8 +994,8 @@ module tb_mem_axi;
 `ifdef EYD_ASAP7_MACROS
       fail("the fill buffer of the macro build has no model to corrupt");
 `else
-      dut.u_axi.u_fb_lo.u_ram.g_model.mem[fb_flip_trk][FbFlipBit] =
-          !dut.u_axi.u_fb_lo.u_ram.g_model.mem[fb_flip_trk][FbFlipBit];
+      dut.u_axi.u_fill.u_fb_lo.u_ram.g_model.mem[fb_flip_trk][FbFlipBit] =
+          !dut.u_axi.u_fill.u_fb_lo.u_ram.g_model.mem[fb_flip_trk][FbFlipBit];
 `endif
       fb_flipped[fb_flip_trk] = 1;
       buf_err_exp.push_back(exp_buf_ev(fb_flip_trk, 0, FbFlipBit));
@@ -1028,8 +1028,8 @@ module tb_mem_axi;
   bit          fb_late_due;
 
   always @(posedge clk) begin
-    if (rst_n && fb_late_trk >= 0 && dut.u_axi.f1_valid && dut.u_axi.f1_is_op &&
-        int'(dut.u_axi.f1_trk) == fb_late_trk) begin
+    if (rst_n && fb_late_trk >= 0 && dut.u_axi.u_fill.f1_valid && dut.u_axi.u_fill.f1_is_op &&
+        int'(dut.u_axi.u_fill.f1_trk) == fb_late_trk) begin
       fb_late_due = 1;
     end
   end
@@ -1041,11 +1041,11 @@ module tb_mem_axi;
       fail("the fill buffer of the macro build has no model to corrupt");
 `else
       if (fb_late_beat == 0) begin
-        dut.u_axi.u_fb_lo.u_ram.g_model.mem[fb_late_trk][fb_late_bit] =
-            !dut.u_axi.u_fb_lo.u_ram.g_model.mem[fb_late_trk][fb_late_bit];
+        dut.u_axi.u_fill.u_fb_lo.u_ram.g_model.mem[fb_late_trk][fb_late_bit] =
+            !dut.u_axi.u_fill.u_fb_lo.u_ram.g_model.mem[fb_late_trk][fb_late_bit];
       end else begin
-        dut.u_axi.u_fb_hi.u_ram.g_model.mem[fb_late_trk][fb_late_bit] =
-            !dut.u_axi.u_fb_hi.u_ram.g_model.mem[fb_late_trk][fb_late_bit];
+        dut.u_axi.u_fill.u_fb_hi.u_ram.g_model.mem[fb_late_trk][fb_late_bit] =
+            !dut.u_axi.u_fill.u_fb_hi.u_ram.g_model.mem[fb_late_trk][fb_late_bit];
       end
 `endif
       fb_late_flipped[fb_late_trk] = 1;

@@ -32,9 +32,10 @@
   logic [    15:0] fb_late_syndromes[$];
 
   always @(posedge clk) begin
-    if (rst_n && fb_late_armed && u_dut.u_axi_master.f1_valid && u_dut.u_axi_master.f1_is_op &&
-        (u_dut.u_axi_master.meta_out.line == line_of(LineFbLate))) begin
-      fb_late_trk   = u_dut.u_axi_master.f1_trk;
+    if (rst_n && fb_late_armed && u_dut.u_axi_master.u_fill.f1_valid &&
+        u_dut.u_axi_master.u_fill.f1_is_op &&
+        (u_dut.u_axi_master.u_fill.meta_out.line == line_of(LineFbLate))) begin
+      fb_late_trk   = u_dut.u_axi_master.u_fill.f1_trk;
       fb_late_due   = 1;
       fb_late_armed = 0;
     end
@@ -52,7 +53,7 @@
   always @(negedge clk) begin
     if (fb_late_due) begin
       fb_late_due = 0;
-      u_dut.u_axi_master.u_fb_lo.u_ram.g_macro.g_row[0].g_col[FbLateBit/64].u_macro.flip(
+      u_dut.u_axi_master.u_fill.u_fb_lo.u_ram.g_macro.g_row[0].g_col[FbLateBit/64].u_macro.flip(
           7'(fb_late_trk), 64'(1) << (FbLateBit % 64));
       fb_late_flips++;
       $display("[%0d] fill buffer row of tracker %0d: bit %0d inverted", cycle, fb_late_trk,
@@ -63,8 +64,8 @@
   always @(negedge clk) begin
     if (fb_late_due) begin
       fb_late_due = 0;
-      u_dut.u_axi_master.u_fb_lo.u_ram.g_model.mem[fb_late_trk][FbLateBit] =
-          !u_dut.u_axi_master.u_fb_lo.u_ram.g_model.mem[fb_late_trk][FbLateBit];
+      u_dut.u_axi_master.u_fill.u_fb_lo.u_ram.g_model.mem[fb_late_trk][FbLateBit] =
+          !u_dut.u_axi_master.u_fill.u_fb_lo.u_ram.g_model.mem[fb_late_trk][FbLateBit];
       fb_late_flips++;
       $display("[%0d] fill buffer row of tracker %0d: bit %0d inverted", cycle, fb_late_trk,
                FbLateBit);
