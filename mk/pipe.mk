@@ -8,7 +8,8 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_maint_flush slice_set_recall_data slice_set_recall_foreign \
                slice_proto_err_port3 slice_cpl_tag_double slice_cpl_tag_double_peer \
                slice_flush_tag_double slice_merge_tag_double_peer slice_fill_tag_double \
-               slice_fill_tag_double_dma slice_lost_tag_double_peer slice_cpl_park_recall \
+               slice_fill_tag_double_dma slice_fill_tag_double_peer slice_fill_tag_double_peer_poison \
+               slice_lost_tag_double_peer slice_cpl_park_recall \
                slice_cpl_park_wb slice_fill_restart_recall \
                slice_arb_aged_full slice_arb_maint_full \
                slice_lb_owner_parity slice_lb_victim_parity slice_cfg_reset slice_fb_late_parity
@@ -190,6 +191,12 @@ $(call slice_both,slice_lost_tag_double_peer,)
 # held, and the same for a byte-masked DMA write whose fill merges under its bytes
 $(call slice_both,slice_fill_tag_double,)
 $(call slice_both,slice_fill_tag_double_dma,)
+
+# a byte-masked DMA write whose fill merges in a readable way while another way of
+# the set has become unreadable, with a clean fill and with memory returning poison:
+# memory must end with the merged line, clean or poisoned as the fill was
+$(call slice_both,slice_fill_tag_double_peer,)
+$(call slice_both,slice_fill_tag_double_peer_poison,)
 
 # completions whose own way is unreadable park while four other sets fill the recall
 # queue, and while 48 dirty victims hold every writeback entry, and a poisoned fill

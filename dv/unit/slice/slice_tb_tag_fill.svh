@@ -1,5 +1,5 @@
 // ============================================================================
-// slice_tb_tag_fill.svh : fills, parks and restarts on an unreadable way
+// slice_tb_tag_fill.svh : fills and parks in a set with an unreadable way
 // ============================================================================
 
   task automatic run_tag_fill(output bit found);
@@ -10,6 +10,8 @@
       "slice_cpl_park_recall":     run_cpl_park_recall();
       "slice_cpl_park_wb":         run_cpl_park_wb();
       "slice_fill_restart_recall": run_fill_restart_recall();
+      "slice_fill_tag_double_peer": run_fill_peer_dma("fill_peer", 0);
+      "slice_fill_tag_double_peer_poison": run_fill_peer_dma("fill_peer_poison", 1);
       default:                     found = 0;
     endcase
   endtask
@@ -289,4 +291,88 @@
     take_poisoned("fill_restart_gets", CplReader, tid, GRANT_E, seen);
     check_fill_outcome("fill_restart", QueueSets + 1);
     check_poisoned_reads("fill_restart");
+  endtask
+
+  // ==========================================================================
+  // Fill on a readable way of a set with an unreadable way
+  // ==========================================================================
+
+  // A byte-masked DMA write misses, and while its memory read is held a
+  // clean V line of the set takes a double-bit error. The fill merges the
+  // DMA bytes in the readable way and completes, but the set keeps the copy
+  // that the miss allocated until the recall. A GetS of a third line of the
+  // set then waits for the recall and is filled poisoned. Memory must end
+  // with the merged line as the completion left it: clean, or poisoned when
+  // memory returned the line with ruser, so that a read after LOSS_CLEAR
+  // returns the DMA bytes, or poison.
+  localparam int unsigned PeerSet = 112;
+  localparam int unsigned PeerSlot = 13;
+  localparam int unsigned PeerHolder = 4;
+  localparam int unsigned PeerReader = 3;
+  localparam int unsigned PeerRereader = 6;
+
+  task automatic run_fill_peer_dma(input string what, input bit poisoned);
+    logic            [ AddrW-1:0] addr;
+    logic            [ AddrW-1:0] peer;
+    logic            [ AddrW-1:0] third;
+    logic            [ LineW-1:0] data;
+    logic            [ LineW-1:0] merged;
+    dma_line_rsp_t                ack;
+    bit                           got;
+    int unsigned                  latency;
+    int unsigned                  waited;
+    string                        kept;
+    addr  = own_line(80, PeerSet);
+    peer  = own_line(int'(addr[AddrW-1:14]) + 1, PeerSet);
+    third = own_line(int'(peer[AddrW-1:14]) + 1, PeerSet);
+    dma_rsp_on = 1;
+    fill_clean({what, "_peer"}, PeerHolder, '0, peer);
+
+    fill_setup(addr);
+    if (poisoned) begin
+      read_err_lines[cpl_line]   = 1;
+      u_mem.mem_poison[cpl_line] = 1'b1;
+    end
+    u_mem.read_hold = 1'b1;
+    data            = agent_line(cpl_line, 46) ^ {LineW / 32{32'h0f0f_f0f0}};
+    merged          = merge_bytes(expected(addr), data, FillMask);
+    dma_send(dma_line(1'b1, 1, PeerSlot, '0, cpl_line, FillMask, data));
+    waited = 0;
+    while ((cpl_reads == 0) && (waited < RspWait)) begin
+      idle(1);
+      waited++;
+    end
+    if (cpl_reads == 0) fail($sformatf("%s: no memory read of the line", what));
+    idle(FillHold);
+    corrupt_entry(peer, DirEntryW - 2);
+    u_mem.read_hold = 1'b0;
+
+    // the write is acknowledged once, poisoned if its fill was
+    next_dma_rsp(what, ack, got);
+    $display("[%0d] %s: DMA ack poison %0d", cycle, what, ack.poison);
+    if (got && (!ack.write || ack.error || (ack.port != 2'd1) ||
+                (ack.slot != DmaSlotW'(PeerSlot))))
+      fail($sformatf("%s: DMA ack write %0d error %0d port %0d slot %0d", what, ack.write,
+                     ack.error, ack.port, ack.slot));
+    if (got && poisoned && !ack.poison)
+      fail($sformatf("%s: DMA ack of a poisoned fill clean", what));
+
+    // a miss in the set waits for the recall and is filled poisoned
+    get({what, "_third"}, PeerReader, OP_GETS, '0, third, GRANT_E, latency, 1);
+    check_recall_done(what);
+    if (u_mem.peek(cpl_line) == merged) kept = "the merged line";
+    else if (u_mem.peek(cpl_line) == '0) kept = "zeros";
+    else kept = "other data";
+    $display("[%0d] %s: line written %0d times, memory holds %s, poison %0d", cycle, what,
+             u_mem.write_count(cpl_line), kept, u_mem.peek_poison(cpl_line));
+    if (poisoned) check_written_poisoned(what, cpl_line);
+    else check_written(what, cpl_line, merged);
+    if (u_mem.write_count(line_of(peer)) != 0)
+      fail($sformatf("%s: %0d writes of the clean line", what, u_mem.write_count(line_of(peer))));
+
+    // once the set loss flag is cleared, the line comes from memory
+    maint_command({what, "_loss_clear"}, MNT_LOSS_CLEAR, addr, addr);
+    expect_line[cpl_line] = merged;
+    get({what, "_reread"}, PeerRereader, OP_GETS, '0, addr, GRANT_E, latency, poisoned);
+    if (dma_rsp_q.size() != 0) fail($sformatf("%s: %0d more DMA acks", what, dma_rsp_q.size()));
   endtask

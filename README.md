@@ -112,7 +112,7 @@ model.
 | Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_fb_late_parity`, `mem_set_drop`, `mem_rd_err_beat`, `mem_exokay`), `slice_fb_late_parity` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` and their `_macro` builds, `slice_cfg_reset` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
-| Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
+| Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_fill_tag_double_peer`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
 | Duplicate requests (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
@@ -173,6 +173,7 @@ of `dv/known_failures.txt`.
 - The comment of the RAM wrapper `eyd_ram_1r1w_mask` says that no user reads and writes one address in a cycle, but the tag and RRIP RAMs do and take their data from the bypass. The file is shared by every layout block, so it was left unchanged.
 - Style findings of the last read of the RTL are not applied: register fields picked by literal bit positions in `eyd_regs`, modport lists with several ports per line in `rtl/if`, an op kind (`OPK_EMPTY`) that is never produced, four payload RAM rows of the reserved trackers that are read and never written, and `eyd_llc.sv` at 619 lines of wiring.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
+- A fill op on a readable way of a set with an unreadable way does not write its outcome to memory, unlike a completion (`doc/interface.rst`, Set Recall). The set keeps the entry of the miss, and the set recall writes that way from the data array with the entry's poison bit. A clean merged DMA write reaches memory this way (`slice_fill_tag_double_peer`), but the poison of a fill merged over a line that memory returned poisoned is lost: memory ends with zeros and `wuser` = 0, and a read after LOSS_CLEAR returns them unpoisoned (`slice_fill_tag_double_peer_poison`, known failure). The fix belongs to the protocol engine and the recall.
 
 ### Limits of the checks
 
