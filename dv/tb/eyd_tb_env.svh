@@ -41,6 +41,7 @@ class eyd_tb_env;
   eyd_tb_mem          mem        [  NumSlices];
   eyd_tb_agent        agent      [  NumAgents];
   eyd_tb_dma          dma        [NumDmaPorts];
+  eyd_tb_latency      latency;
   virtual eyd_beat_if clk_vif;
 
   function new();
@@ -71,12 +72,20 @@ class eyd_tb_env;
       dma_rsp_mon[p].out = dma[p].rsp_box;
     end
     for (int s = 0; s < NumSlices; s++) mem[s] = new(vif_axi[s], s, sb);
+    latency = new(clk_vif, sb);
+    latency.agent = agent;
+    foreach (agent[a]) begin
+      req_mon[a].latency = latency;
+      fwd_mon[a].latency = latency;
+      rsp_out_mon[a].latency = latency;
+    end
   endfunction
 
   task start();
     apb.idle();
     fork
       sb.run();
+      latency.run();
     join_none
     for (int a = 0; a < NumAgents; a++) begin
       automatic int k = a;

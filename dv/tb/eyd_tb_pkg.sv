@@ -133,6 +133,18 @@ package eyd_tb_pkg;
   longint unsigned reset_release_cycle = 0;
   longint unsigned sweep_violations = 0;
   string first_sweep_violation = "";
+  // tracker life checker of the slices and the waits a test states for it
+  typedef struct {
+    longint unsigned g;
+    longint unsigned p;
+    longint unsigned r;
+    longint unsigned f;
+    longint unsigned v;
+    longint unsigned l;
+    longint unsigned n;
+  } life_waits_t;
+  bit life_on = 0;
+  life_waits_t life_waits = '{g: 0, p: 0, r: 0, f: 0, v: 1, l: 1, n: 1};
   // triage only (+PUT_ACK_HOME_TID): accept a home tracker ID in Put-Ack
   bit put_ack_home_tid = 0;
 
@@ -317,6 +329,7 @@ package eyd_tb_pkg;
   `include "eyd_tb_apb.svh"
   `include "eyd_tb_agent.svh"
   `include "eyd_tb_dma.svh"
+  `include "eyd_tb_latency.svh"
   `include "eyd_tb_env.svh"
   `include "eyd_tb_inject.svh"
   `include "eyd_tb_tests.svh"

@@ -3,6 +3,7 @@
 // ============================================================================
 
 typedef class eyd_tb_sb;
+typedef class eyd_tb_latency;
 
 // ============================================================================
 // Transmit side of a plane into the home
@@ -143,6 +144,7 @@ class eyd_tb_mon;
   bit                   home_drives;  // valid and data come from the home
   bit                   dma_request;  // DMA write carries a sized payload
   mailbox #(eyd_tb_msg) out;  // to the agent or DMA model, when set
+  eyd_tb_latency        latency;  // completion watch, when set
   int                   messages;
   longint unsigned      first_cycle;  // header handshake of the first message
   longint unsigned      last_header;  // header handshake of the newest message
@@ -157,6 +159,7 @@ class eyd_tb_mon;
     home_drives = plane == PlFwd || plane == PlRspOut || plane == PlDmaRsp;
     dma_request = plane == PlDmaReq;
     out = null;
+    latency = null;
     messages = 0;
     cut = 0;
   endfunction
@@ -255,6 +258,7 @@ class eyd_tb_mon;
         m.last_stamp = cycle;
         last_end = cycle;
         if (!(dma_request && m.hdr.opcode == OP_DMA_WRITE && want > 1)) sb.observe(this, m);
+        if (latency != null) latency.observe(plane, port, m);
         if (out != null) void'(out.try_put(m));
       end
     end

@@ -114,6 +114,67 @@ class eyd_tb_tests;
             ));
   endtask
 
+  // every request of a conforming agent must complete within the
+  // specification's 4,000 cycles
+  function void watch_completion();
+    env.latency.enabled = 1;
+    env.latency.limit   = 4000;
+  endfunction
+
+  // The tracker life checker of every slice with the waits of the test's
+  // models (Tracker Progress). Requests is the most the agents keep open in
+  // one slice, agents the number that share its lines, and each of dma_ports
+  // keeps up to dma_bursts bursts open.
+  function void watch_trackers(int requests, int agents, int dma_ports, int dma_bursts);
+    longint unsigned stall;
+    longint unsigned queue;
+    longint unsigned ar_wait;
+    life_waits_t     w;
+
+    // A full output queue stalls the slice pipeline until its head message
+    // has gone out behind one three-beat message of each other slice, of the
+    // ingress and of the egress queue, each beat taken within max_stall + 1
+    // cycles at the port.
+    stall = longint'((NumSlices + 2) * 3 * (env.rsp_rx[0].max_stall + 1));
+
+    // the arbiter takes a waiting wake op by the 16th cycle in which the
+    // pipeline advances (ageing limit 15), with a stall before each
+    w.g = 16 * (stall + 1);
+
+    // T1, T2 and P, with a stall before each
+    w.p = 3 * (stall + 1);
+
+    // ARREADY is low at random, so 16 cycles in a row stand for its limit
+    // (a chance of 10^-16 at 10 %). The read then returns within lat_max,
+    // behind the R beats of every other read in any order, and the fill op
+    // goes through the arbiter and the pipeline.
+    ar_wait = 16;
+    w.f = ar_wait + longint'(env.mem[0].lat_max) + 2 * NumReads + w.g + w.p;
+
+    // a DMA port keeps up to DmaRobLines line ops open, and victims and
+    // maintenance take the reserved trackers
+    w.l = longint'(requests + dma_ports * DmaRobLines + NumRsvTrk);
+    if (w.l > NumTrackers) w.l = NumTrackers;
+
+    // one live request per agent and line, a burst touches a line once
+    w.n = longint'(agents + dma_ports * dma_bursts);
+
+    // The first visit, the completion, a replay after a park on a resource
+    // or a restart, and one after each park on the set, which repeats when
+    // another op takes the way that freed, allowed once for each live tracker
+    w.v = w.l + 3;
+
+    // A read slot or writeback entry frees within F. A victim tracker or a
+    // way of the set frees when the tracker holding it retires: its wait for
+    // answers or the fill, a pass through the wake queue (Q at the ageing
+    // limit 2) and one through P.
+    queue = (w.l * (2 + 1) + 1) * (w.g + 1) - 1;
+    w.r = (FwdTimeoutReset > w.f ? FwdTimeoutReset : w.f) + queue + w.p + 4;
+
+    life_waits = w;
+    life_on = 1;
+  endfunction
+
   task wait_cycles(int n);
     repeat (n) @(negedge env.clk_vif.clk);
   endtask
@@ -226,6 +287,10 @@ class eyd_tb_tests;
     $display("model: %0d requests, %0d checks, at most %0d orders open on one line, %0d dropped",
              requests, checks, max_hyps, dropped);
     if (figure != "") $display("RESULT %s: %s", name, figure);
+    if (env.latency.enabled)
+      $display("RESULT %s: %0d requests of conforming agents, longest %0d cycles (%s), limit %0d",
+               name, env.latency.requests, env.latency.longest, env.latency.longest_text,
+               env.latency.limit);
     if (errors == 0 && known == "") begin
       $display("TEST PASSED %s", name);
     end else begin
@@ -325,6 +390,7 @@ class eyd_tb_tests;
   task mesi_random();
     longint unsigned pool[$];
     longint unsigned ops;
+    int              requests;
 
     // slice 0 only: 20 lines in set 3 force evictions, 16 more spread out
     set_lines(0, 3, 1, 20, pool);
@@ -332,13 +398,17 @@ class eyd_tb_tests;
     bring_up();
     env.backpressure(20);
     env.memory_latency(40, 160);
+    watch_completion();
     ops = (300 + $urandom_range(200)) * length;
     joined = 0;
+    requests = 0;
     for (int a = 0; a < NumCores; a++) begin
       env.agent[a].pool = pool;
       env.agent[a].max_outstanding = 1 + $urandom_range(5);
       env.agent[a].clean_ack = $urandom_range(1);
+      requests += env.agent[a].max_outstanding;
     end
+    watch_trackers(requests, NumCores, 0, 0);
     for (int a = 0; a < NumCores; a++) begin
       automatic int k = a;
       fork
@@ -383,6 +453,9 @@ class eyd_tb_tests;
 
     bring_up();
     env.backpressure(15);
+    watch_completion();
+    // a flush sends a Put for every line it holds, up to the quota per slice
+    watch_trackers(4 * QuotaReset, 4, NumDmaPorts, 6);
 
     // coherent DMA against agents holding the same lines, all slices
     phase = "coherent DMA";
@@ -491,6 +564,7 @@ class eyd_tb_tests;
     slice_lines(0, 64'h8000, 12, pool);
     slice_lines(2, 64'h8000, 12, pool);
     bring_up();
+    watch_completion();
     env.backpressure(20);
     for (int a = 0; a < NumCores; a++) begin
       env.agent[a].pool = pool;
@@ -824,6 +898,7 @@ class eyd_tb_tests;
     real             rate;
     slice_lines(0, 64'h9_0000, 64, l);
     bring_up();
+    watch_completion();
     for (int a = 0; a < NumCores; a++) begin
       env.agent[a].pool = l;
       env.agent[a].max_outstanding = 16;
@@ -1265,6 +1340,7 @@ class eyd_tb_tests;
     bring_up();
     env.backpressure(20);
     env.memory_latency(40, 160);
+    watch_completion();
 
     // rogue agents may name partitions 0 to 3 only
     foreach (rogue[i]) begin
@@ -1275,10 +1351,12 @@ class eyd_tb_tests;
     wait_cycles(8);
 
     ops = (250 + $urandom_range(100)) * length;
+    count = 0;
     for (int a = 0; a < NumCores; a++) begin
       env.agent[a].pool = pool;
       env.agent[a].max_outstanding = 1 + $urandom_range(3);
       env.agent[a].clean_ack = $urandom_range(1);
+      count += env.agent[a].max_outstanding;
     end
     foreach (rogue[i]) begin
       eyd_tb_agent g;
@@ -1291,6 +1369,7 @@ class eyd_tb_tests;
       g.junk_line = junk[0];
     end
     env.agent[10].pct_silence = 1;
+    watch_trackers(count + 2 * 4, NumCores + 2, 0, 0);
 
     log_running = 1;
     fork
@@ -1413,13 +1492,7 @@ class eyd_tb_tests;
     if (value[11:0] != 12'h400)
       tb_error($sformatf("FENCE.FENCED 0x%03h, expected only agent 10", value[11:0]));
 
-    // conforming agents: each request done within 4,000 cycles
-    count = 0;
-    for (int a = 0; a < NumCores; a++)
-      if (env.agent[a].latency_max > count) count = int'(env.agent[a].latency_max);
-    if (count > 4000)
-      tb_error($sformatf("a conforming request took %0d cycles, limit 4000", count));
-
+    // conforming agents' requests are held to 4,000 cycles by env.latency
     text = "";
     foreach (injected[f]) begin
       fault_e fault;
@@ -1427,12 +1500,7 @@ class eyd_tb_tests;
       text  = {text, $sformatf(" %s %0d", fault.name(), injected[f])};
     end
     if (log_overflow) text = {" (log FIFO overflowed)", text};
-    figure = $sformatf(
-        "longest conforming request %0d cycles (limit 4000), %0d log records, injected:%s",
-        count,
-        log_records.size(),
-        text
-    );
+    figure = $sformatf("%0d log records, injected:%s", log_records.size(), text);
   endtask
 
   // Counter must hold at least the injected count (exactly, where only the
@@ -1691,6 +1759,7 @@ class eyd_tb_tests;
     bring_up();
     env.backpressure(20);
     env.memory_latency(40, 160);
+    watch_completion();
     joined = 0;
     for (int a = 0; a < NumCores; a++) begin
       env.agent[a].pool = pool;
@@ -1698,6 +1767,7 @@ class eyd_tb_tests;
       env.agent[a].max_gap = 0;
       env.agent[a].clean_ack = a % 2;
     end
+    watch_trackers(NumCores * 8, NumCores, 0, 0);
     for (int a = 0; a < NumCores; a++) begin
       automatic int k = a;
       fork

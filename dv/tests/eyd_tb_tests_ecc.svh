@@ -668,6 +668,7 @@
 
     for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'h2A5A_6000, 10, pool);
     bring_up();
+    watch_completion();
     write_reg(REG_SCRUB_CTRL, (32'd16 << 16) | 32'h1);
     env.backpressure(20);
     env.memory_latency(40, 160);

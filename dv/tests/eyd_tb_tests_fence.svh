@@ -755,6 +755,7 @@
     logic            [31:0] value;
     bit              [NumAgents-1:0] done;
     int                     rounds;
+    int                     requests;
     int                     waited;
     int                     churn;
     int                     unanswered;
@@ -770,6 +771,7 @@
     bring_up();
     env.backpressure(15);
     env.memory_latency(40, 160);
+    watch_completion();
 
     ops = (400 + $urandom_range(200)) * length;
     foreach (conforming[i]) begin
@@ -780,6 +782,9 @@
     env.agent[churn].pool = pool;
     env.agent[churn].max_outstanding = 4;
     env.agent[churn].expect_errors = 1;
+    requests = env.agent[churn].max_outstanding;
+    foreach (conforming[i]) requests += env.agent[conforming[i]].max_outstanding;
+    watch_trackers(requests, conforming.size() + 1, 2, 6);
 
     log_running = 1;
     fork

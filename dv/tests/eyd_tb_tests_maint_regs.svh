@@ -367,6 +367,7 @@
     for (longint unsigned l = first; l <= last; l++) lines.push_back(l);
     for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'h30_0000 >> 6, 6, others);
     bring_up();
+    watch_completion();
     env.backpressure(10);
 
     phase = "lines into every state";
@@ -426,6 +427,7 @@
     for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'h18_0000 >> 6, 9, lines);
     for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'h38_0000 >> 6, 4, others);
     bring_up();
+    watch_completion();
     env.backpressure(10);
 
     phase = "lines into every state";
@@ -486,6 +488,7 @@
       end
     end
     bring_up();
+    watch_completion();
     env.backpressure(10);
 
     phase = "lines into every state";
@@ -743,6 +746,7 @@
     for (int k = 30; k < 34; k++) fresh.push_back(all[k]);
     masks = '{16'h000F, 16'h00F0, 16'hFF00};
     bring_up();
+    watch_completion();
     for (int p = 0; p < 3; p++) write_reg(REG_PART_WAYS + 16'(4 * (p + 1)), 32'(masks[p]));
     wait_cycles(8);
     for (int a = 0; a < 6; a++) begin
@@ -1374,6 +1378,7 @@
 
     for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'h40_0000 >> 6, 8, pool);
     bring_up();
+    watch_completion();
     env.backpressure(15);
     for (int a = 0; a < NumCores; a++) begin
       env.agent[a].pool = pool;

@@ -102,6 +102,7 @@
     agents = '{0, 1, 2, 3, 4, 5};
     masks  = '{4'hF, 4'h5, 4'hA, 4'h1, 4'h6, 4'h8};
     bring_up();
+    watch_completion();
     env.backpressure(15);
     env.memory_latency(40, 160);
 
@@ -206,6 +207,7 @@
     zones   = '{16'h00FF, 16'h0FF0, 16'hF00F};
     agents  = '{0, 1, 2, 3, 4, 5};
     bring_up();
+    watch_completion();
     env.backpressure(15);
     env.memory_latency(40, 160);
     for (int p = 0; p < 3; p++) begin
@@ -348,6 +350,7 @@
     for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'h68_0000 >> 6, 4, others);
     background = '{4, 5};
     bring_up();
+    watch_completion();
     env.backpressure(10);
     env.memory_latency(40, 160);
     log_running = 1;
@@ -556,6 +559,7 @@
     writers = '{4, 5, 6, 7};
     all     = '{0, 1, 2, 3, 4, 5, 6, 7};
     bring_up();
+    watch_completion();
     env.backpressure(15);
     env.memory_latency(40, 160);
 
@@ -708,6 +712,7 @@
     end
     agents = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9};
     bring_up();
+    watch_completion();
     pct = 55 + $urandom_range(20);
     foreach (env.fwd_rx[a]) begin
       env.fwd_rx[a].stall_pct = pct;
@@ -782,6 +787,7 @@
     for (int s = 0; s < NumSlices; s++) set_lines(s, 7 + s, 64'h3C1, 18, pool);
     agents = '{0, 1, 2, 3, 4, 5, 8, 9};
     bring_up();
+    watch_completion();
     pct = 30 + $urandom_range(20);
     foreach (env.fwd_rx[a]) begin
       env.fwd_rx[a].stall_pct = pct;

@@ -400,37 +400,43 @@ module tb_eyd_llc;
   // Tracker life bound
   // ==========================================================================
 
-  // Asserted only in the random tests, whose models keep every wait short:
-  // memory latency 40 to 160 cycles and random ready stalls of 10 to 20 %.
+  // Enabled by the random tests, each with the waits of its own models.
   // Other tests hold an output or set a memory latency for as long as they
-  // choose. The waits below are allowances well above these models, not a
-  // derived worst case of the slice pipeline.
-  logic trk_life_on;
-
-  initial begin
-    string name;
-    if (!$value$plusargs("TEST=%s", name)) name = "smoke_reset";
-    trk_life_on = (name == "mesi_random") || (name == "rogue_agents") || (name == "dma_modes")
-                  || (name == "fence_release_random") || (name == "dr17_full_load_no_timeout");
-  end
-
-  bind eyd_trk_file eyd_trk_life_chk #(
-      .WaitG (16),
-      .WaitP (64),
-      .WaitR (1024),
-      .WaitF (1024),
-      .Visits(4)
-  ) u_trk_life_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .enable     (tb_eyd_llc.trk_life_on),
-      .valid_q    (valid_q),
-      .fwd_timeout(cfg.fwd_timeout),
-      .alloc_fire (alloc_fire),
-      .alloc_id   (alloc_id),
-      .vic_q_valid(vic_q_valid),
-      .vic_q_id   (vic_q_id),
-      .tmo_fire_q (tmo_fire_q)
+  // choose, which no wait of the bound covers.
+  bind eyd_trk_file eyd_trk_life_chk u_trk_life_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (eyd_tb_pkg::life_on),
+      .wait_g       (eyd_tb_pkg::life_waits.g),
+      .wait_p       (eyd_tb_pkg::life_waits.p),
+      .wait_r       (eyd_tb_pkg::life_waits.r),
+      .wait_f       (eyd_tb_pkg::life_waits.f),
+      .visits       (eyd_tb_pkg::life_waits.v),
+      .live         (eyd_tb_pkg::life_waits.l),
+      .line_live    (eyd_tb_pkg::life_waits.n),
+      .valid_q      (valid_q),
+      .victim_q     (victim_q),
+      .line_q       (line_q),
+      .fwd_timeout  (cfg.fwd_timeout),
+      .alloc_fire   (alloc_fire),
+      .alloc_id     (alloc_id),
+      .alloc_chained(trk.alloc_chained),
+      .alloc_line   (trk.alloc_op.line),
+      .vic_q_valid  (vic_q_valid),
+      .vic_q_id     (vic_q_id),
+      .tmo_fire_q   (tmo_fire_q),
+      .wake_valid   (trk.wake_valid),
+      .wake_ready   (trk.wake_ready),
+      .wake_id      (trk.wake_op.trk),
+      .upd_valid    (trk.upd_valid),
+      .upd_id       (trk.upd_id),
+      .upd_q_valid  (upd_q_valid),
+      .upd_q_id     (upd_q_id),
+      .upd_q_action (upd_q_action),
+      .cmpl_req     (cmpl_req),
+      .replay_req   (replay_req),
+      .freeing      (freeing),
+      .live_q       (live_q)
   );
 
   // ==========================================================================
