@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-36 are cases found after the review. The
+model found. Rows DR-27 to DR-37 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -440,6 +440,24 @@ The following table lists the findings.
      - ``mem_fb_late_parity``, ``slice_fb_late_parity`` and its ``_macro``
        build (all failed before the fix), run with ``make test TEST=<test>``
        and not yet in a run of ``bash .ci/run``
+   * - DR-37
+     - The tracker life checker of the random block tests held every life
+       to the bound with *L* = 64 and allowances for the environment waits,
+       2,452,160 cycles at the reset ``FWD_TIMEOUT``, above the
+       150,000-cycle watchdog, so it could never fire. The bound also had no
+       wait for a park on the set, which lasts until another tracker of the
+       set retires.
+     - medium
+     - Each random test derives every wait from its models, and the checker
+       measures each wait and fails when one passes its stated value. Every
+       life is held to the bound at the longest waits seen so far (15,092
+       to 142,728 cycles in the runs of ``dv/formal/README.rst``). *R*
+       covers the park on the set, and *N*, the requests live on one line,
+       takes the place of *L* where fewer can be (Tracker Progress).
+     - ``mesi_random``, ``rogue_agents``, ``dma_modes``,
+       ``fence_release_random``, ``dr17_full_load_no_timeout``; a tracker
+       held in the wake queue on a copy of the RTL fails ``mesi_random``
+       through ``a_life_bound`` (Fault Runs of ``dv/formal/README.rst``)
 
 Loss Flag Test
 ==============

@@ -956,12 +956,14 @@ for answers, so the bound holds whether or not an agent answers.
 Symbol Wait
 ====== ===================================================================
 *L*    trackers live at once (64 in a slice)
+*N*    requests live on one line at once (at most *L*)
 *K*    ageing limit of the wake queue, 2
 *G*    longest run of cycles in which an offered wake operation is not taken
 *P*    longest time from the handshake of a wake operation, or from an
        allocation, to the update of that operation from stage P
 *T*    ``FWD_TIMEOUT`` (1 when it is 0)
-*R*    longest time from a park on a resource to the release of that resource
+*R*    longest time from a park on a resource or on the set to the release of
+       that resource or of a way of the set
 *F*    longest time from a wait for a fill to the fill
 *V*    visits at stage P that a transaction needs, a restart included
 ====== ===================================================================
@@ -987,26 +989,30 @@ The parts of a life are built from these waits as the following table gives.
      - *T* + 2 *Q* + 2 *P* + (*V* - 1) *C* + 6
 
 A request waits on its line for at most *L* - 1 older requests and *L*
-victims, because after a victim its line takes no other victim until a
-request of the line has been filled, and it makes progress only while no
-older tracker of its line is live. Every tracker therefore retires within
-*L* (*Tr* + *Tv*) cycles of its allocation. The bound is the sum of worst
-cases that cannot all occur at once, so it is far above the lives seen in
-simulation.
+victims, because after a victim its line takes no other victim until a request
+of the line has been filled, and it makes progress only while no older tracker
+of its line is live. Every tracker therefore retires within *L* (*Tr* + *Tv*)
+cycles of its allocation. Where fewer requests can be live on one line, for
+example because each agent keeps one request per line and a DMA burst touches
+a line once, the same argument gives *N* - 1 older requests, *N* victims and a
+bound of *N* (*Tr* + *Tv*). The bound is the sum of worst cases that cannot
+all occur at once, so it is far above the lives seen in simulation.
 
 The parts that the tracker file decides are the order and waits of the wake
 queue, a wait for answers of at most *T* cycles and the replay of a chained
 tracker in the cycle after its older tracker retires. The other waits come
-from the pipeline, memory and resources around the tracker file. The wake
+from the pipeline, memory and resources around the tracker file. A park on the
+set ends when another tracker of the set frees its way, so it can last as long
+as that tracker's wait for answers or the fill and its completion. The wake
 queue is proved for any pattern of completions and replays by ``make formal``
 (``wake_prove``), the waits of a tracker with two agents on the 6-tracker copy
-of the proofs (``trk_bound``), and the whole bound is checked with 64
-trackers by ``make test TEST=formal_sva`` (``dv/formal/README.rst``). The
-tracker checker asserts the wake queue order and waits and the wait for
-answers in every simulation that binds it. In the random tests of the block
-testbench a life checker (``eyd_trk_life_chk``) asserts the whole bound, with
-the environment waits *G*, *P*, *R*, *F* and *V* set to allowances of the
-testbench's models, not to derived worst cases.
+of the proofs (``trk_bound``), and the whole bound is checked with 64 trackers
+by ``make test TEST=formal_sva`` (``dv/formal/README.rst``). The tracker
+checker asserts the wake queue order and waits and the wait for answers in
+every simulation that binds it. In the random tests of the block testbench a
+life checker (``eyd_trk_life_chk``) measures *G*, *P*, *R*, *F*, *V*, *L* and
+*N*, holds each to the value that the test derives from its models, and
+asserts the whole bound with the longest waits measured so far.
 
 DMA
 ===
@@ -1479,6 +1485,7 @@ reported by the make targets and are not restated here.
      - at least 0.4 lines per cycle per slice
      - ``make test TEST=perf_stream_dirty``
    * - Two agents corrupting 5% of their messages
-     - no data mismatch for conforming agents, each of their requests done
-       within 4,000 cycles, every injected fault class in the error log
+     - no data mismatch for conforming agents, the last beat of the answer
+       to each of their requests taken within 4,000 cycles of the handshake
+       of its header, every injected fault class in the error log
      - ``make test TEST=rogue_agents``

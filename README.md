@@ -142,7 +142,7 @@ model runs.
 | Streaming misses, 80-cycle memory, cold private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_miss` | d818370 |
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` | d818370 |
 | Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, 1,500 dirty writebacks in 3,000 cycles, at most 41 writes awaiting a response | `make test TEST=perf_stream_dirty` | d818370 |
-| Two rogue agents, longest conforming request | 4,000 cycles | 1,142 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | d818370 |
+| Two rogue agents, longest conforming request, header handshake to last beat of the answer | 4,000 cycles | 1,140 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | 16ab2ff |
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +219.2 ps, 0 failing ends, 414,360 std cells, 509 macros | `make synth-2048` | 4b5af79 |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +177.7 ps, 0 failing ends of 49,373, 377,107 std cells, 91 macros | `make synth-256` | a29485e |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +127.3 ps, 0 failing ends, 801,965 std cells, 76 macros | `make synth-top` | a29485e |
@@ -169,13 +169,14 @@ of `dv/known_failures.txt`.
 
 - `make pnr` does not pass. `out_err` and `arb_maint` pass on RTL unchanged since b95df35, and `tag_p`, `pipe_wd`, `trk_file`, `wb_buf`, `axi_master` and `data_array` have no verdict for their current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
 - `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e, whose RTL is that of this commit, have no failing end.
-- The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
+- The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), and pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s. In the random block tests the life checker holds every life to the bound at the longest waits the run has shown (15,092 to 142,728 cycles in the runs made, below the 150,000-cycle watchdog but close to it in `dr17_full_load_no_timeout`), because the waits derived from the testbench models give a bound of 2.7 x 10^8 cycles or more. A wait that grows within its derived value raises that bound with it and is caught only past its derived value (`dv/formal/README.rst`, Completion Bound at Each Size).
 - The comment of the RAM wrapper `eyd_ram_1r1w_mask` says that no user reads and writes one address in a cycle, but the tag and RRIP RAMs do and take their data from the bypass. The file is shared by every layout block, so it was left unchanged.
 - Style findings of the last read of the RTL are not applied: register fields picked by literal bit positions in `eyd_regs`, modport lists with several ports per line in `rtl/if`, an op kind (`OPK_EMPTY`) that is never produced, four payload RAM rows of the reserved trackers that are read and never written, and `eyd_llc.sv` at 619 lines of wiring.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
 
 ### Limits of the checks
 
+- The random tests hold every request of a conforming agent to 4,000 cycles from the handshake of its header to the last beat of its answer. DMA bursts and the requests of fenced or rogue agents are not held to a time limit.
 - The tracker same-line order proof in CI is a 20-step BMC, and the unbounded order proof runs outside CI (`make formal-unbounded`).
 - The life proof at 4 trackers rests on the unbounded pdr proof `trk_life_parts`, whose wall time on the loaded machine ranged from 173 s to 594 s, so `make test TEST=formal JOBS=2` took 490 s and 604 s in its two runs of 599cb88 and 956f30b.
 - The tracker proofs issue `TRK_RESTART` only on the output resource, and a restart that parks on its set is not driven.
