@@ -17,10 +17,10 @@ class eyd_tb_latency;
 
   virtual eyd_beat_if clk_vif;
   eyd_tb_sb           sb;
-  eyd_tb_agent        agent       [NumAgents];
+  eyd_tb_agent        agent                              [NumAgents];
   bit                 enabled;
   longint unsigned    limit;
-  open_t              open        [      int];  // by agent * 256 + tid
+  open_t              open[int];  // by agent * 256 + tid
   longint unsigned    requests;
   longint unsigned    longest;
   string              longest_text;
@@ -102,8 +102,14 @@ class eyd_tb_latency;
           dropped.push_back(key);
         end else if (!open[key].late && cycle - open[key].header > limit) begin
           open[key].late = 1;
-          tb_error($sformatf("%s still open after %0d cycles, limit %0d", describe(a, open[key]),
-                             cycle - open[key].header, limit));
+          tb_error($sformatf(
+                   "%s still open after %0d cycles, limit %0d",
+                   describe(
+                       a, open[key]
+                   ),
+                   cycle - open[key].header,
+                   limit
+                   ));
         end
       end
       foreach (dropped[i]) open.delete(dropped[i]);

@@ -288,9 +288,14 @@ class eyd_tb_tests;
              requests, checks, max_hyps, dropped);
     if (figure != "") $display("RESULT %s: %s", name, figure);
     if (env.latency.enabled)
-      $display("RESULT %s: %0d requests of conforming agents, longest %0d cycles (%s), limit %0d",
-               name, env.latency.requests, env.latency.longest, env.latency.longest_text,
-               env.latency.limit);
+      $display(
+          "RESULT %s: %0d requests of conforming agents, longest %0d cycles (%s), limit %0d",
+          name,
+          env.latency.requests,
+          env.latency.longest,
+          env.latency.longest_text,
+          env.latency.limit
+      );
     if (errors == 0 && known == "") begin
       $display("TEST PASSED %s", name);
     end else begin
@@ -388,7 +393,7 @@ class eyd_tb_tests;
   // ==========================================================================
 
   task mesi_random();
-    longint unsigned pool[$];
+    longint unsigned pool     [$];
     longint unsigned ops;
     int              requests;
 
@@ -1350,7 +1355,7 @@ class eyd_tb_tests;
     void'(eyd_ref_config(CfgRogue, 0, (64'h1 << 9) | (64'h1 << 10)));
     wait_cycles(8);
 
-    ops = (250 + $urandom_range(100)) * length;
+    ops   = (250 + $urandom_range(100)) * length;
     count = 0;
     for (int a = 0; a < NumCores; a++) begin
       env.agent[a].pool = pool;

@@ -28,29 +28,29 @@ module eyd_trk_life_chk
     input longint unsigned live,
     input longint unsigned line_live,
 
-    input logic        [ NumTrackers-1:0]                valid_q,
-    input logic        [ NumTrackers-1:0]                victim_q,
-    input logic        [ NumTrackers-1:0][LineAddrW-1:0] line_q,
-    input logic        [    TimeoutW-1:0]                fwd_timeout,
-    input logic                                          alloc_fire,
-    input logic        [        TrkW-1:0]                alloc_id,
-    input logic                                          alloc_chained,
-    input logic        [   LineAddrW-1:0]                alloc_line,
-    input logic                                          vic_q_valid,
-    input logic        [        TrkW-1:0]                vic_q_id,
-    input logic        [ NumTrackers-1:0]                tmo_fire_q,
-    input logic                                          wake_valid,
-    input logic                                          wake_ready,
-    input logic        [        TrkW-1:0]                wake_id,
-    input logic                                          upd_valid,
-    input logic        [        TrkW-1:0]                upd_id,
-    input logic                                          upd_q_valid,
-    input logic        [        TrkW-1:0]                upd_q_id,
-    input trk_action_e                                   upd_q_action,
-    input logic        [ NumTrackers-1:0]                cmpl_req,
-    input logic        [ NumTrackers-1:0]                replay_req,
-    input logic        [ NumTrackers-1:0]                freeing,
-    input logic        [        TrkW:0]                  live_q
+    input logic        [NumTrackers-1:0]                valid_q,
+    input logic        [NumTrackers-1:0]                victim_q,
+    input logic        [NumTrackers-1:0][LineAddrW-1:0] line_q,
+    input logic        [   TimeoutW-1:0]                fwd_timeout,
+    input logic                                         alloc_fire,
+    input logic        [       TrkW-1:0]                alloc_id,
+    input logic                                         alloc_chained,
+    input logic        [  LineAddrW-1:0]                alloc_line,
+    input logic                                         vic_q_valid,
+    input logic        [       TrkW-1:0]                vic_q_id,
+    input logic        [NumTrackers-1:0]                tmo_fire_q,
+    input logic                                         wake_valid,
+    input logic                                         wake_ready,
+    input logic        [       TrkW-1:0]                wake_id,
+    input logic                                         upd_valid,
+    input logic        [       TrkW-1:0]                upd_id,
+    input logic                                         upd_q_valid,
+    input logic        [       TrkW-1:0]                upd_q_id,
+    input trk_action_e                                  upd_q_action,
+    input logic        [NumTrackers-1:0]                cmpl_req,
+    input logic        [NumTrackers-1:0]                replay_req,
+    input logic        [NumTrackers-1:0]                freeing,
+    input logic        [         TrkW:0]                live_q
 );
 
   localparam int unsigned LifeW = 32;
@@ -257,9 +257,19 @@ module eyd_trk_life_chk
 
   // a zero timeout still gives one cycle
   assign timeout = (fwd_timeout == '0) ? 64'd1 : 64'(fwd_timeout);
-  assign bound_stated = life_bound(wait_g, wait_p, timeout, wait_r, wait_f, visits, live, line_live);
-  assign bound = life_bound(64'(most_g_q), 64'(most_p_q), timeout, 64'(most_r_q), 64'(most_f_q),
-                            64'(most_v_q), 64'(most_live_q), 64'(most_line_q));
+  assign bound_stated = life_bound(
+      wait_g, wait_p, timeout, wait_r, wait_f, visits, live, line_live
+  );
+  assign bound = life_bound(
+      64'(most_g_q),
+      64'(most_p_q),
+      timeout,
+      64'(most_r_q),
+      64'(most_f_q),
+      64'(most_v_q),
+      64'(most_live_q),
+      64'(most_line_q)
+  );
 
   // ==========================================================================
   // Timeouts per allocation
@@ -303,14 +313,21 @@ module eyd_trk_life_chk
     a_wait_p :
     assert property (@(posedge clk) disable iff (!rst_n || !enable)
       in_pipe_q[i] |-> 64'(pipe_q[i]) <= wait_p)
-    else $error("tracker %0d op %0d cycles from A without an update from P, P %0d", i, pipe_q[i],
-                wait_p);
+    else
+      $error(
+          "tracker %0d op %0d cycles from A without an update from P, P %0d", i, pipe_q[i], wait_p
+      );
 
     a_wait_r :
     assert property (@(posedge clk) disable iff (!rst_n || !enable)
       (park_q[i] == PARK_RES) |-> 64'(park_time_q[i]) <= wait_r)
-    else $error("tracker %0d parked on a resource or its set for %0d cycles, R %0d", i,
-                park_time_q[i], wait_r);
+    else
+      $error(
+          "tracker %0d parked on a resource or its set for %0d cycles, R %0d",
+          i,
+          park_time_q[i],
+          wait_r
+      );
 
     a_wait_f :
     assert property (@(posedge clk) disable iff (!rst_n || !enable)
@@ -329,11 +346,13 @@ module eyd_trk_life_chk
 
   final begin
     if (enable) begin
-      $display("tracker life %m: longest %0d cycles, bound %0d of the waits seen, %0d of the stated",
-               longest_q, bound, bound_stated);
-      $display("tracker waits %m: G %0d of %0d, P %0d of %0d, R %0d of %0d, F %0d of %0d, V %0d of %0d, L %0d of %0d, N %0d of %0d",
-               most_g_q, wait_g, most_p_q, wait_p, most_r_q, wait_r, most_f_q, wait_f, most_v_q,
-               visits, most_live_q, live, most_line_q, line_live);
+      $display(
+          "tracker life %m: longest %0d cycles, bound %0d of the waits seen, %0d of the stated",
+          longest_q, bound, bound_stated);
+      $display(
+          "tracker waits %m: G %0d of %0d, P %0d of %0d, R %0d of %0d, F %0d of %0d, V %0d of %0d, L %0d of %0d, N %0d of %0d",
+          most_g_q, wait_g, most_p_q, wait_p, most_r_q, wait_r, most_f_q, wait_f, most_v_q, visits,
+          most_live_q, live, most_line_q, line_live);
     end
   end
 
