@@ -225,6 +225,30 @@ module eyd_trk_chk
   end
 
   // ==========================================================================
+  // Payload rows
+  // ==========================================================================
+
+  // rows written since reset, read only after their first write
+  logic [NumReqTrk-1:0] payload_written_q;
+  logic                 payload_read_requester;
+  logic                 payload_read_written;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumReqTrk; i++) begin
+      if (!rst_n) payload_written_q[i] <= 1'b0;
+      else if (payload_we && (payload_waddr == TrkW'(i))) payload_written_q[i] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    payload_read_requester = payload_raddr < TrkW'(NumReqTrk);
+    payload_read_written   = 1'b0;
+    for (int i = 0; i < NumReqTrk; i++) begin
+      if (payload_raddr == TrkW'(i)) payload_read_written = payload_written_q[i];
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -328,6 +352,13 @@ module eyd_trk_chk
   a_payload_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     payload_we && payload_re |-> payload_waddr != payload_raddr);
+  a_payload_write_requester :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    payload_we |-> payload_waddr < TrkW'(NumReqTrk));
+  a_payload_read_requester :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_re |-> payload_read_requester);
+  a_payload_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_re |-> payload_read_written);
 
   // handshakes hold until taken
   a_wake_stable :

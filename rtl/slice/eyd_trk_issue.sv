@@ -60,6 +60,7 @@ module eyd_trk_issue
   } payload_t;
 
   localparam int unsigned PayloadW = $bits(payload_t);
+  localparam int unsigned ReqW = $clog2(NumReqTrk);
   localparam int unsigned RsvW = $clog2(NumRsvTrk);
 
   /* verilator lint_off UNUSEDSIGNAL */  // takes a few fields of the op
@@ -104,6 +105,9 @@ module eyd_trk_issue
   logic                                      payload_we;
   logic                                      payload_re;
   logic         [       TrkW-1:0]            payload_raddr;
+  logic                                      take_requester;
+  logic                                      wake_requester;
+  logic         [       RsvW-1:0]            wake_rsv;
   payload_t                                  payload_rdata;
   payload_t                                  wake_payload;
   payload_t     [  NumRsvTrk-1:0]            rsv_payload_q;
@@ -166,27 +170,30 @@ module eyd_trk_issue
   // Payload RAM
   // ==========================================================================
 
-  // Requester trackers keep their payload in a RAM written at allocation.
-  // It is read with the pick, so the data arrives with the wake register,
-  // and read again each cycle that the op waits there, because the macro
-  // output is only valid after a read. The reserved trackers are also
-  // written by victims, which can meet an allocation in one cycle, so their
-  // payload stays in flops.
-  assign payload_we    = alloc_fire && (alloc_id < TrkW'(NumReqTrk));
-  assign payload_re    = take || wake_valid;
-  assign payload_raddr = take ? take_id : wake_head.trk;
+  // Requester trackers keep their payload in a RAM of NumReqTrk rows,
+  // written at allocation. It is read with the pick, so the data arrives
+  // with the wake register, and read again each cycle that the op waits
+  // there, because the macro output is only valid after a read. The reserved
+  // trackers are also written by victims, which can meet an allocation in
+  // one cycle, so their payload stays in flops and the RAM is not read for
+  // them.
+  assign take_requester = take_id < TrkW'(NumReqTrk);
+  assign wake_requester = wake_head.trk < TrkW'(NumReqTrk);
+  assign payload_we     = alloc_fire && (alloc_id < TrkW'(NumReqTrk));
+  assign payload_re     = take ? take_requester : (wake_valid && wake_requester);
+  assign payload_raddr  = take ? take_id : wake_head.trk;
 
   eyd_ram_1r1w #(
       .Width       (PayloadW),
-      .Depth       (NumTrackers),
+      .Depth       (NumReqTrk),
       .MacroMinBits(1)
   ) u_payload_ram (
       .clk  (clk),
       .re   (payload_re),
-      .raddr(payload_raddr),
+      .raddr(payload_raddr[ReqW-1:0]),
       .rdata(payload_rdata),
       .we   (payload_we),
-      .waddr(alloc_id),
+      .waddr(alloc_id[ReqW-1:0]),
       .wdata(payload_of(alloc_op))
   );
 
@@ -211,9 +218,8 @@ module eyd_trk_issue
     end
   end
 
-  assign wake_payload = (wake_head.trk < TrkW'(NumReqTrk))
-                        ? payload_rdata
-                        : rsv_payload_q[RsvW'(wake_head.trk - TrkW'(NumReqTrk))];
+  assign wake_rsv     = RsvW'(wake_head.trk - TrkW'(NumReqTrk));
+  assign wake_payload = wake_requester ? payload_rdata : rsv_payload_q[wake_rsv];
 
   always_comb begin
     wake_op = wake_head;
@@ -230,8 +236,7 @@ module eyd_trk_issue
     wake_op.poison = wake_payload.poison;
 
     // only a victim tracker, always a reserved one, holds a writeback entry
-    wake_op.wb_id         = (wake_head.trk < TrkW'(NumReqTrk))
-                            ? '0 : rsv_wb_id_q[RsvW'(wake_head.trk - TrkW'(NumReqTrk))];
+    wake_op.wb_id = wake_requester ? '0 : rsv_wb_id_q[wake_rsv];
   end
 
 endmodule
