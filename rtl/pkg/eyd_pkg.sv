@@ -345,8 +345,7 @@ package eyd_pkg;
     OPK_MAINT    = 4'd6,  // maintenance, release sweep or directory read
     OPK_SCRUB    = 4'd7,  // patrol scrub read
     OPK_MERGE_WR = 4'd8,  // second half of a read-modify-write
-    OPK_ERR_RSP  = 4'd9,  // error response without a tracker
-    OPK_EMPTY    = 4'd10  // slot held empty by the arbiter
+    OPK_ERR_RSP  = 4'd9   // error response without a tracker
   } op_kind_e;
 
   typedef enum logic [2:0] {

@@ -256,7 +256,7 @@ module eyd_proto_mnt
     end else if (op.kind == OPK_ERR_RSP) begin
       out = with_error(out, op.source, op.trk_valid, ERR_DUPLICATE);
 
-    end else if (op.kind != OPK_EMPTY) begin
+    end else begin
       out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
     end
 
