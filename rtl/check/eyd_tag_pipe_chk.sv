@@ -17,6 +17,11 @@ module eyd_tag_pipe_chk
     input logic       [$clog2(Sets)-1:0]            wr_addr,
     input dir_entry_t [     NumWays-1:0]            wr_entries,
     input logic       [ NumWays*RripW:0]            wr_rrip_row,
+    // stage T1 read, and its bypass flags in T2
+    input logic                                     t1_valid,
+    input logic       [        SetW-1:0]            t1_set,
+    input logic                                     t2_tag_ovr,
+    input logic                                     t2_rrip_ovr,
     // stage P copy
     input logic                                     p_valid,
     input op_t                                      p_op,
@@ -82,6 +87,27 @@ module eyd_tag_pipe_chk
   assert property (p_valid |-> p_set == SetW'(p_op.line[SetIdxW-1:0]));
 
   // ==========================================================================
+  // Read during write
+  // ==========================================================================
+
+  // The array is read at t1_set as the pipe advances. A read of the set
+  // written in that cycle has undefined macro data, so T2 must take the
+  // bypassed row instead.
+  logic tag_collide;
+  logic rrip_collide;
+
+  assign tag_collide  = pipe_adv && t1_valid && tag_we && (wr_addr == t1_set[SetIdxW-1:0]);
+  assign rrip_collide = pipe_adv && t1_valid && rrip_we && (wr_addr == t1_set[SetIdxW-1:0]);
+
+  a_tag_collide_bypassed :
+  assert property (tag_collide |=> t2_tag_ovr);
+  a_rrip_collide_bypassed :
+  assert property (rrip_collide |=> t2_rrip_ovr);
+
+  c_tag_collide :
+  cover property (tag_collide);
+
+  // ==========================================================================
   // Sweep and stalls
   // ==========================================================================
 
@@ -123,6 +149,10 @@ bind eyd_slice eyd_tag_pipe_chk #(
     .wr_addr     (sweep_busy ? u_tag_pipe.sweep_set : w_set[$clog2(Sets)-1:0]),
     .wr_entries  (u_tag_pipe.enc_entries),
     .wr_rrip_row (u_tag_pipe.rrip_wdata),
+    .t1_valid    (u_tag_pipe.t1_valid),
+    .t1_set      (u_tag_pipe.t1_set),
+    .t2_tag_ovr  (u_tag_pipe.t2_tag_ovr),
+    .t2_rrip_ovr (u_tag_pipe.t2_rrip_ovr),
     .p_valid     (p_valid),
     .p_op        (p_op),
     .p_set       (p_set),

@@ -2,12 +2,15 @@
 // eyd_ram_1r1w_mask.sv : two-port RAM wrapper with a lane write mask
 // ============================================================================
 
-// Each mask bit enables one lane of Width / MaskW bits. A read of the address
-// written in the same cycle returns the old data in the behavioral model and
-// is undefined in the macro, so no user does it. Read data is valid in the
-// cycle after a read. With EYD_ASAP7_MACROS defined, an array of at least
+// Each mask bit enables one lane of Width / MaskW bits. Read data is valid in
+// the cycle after a read. With EYD_ASAP7_MACROS defined, an array of at least
 // MacroMinBits bits is tiled from fakeregfile_128x64, whose bit mask takes
 // the expanded lanes.
+//
+// A read of the address written in the same cycle returns the old data in
+// the behavioral model and undefined data from the macro. The tag and RRIP
+// RAMs make such reads and replace their data with the write from the set
+// bypass, and no other user makes one, as the bound checker of each asserts.
 //
 // With AddrEarly set, raddr and waddr carry the addresses of the next cycle
 // and are registered here. Each macro row then has its own copy, loaded
