@@ -4,6 +4,7 @@
 
 module eyd_regs
   import eyd_pkg::*;
+  import eyd_top_pkg::*;
 #(
     parameter int unsigned Sets = SetsFull
 ) (
@@ -88,9 +89,14 @@ module eyd_regs
   localparam int unsigned MaxQuota = 60;
   localparam logic [TimeoutW-1:0] MinScrub = 16;
   localparam logic [TimeoutW-1:0] ScrubIntervalReset = 256;
-  localparam int unsigned NumIrq = 4;
-  localparam logic [31:0] ConfigValue = {
-    4'd0, 4'(NumAgents), 4'(NumDmaPorts), 1'b0, 3'(NumSlices), 3'd0, 5'(NumWays), 3'd0, 5'(SetBits)
+  localparam int unsigned NumIrq = $bits(reg_irq_t);
+  localparam reg_config_t ConfigValue = '{
+      agents: 4'(NumAgents),
+      dma_ports: 4'(NumDmaPorts),
+      slices: 3'(NumSlices),
+      ways: 5'(NumWays),
+      set_bits: 5'(SetBits),
+      default: '0
   };
   localparam logic [NumErrClasses-1:0] MaskReset = NumErrClasses'(32'h0000_0A00);
   localparam logic [NumErrClasses-1:0] MaskWritable = ~(NumErrClasses'(1) << ERR_AXI_WRITE_LOST |
@@ -221,26 +227,124 @@ module eyd_regs
 
   // verilator lint_off UNUSEDSIGNAL
   // address and syndrome have registers of their own
-  function automatic logic [31:0] info_word(logic valid, err_event_t e);
-    logic [31:0] w;
+  function automatic reg_err_info_t info_word(logic valid, err_event_t e);
+    reg_err_info_t w;
     w = '0;
     if (valid) begin
-      w[31]    = 1'b1;
-      w[18]    = e.slice_valid;
-      w[17:16] = e.slice;
-      w[12]    = e.source_valid;
-      w[11:8]  = e.source;
-      w[4:0]   = e.cls;
+      w.valid        = 1'b1;
+      w.slice_valid  = e.slice_valid;
+      w.slice        = e.slice;
+      w.source_valid = e.source_valid;
+      w.source       = e.source;
+      w.err_class    = e.cls;
     end
     return w;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  logic [NumSlices-1:0] scrub_running;
-  logic [NumSlices-1:0] run_q;
-  logic [   NumIrq-1:0] irq_status;
+  logic     [NumSlices-1:0] scrub_running;
+  logic     [NumSlices-1:0] run_q;
+  reg_irq_t                 irq_status;
 
   assign scrub_running = scrub_enable_q ? ~sweep_q : '0;
+
+  // ==========================================================================
+  // Register words with several fields
+  // ==========================================================================
+
+  // read words
+  reg_status_t         status_rdata;
+  reg_slice_status_t   slice_status_rdata;
+  reg_fence_t          fence_rdata;
+  reg_scrub_ctrl_t     scrub_ctrl_rdata;
+  reg_maint_cmd_t      maint_cmd_rdata;
+  reg_maint_status_t   maint_status_rdata;
+  reg_dir_read_ctrl_t  dir_read_ctrl_rdata;
+  reg_dir_read_stat_t  dir_read_stat_rdata;
+  reg_err_log_status_t err_log_status_rdata;
+
+  always_comb begin
+    status_rdata       = '0;
+    status_rdata.ready = (sweep_q == '0);
+    status_rdata.sweep = sweep_q;
+  end
+
+  always_comb begin
+    slice_status_rdata            = '0;
+    slice_status_rdata.maint_busy = run_q[index4[1:0]];
+    slice_status_rdata.sweep      = sweep_q[index4[1:0]];
+    slice_status_rdata.reads_live = reads_live_q[index4[1:0]];
+    slice_status_rdata.wb_live    = wb_live_q[index4[1:0]];
+    slice_status_rdata.trk_live   = trk_live_q[index4[1:0]];
+  end
+
+  always_comb begin
+    fence_rdata          = '0;
+    fence_rdata.released = released_q;
+    fence_rdata.fenced   = fence_q;
+  end
+
+  always_comb begin
+    scrub_ctrl_rdata          = '0;
+    scrub_ctrl_rdata.interval = scrub_interval_q;
+    scrub_ctrl_rdata.enable   = scrub_enable_q;
+  end
+
+  always_comb begin
+    maint_cmd_rdata        = '0;
+    maint_cmd_rdata.set    = mcmd_set_q;
+    maint_cmd_rdata.slices = mcmd_slices_q;
+    maint_cmd_rdata.all    = mcmd_all_q;
+    maint_cmd_rdata.op     = maint_op_e'(mcmd_op_q);
+  end
+
+  always_comb begin
+    maint_status_rdata      = '0;
+    maint_status_rdata.done = maint_done_q;
+    maint_status_rdata.busy = maint_busy_q;
+  end
+
+  always_comb begin
+    dir_read_ctrl_rdata       = '0;
+    dir_read_ctrl_rdata.slice = dir_slice_q;
+    dir_read_ctrl_rdata.set   = dir_set_q;
+  end
+
+  always_comb begin
+    dir_read_stat_rdata      = '0;
+    dir_read_stat_rdata.done = dir_done_q;
+    dir_read_stat_rdata.busy = dir_busy_q;
+  end
+
+  always_comb begin
+    err_log_status_rdata          = '0;
+    err_log_status_rdata.overflow = err_log_overflow;
+    err_log_status_rdata.count    = err_log_count;
+  end
+
+  // write data in the layout of each register
+  // verilator lint_off UNUSEDSIGNAL
+  // reserved and read-only bits of a write are ignored
+  reg_fence_t          fence_wdata;
+  reg_scrub_ctrl_t     scrub_ctrl_wdata;
+  reg_maint_cmd_t      maint_cmd_wdata;
+  reg_maint_status_t   maint_status_wdata;
+  reg_dir_read_ctrl_t  dir_read_ctrl_wdata;
+  reg_dir_read_stat_t  dir_read_stat_wdata;
+  reg_err_info_t       err_info_wdata;
+  reg_err_log_status_t err_log_status_wdata;
+  reg_err_log_pop_t    err_log_pop_wdata;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign fence_wdata          = pwdata;
+  assign scrub_ctrl_wdata     = pwdata;
+  assign maint_cmd_wdata      = pwdata;
+  assign maint_status_wdata   = pwdata;
+  assign dir_read_ctrl_wdata  = pwdata;
+  assign dir_read_stat_wdata  = pwdata;
+  assign err_info_wdata       = pwdata;
+  assign err_log_status_wdata = pwdata;
+  assign err_log_pop_wdata    = pwdata;
 
   always_comb begin
     mapped    = 1'b1;
@@ -267,12 +371,8 @@ module eyd_regs
     end else if (in_range(paddr, REG_ERR_COUNT, 32)) begin
       rdata = (index5 < 5'(NumErrClasses)) ? err_count[index5] : '0;
     end else if (in_range(paddr, REG_SLICE_STATUS, NumSlices)) begin
-      rdata[25]    = run_q[index4[1:0]];
-      rdata[24]    = sweep_q[index4[1:0]];
-      rdata[22:16] = reads_live_q[index4[1:0]];
-      rdata[14:8]  = wb_live_q[index4[1:0]];
-      rdata[6:0]   = trk_live_q[index4[1:0]];
-      read_only    = 1'b1;
+      rdata     = slice_status_rdata;
+      read_only = 1'b1;
     end else begin
       case (paddr)
         REG_ID: begin
@@ -284,7 +384,7 @@ module eyd_regs
           read_only = 1'b1;
         end
         REG_STATUS: begin
-          rdata     = {27'd0, (sweep_q == '0), sweep_q};
+          rdata     = status_rdata;
           read_only = 1'b1;
         end
         REG_FWD_TIMEOUT: begin
@@ -295,56 +395,57 @@ module eyd_regs
           rdata   = 32'(egress_timeout_q);
           refused = (pwdata[TimeoutW-1:0] == '0);
         end
-        REG_FENCE:          rdata = {4'd0, released_q, 4'd0, fence_q};
+        REG_FENCE:          rdata = fence_rdata;
         REG_FENCE_SET:      rdata = 32'(fence_q);
         REG_FENCE_RELEASE:  rdata = 32'(rel_req_q | rel_run_q);
-        REG_SCRUB_CTRL:     rdata = {scrub_interval_q, 15'd0, scrub_enable_q};
+        REG_SCRUB_CTRL:     rdata = scrub_ctrl_rdata;
         REG_SCRUB_STATUS: begin
           rdata     = 32'(scrub_running);
           read_only = 1'b1;
         end
         REG_MAINT_CMD: begin
-          rdata = {5'd0, mcmd_set_q, 4'd0, mcmd_slices_q, 3'd0, mcmd_all_q, 1'b0, mcmd_op_q};
-          refused = (pwdata[2:0] inside {3'd2, 3'd3, 3'd4, 3'd7}) || (pwdata[11:8] == '0) ||
-              (maint_busy_q != '0);
+          rdata = maint_cmd_rdata;
+          refused = !(maint_cmd_wdata.op inside {MNT_FLUSH, MNT_INVALIDATE, MNT_LOSS_CLEAR,
+                                                 MNT_LOST_CLEAR}) ||
+              (maint_cmd_wdata.slices == '0) || (maint_busy_q != '0);
         end
-        REG_MAINT_START_LO: rdata = mstart_q[31:0];
-        REG_MAINT_START_HI: rdata = 32'(mstart_q[AddrW-1:32]);
-        REG_MAINT_END_LO:   rdata = mend_q[31:0];
-        REG_MAINT_END_HI:   rdata = 32'(mend_q[AddrW-1:32]);
-        REG_MAINT_STATUS:   rdata = {20'd0, maint_done_q, 4'd0, maint_busy_q};
+        REG_MAINT_START_LO: rdata = mstart_q[ApbDataW-1:0];
+        REG_MAINT_START_HI: rdata = 32'(mstart_q[AddrW-1:ApbDataW]);
+        REG_MAINT_END_LO:   rdata = mend_q[ApbDataW-1:0];
+        REG_MAINT_END_HI:   rdata = 32'(mend_q[AddrW-1:ApbDataW]);
+        REG_MAINT_STATUS:   rdata = maint_status_rdata;
         REG_DIR_READ_CTRL: begin
-          rdata   = {18'd0, dir_slice_q, 1'b0, dir_set_q};
+          rdata   = dir_read_ctrl_rdata;
           refused = dir_busy_q;
         end
-        REG_DIR_READ_STAT:  rdata = {30'd0, dir_done_q, dir_busy_q};
+        REG_DIR_READ_STAT:  rdata = dir_read_stat_rdata;
         REG_ERR_STATUS:     rdata = 32'(err_status);
         REG_ERR_MASK:       rdata = 32'(err_mask_q);
         REG_ERR_FIRST_INFO: rdata = info_word(err_first_valid, err_first);
         REG_ERR_FIRST_ALO: begin
-          rdata     = err_first_valid ? err_first.addr[31:0] : '0;
+          rdata     = err_first_valid ? err_first.addr[ApbDataW-1:0] : '0;
           read_only = 1'b1;
         end
         REG_ERR_FIRST_AHI: begin
-          rdata     = err_first_valid ? 32'(err_first.addr[AddrW-1:32]) : '0;
+          rdata     = err_first_valid ? 32'(err_first.addr[AddrW-1:ApbDataW]) : '0;
           read_only = 1'b1;
         end
         REG_ERR_FIRST_SYND: begin
           rdata     = err_first_valid ? 32'(err_first.syndrome) : '0;
           read_only = 1'b1;
         end
-        REG_ERR_LOG_STATUS: rdata = {23'd0, err_log_overflow, 3'd0, err_log_count};
+        REG_ERR_LOG_STATUS: rdata = err_log_status_rdata;
         REG_ERR_LOG_POP:    rdata = '0;
         REG_ERR_LOG_INFO: begin
           rdata     = info_word(err_log_valid, err_log_head);
           read_only = 1'b1;
         end
         REG_ERR_LOG_ALO: begin
-          rdata     = err_log_valid ? err_log_head.addr[31:0] : '0;
+          rdata     = err_log_valid ? err_log_head.addr[ApbDataW-1:0] : '0;
           read_only = 1'b1;
         end
         REG_ERR_LOG_AHI: begin
-          rdata     = err_log_valid ? 32'(err_log_head.addr[AddrW-1:32]) : '0;
+          rdata     = err_log_valid ? 32'(err_log_head.addr[AddrW-1:ApbDataW]) : '0;
           read_only = 1'b1;
         end
         REG_ERR_LOG_SYND: begin
@@ -385,9 +486,9 @@ module eyd_regs
     if (wr && in_range(paddr, REG_ERR_COUNT, NumErrClasses)) begin
       err_count_clear[index5] = 1'b1;
     end
-    err_first_clear    = wr_at(wr, paddr, REG_ERR_FIRST_INFO) && pwdata[31];
-    err_log_pop        = wr_at(wr, paddr, REG_ERR_LOG_POP) && pwdata[0];
-    err_overflow_clear = wr_at(wr, paddr, REG_ERR_LOG_STATUS) && pwdata[8];
+    err_first_clear    = wr_at(wr, paddr, REG_ERR_FIRST_INFO) && err_info_wdata.valid;
+    err_log_pop        = wr_at(wr, paddr, REG_ERR_LOG_POP) && err_log_pop_wdata.pop;
+    err_overflow_clear = wr_at(wr, paddr, REG_ERR_LOG_STATUS) && err_log_status_wdata.overflow;
   end
 
   // ==========================================================================
@@ -420,13 +521,13 @@ module eyd_regs
       if (paddr == REG_FWD_TIMEOUT) fwd_timeout_q <= pwdata[TimeoutW-1:0];
       if (paddr == REG_EGRESS_TIMEOUT) egress_timeout_q <= pwdata[TimeoutW-1:0];
       if (paddr == REG_SCRUB_CTRL) begin
-        scrub_interval_q <= pwdata[31:16];
-        scrub_enable_q   <= pwdata[0];
+        scrub_interval_q <= scrub_ctrl_wdata.interval;
+        scrub_enable_q   <= scrub_ctrl_wdata.enable;
       end
-      if (paddr == REG_MAINT_START_LO) mstart_q[31:0] <= pwdata;
-      if (paddr == REG_MAINT_START_HI) mstart_q[AddrW-1:32] <= pwdata[AddrW-33:0];
-      if (paddr == REG_MAINT_END_LO) mend_q[31:0] <= pwdata;
-      if (paddr == REG_MAINT_END_HI) mend_q[AddrW-1:32] <= pwdata[AddrW-33:0];
+      if (paddr == REG_MAINT_START_LO) mstart_q[ApbDataW-1:0] <= pwdata;
+      if (paddr == REG_MAINT_START_HI) mstart_q[AddrW-1:ApbDataW] <= pwdata[AddrW-ApbDataW-1:0];
+      if (paddr == REG_MAINT_END_LO) mend_q[ApbDataW-1:0] <= pwdata;
+      if (paddr == REG_MAINT_END_HI) mend_q[AddrW-1:ApbDataW] <= pwdata[AddrW-ApbDataW-1:0];
       if (paddr == REG_IRQ_ENABLE) irq_enable_q <= pwdata[NumIrq-1:0];
       if (paddr == REG_ERR_MASK) err_mask_q <= pwdata[NumErrClasses-1:0] & MaskWritable;
     end
@@ -484,7 +585,7 @@ module eyd_regs
   // A release also waits until no request or message of its agents is left,
   // so nothing sent before the agent's reset reaches it afterwards.
   assign rel_finish = rel_active_q && (rel_slice_done_q == '1) && ((agent_busy & rel_run_q) == '0);
-  assign releasing  = rel_run_q;
+  assign releasing = rel_run_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -499,7 +600,7 @@ module eyd_regs
       fence_q <= (fence_q | fence_raise) & ~(rel_finish ? rel_run_q : '0);
       released_q <= (released_q & ~(wr_at(
           wr, paddr, REG_FENCE
-      ) ? pwdata[27:16] : '0)) | (rel_finish ? rel_run_q : '0);
+      ) ? fence_wdata.released : '0)) | (rel_finish ? rel_run_q : '0);
 
       if (rel_start) begin
         rel_run_q        <= rel_req_q;
@@ -547,16 +648,16 @@ module eyd_regs
       dir_set_q     <= '0;
     end else begin
       if (mcmd_write) begin
-        mcmd_set_q    <= pwdata[26:16];
-        mcmd_slices_q <= pwdata[11:8];
-        mcmd_all_q    <= pwdata[4];
-        mcmd_op_q     <= pwdata[2:0];
+        mcmd_set_q    <= maint_cmd_wdata.set;
+        mcmd_slices_q <= maint_cmd_wdata.slices;
+        mcmd_all_q    <= maint_cmd_wdata.all;
+        mcmd_op_q     <= maint_cmd_wdata.op;
         run_start_q   <= mstart_q[AddrW-1:LineOffW];
         run_end_q     <= mend_q[AddrW-1:LineOffW];
       end
       if (dir_write) begin
-        dir_slice_q <= pwdata[13:12];
-        dir_set_q   <= pwdata[10:0];
+        dir_slice_q <= dir_read_ctrl_wdata.slice;
+        dir_set_q   <= dir_read_ctrl_wdata.set;
       end
     end
   end
@@ -577,18 +678,20 @@ module eyd_regs
         run_kind_q[s]   <= KIND_MAINT;
       end
     end else begin
-      if (wr_at(wr, paddr, REG_MAINT_STATUS)) maint_done_q <= maint_done_q & ~pwdata[11:8];
-      if (wr_at(wr, paddr, REG_DIR_READ_STAT) && pwdata[1]) dir_done_q <= 1'b0;
+      if (wr_at(wr, paddr, REG_MAINT_STATUS)) begin
+        maint_done_q <= maint_done_q & ~maint_status_wdata.done;
+      end
+      if (wr_at(wr, paddr, REG_DIR_READ_STAT) && dir_read_stat_wdata.done) dir_done_q <= 1'b0;
 
       if (mcmd_write) begin
-        maint_pend_q <= pwdata[11:8];
-        maint_busy_q <= pwdata[11:8];
+        maint_pend_q <= maint_cmd_wdata.slices;
+        maint_busy_q <= maint_cmd_wdata.slices;
       end
       if (rel_start) rel_pend_q <= '1;
       if (dir_write) begin
         dir_busy_q <= 1'b1;
         dir_done_q <= 1'b0;
-        dir_pend_q[pwdata[13:12]] <= 1'b1;
+        dir_pend_q[dir_read_ctrl_wdata.slice] <= 1'b1;
       end
 
       for (int unsigned s = 0; s < NumSlices; s++) begin
@@ -667,21 +770,24 @@ module eyd_regs
   // Directory read data
   // ==========================================================================
 
+  reg_dir_entry_t dir_entry_word;
+
+  always_comb begin
+    dir_entry_word         = '0;
+    dir_entry_word.rrip    = dir_rrip[dir_slice_q];
+    dir_entry_word.poison  = dir_entry[dir_slice_q].poison;
+    dir_entry_word.dirty   = dir_entry[dir_slice_q].dirty;
+    dir_entry_word.sharers = dir_entry[dir_slice_q].sharers;
+    dir_entry_word.owner   = dir_entry[dir_slice_q].owner;
+    dir_entry_word.state   = dir_entry[dir_slice_q].state;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || dir_write) begin
       dir_data_q <= '0;
     end else if (dir_busy_q && dir_valid[dir_slice_q]) begin
       dir_data_q[dir_way[dir_slice_q]][0] <= 32'(dir_entry[dir_slice_q].tag);
-      dir_data_q[dir_way[dir_slice_q]][1] <= {
-        6'd0,
-        dir_rrip[dir_slice_q],
-        2'd0,
-        dir_entry[dir_slice_q].poison,
-        dir_entry[dir_slice_q].dirty,
-        dir_entry[dir_slice_q].sharers,
-        dir_entry[dir_slice_q].owner,
-        dir_entry[dir_slice_q].state
-      };
+      dir_data_q[dir_way[dir_slice_q]][1] <= dir_entry_word;
     end
   end
 
@@ -689,9 +795,13 @@ module eyd_regs
   // Interrupt
   // ==========================================================================
 
-  assign irq_status = {
-    dir_done_q, (released_q != '0), (maint_done_q != '0), ((err_status & ~err_mask_q) != '0)
-  };
+  always_comb begin
+    irq_status              = '0;
+    irq_status.dir_done     = dir_done_q;
+    irq_status.release_done = (released_q != '0);
+    irq_status.maint_done   = (maint_done_q != '0);
+    irq_status.error        = ((err_status & ~err_mask_q) != '0);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) irq <= 1'b0;

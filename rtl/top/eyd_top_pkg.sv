@@ -75,6 +75,131 @@ package eyd_top_pkg;
   } dma_in_t;
 
   // ==========================================================================
+  // Register fields
+  // ==========================================================================
+
+  // Field names and positions are those of the register map. Reserved bits
+  // read as zero.
+  typedef struct packed {
+    logic [3:0] reserved_31_28;
+    logic [3:0] agents;
+    logic [3:0] dma_ports;
+    logic       reserved_19;
+    logic [2:0] slices;
+    logic [2:0] reserved_15_13;
+    logic [4:0] ways;
+    logic [2:0] reserved_7_5;
+    logic [4:0] set_bits;
+  } reg_config_t;
+
+  typedef struct packed {
+    logic [26:0]          reserved_31_5;
+    logic                 ready;
+    logic [NumSlices-1:0] sweep;
+  } reg_status_t;
+
+  typedef struct packed {
+    logic [5:0]     reserved_31_26;
+    logic           maint_busy;
+    logic           sweep;
+    logic           reserved_23;
+    logic [TrkW:0]  reads_live;
+    logic           reserved_15;
+    logic [WbIdW:0] wb_live;
+    logic           reserved_7;
+    logic [TrkW:0]  trk_live;
+  } reg_slice_status_t;
+
+  typedef struct packed {
+    logic [3:0]           reserved_31_28;
+    logic [NumAgents-1:0] released;
+    logic [3:0]           reserved_15_12;
+    logic [NumAgents-1:0] fenced;
+  } reg_fence_t;
+
+  typedef struct packed {
+    logic [TimeoutW-1:0] interval;
+    logic [14:0]         reserved_15_1;
+    logic                enable;
+  } reg_scrub_ctrl_t;
+
+  typedef struct packed {
+    logic [4:0]           reserved_31_27;
+    logic [SetW-1:0]      set;
+    logic [3:0]           reserved_15_12;
+    logic [NumSlices-1:0] slices;
+    logic [2:0]           reserved_7_5;
+    logic                 all;
+    logic                 reserved_3;
+    maint_op_e            op;
+  } reg_maint_cmd_t;
+
+  typedef struct packed {
+    logic [19:0]          reserved_31_12;
+    logic [NumSlices-1:0] done;
+    logic [3:0]           reserved_7_4;
+    logic [NumSlices-1:0] busy;
+  } reg_maint_status_t;
+
+  typedef struct packed {
+    logic [17:0]       reserved_31_14;
+    logic [SliceW-1:0] slice;
+    logic              reserved_11;
+    logic [SetW-1:0]   set;
+  } reg_dir_read_ctrl_t;
+
+  typedef struct packed {
+    logic [29:0] reserved_31_2;
+    logic        done;
+    logic        busy;
+  } reg_dir_read_stat_t;
+
+  // second word of a way in DIR_READ_DATA, the first holds the tag
+  typedef struct packed {
+    logic [5:0]           reserved_31_26;
+    logic [RripW-1:0]     rrip;
+    logic [1:0]           reserved_23_22;
+    logic                 poison;
+    logic                 dirty;
+    logic [NumAgents-1:0] sharers;
+    logic [AgentW-1:0]    owner;
+    dir_state_e           state;
+  } reg_dir_entry_t;
+
+  // ERR_FIRST_INFO and ERR_LOG_INFO
+  typedef struct packed {
+    logic               valid;
+    logic [11:0]        reserved_30_19;
+    logic               slice_valid;
+    logic [SliceW-1:0]  slice;
+    logic [2:0]         reserved_15_13;
+    logic               source_valid;
+    logic [SourceW-1:0] source;
+    logic [2:0]         reserved_7_5;
+    err_class_e         err_class;
+  } reg_err_info_t;
+
+  typedef struct packed {
+    logic [22:0]             reserved_31_9;
+    logic                    overflow;
+    logic [2:0]              reserved_7_5;
+    logic [ErrLogCountW-1:0] count;
+  } reg_err_log_status_t;
+
+  typedef struct packed {
+    logic [30:0] reserved_31_1;
+    logic        pop;
+  } reg_err_log_pop_t;
+
+  // IRQ_STATUS and IRQ_ENABLE, bits 3:0
+  typedef struct packed {
+    logic dir_done;
+    logic release_done;
+    logic maint_done;
+    logic error;
+  } reg_irq_t;
+
+  // ==========================================================================
   // Helpers
   // ==========================================================================
 
