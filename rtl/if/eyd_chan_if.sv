@@ -15,8 +15,23 @@ interface eyd_chan_if #(
   logic ready;
   T     msg;
 
-  modport tx(output valid, msg, input ready);
-  modport rx(input valid, msg, output ready);
-  modport mon(input valid, ready, msg);
+  // The formatter joins short port lists onto one line, so it is off here.
+  // verilog_format: off
+  modport tx(
+      output valid,
+      output msg,
+      input  ready
+  );
+  modport rx(
+      input  valid,
+      input  msg,
+      output ready
+  );
+  modport mon(
+      input  valid,
+      input  ready,
+      input  msg
+  );
+  // verilog_format: on
 
 endinterface

@@ -31,22 +31,50 @@ interface eyd_data_if
   logic [    LineW-1:0] fill_data;
   logic                 fill_starved;
 
+  // The formatter joins short port lists onto one line, so it is off here.
+  // verilog_format: off
   modport array(
-      input pipe_valid, pipe_read, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
-      output rd_valid, rd_code,
-      input fill_valid, fill_set, fill_way, fill_data,
+      input  pipe_valid,
+      input  pipe_read,
+      input  pipe_write,
+      input  pipe_set,
+      input  pipe_way,
+      input  pipe_wdata,
+      input  pipe_wpoison,
+      output rd_valid,
+      output rd_code,
+      input  fill_valid,
+      input  fill_set,
+      input  fill_way,
+      input  fill_data,
       output fill_ready,
       output fill_starved
   );
 
   modport pipe(
-      output pipe_valid, pipe_read, pipe_write, pipe_set, pipe_way, pipe_wdata, pipe_wpoison,
-      input rd_valid, rd_code,
-      input fill_starved
+      output pipe_valid,
+      output pipe_read,
+      output pipe_write,
+      output pipe_set,
+      output pipe_way,
+      output pipe_wdata,
+      output pipe_wpoison,
+      input  rd_valid,
+      input  rd_code,
+      input  fill_starved
   );
 
-  modport fill(output fill_valid, fill_set, fill_way, fill_data, input fill_ready);
+  modport fill(
+      output fill_valid,
+      output fill_set,
+      output fill_way,
+      output fill_data,
+      input  fill_ready
+  );
 
-  modport arb(input fill_starved);
+  modport arb(
+      input  fill_starved
+  );
+  // verilog_format: on
 
 endinterface

@@ -13,8 +13,23 @@ interface eyd_err_if
   logic       ready;
   err_event_t ev;
 
-  modport src(output valid, ev, input ready);
-  modport sink(input valid, ev, output ready);
-  modport mon(input valid, ready, ev);
+  // The formatter joins short port lists onto one line, so it is off here.
+  // verilog_format: off
+  modport src(
+      output valid,
+      output ev,
+      input  ready
+  );
+  modport sink(
+      input  valid,
+      input  ev,
+      output ready
+  );
+  modport mon(
+      input  valid,
+      input  ready,
+      input  ev
+  );
+  // verilog_format: on
 
 endinterface

@@ -37,28 +37,60 @@ interface eyd_mem_if
   logic                          op_done_valid;
   logic          [     TrkW-1:0] op_done_trk;
 
+  // The formatter joins short port lists onto one line, so it is off here.
+  // verilog_format: off
   modport axi(
-      input rd_valid, rd_trk, rd_line, rd_set, rd_way, rd_to_dma, rd_rsp, rd_dma_rsp,
-      input rd_needs_op, rd_dma_full,
+      input  rd_valid,
+      input  rd_trk,
+      input  rd_line,
+      input  rd_set,
+      input  rd_way,
+      input  rd_to_dma,
+      input  rd_rsp,
+      input  rd_dma_rsp,
+      input  rd_needs_op,
+      input  rd_dma_full,
       output rd_avail,
-      input fb_rd_valid, fb_rd_trk,
-      output fb_rd_data, fb_rd_poison,
-      output op_valid, op,
-      input op_ready,
-      input op_done_valid, op_done_trk
+      input  fb_rd_valid,
+      input  fb_rd_trk,
+      output fb_rd_data,
+      output fb_rd_poison,
+      output op_valid,
+      output op,
+      input  op_ready,
+      input  op_done_valid,
+      input  op_done_trk
   );
 
-
-  modport arb(input op_valid, op, output op_ready);
+  modport arb(
+      input  op_valid,
+      input  op,
+      output op_ready
+  );
 
   // stage P and stage W/D2 each drive only their own half of the pipe side
   modport pipe_p(
-      output rd_valid, rd_trk, rd_line, rd_set, rd_way, rd_to_dma, rd_rsp, rd_dma_rsp,
-      output rd_needs_op, rd_dma_full,
-      input rd_avail,
-      output fb_rd_valid, fb_rd_trk
+      output rd_valid,
+      output rd_trk,
+      output rd_line,
+      output rd_set,
+      output rd_way,
+      output rd_to_dma,
+      output rd_rsp,
+      output rd_dma_rsp,
+      output rd_needs_op,
+      output rd_dma_full,
+      input  rd_avail,
+      output fb_rd_valid,
+      output fb_rd_trk
   );
 
-  modport pipe_wd(input fb_rd_data, fb_rd_poison, output op_done_valid, op_done_trk);
+  modport pipe_wd(
+      input  fb_rd_data,
+      input  fb_rd_poison,
+      output op_done_valid,
+      output op_done_trk
+  );
+  // verilog_format: on
 
 endinterface

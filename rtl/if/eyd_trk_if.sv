@@ -100,57 +100,147 @@ interface eyd_trk_if
   // status
   logic        [        TrkW:0] live_count;
 
+  // The formatter joins short port lists onto one line, so it is off here.
+  // verilog_format: off
   modport trk(
-      input alloc_valid, alloc_reserved, alloc_op, alloc_data, alloc_parity, alloc_mask,
-      output alloc_ready, alloc_id, alloc_chained, alloc_duplicate, src_full,
-      output req_trk_free, rsv_trk_free, lb_claimed,
-      input busy_set,
+      input  alloc_valid,
+      input  alloc_reserved,
+      input  alloc_op,
+      input  alloc_data,
+      input  alloc_parity,
+      input  alloc_mask,
+      output alloc_ready,
+      output alloc_id,
+      output alloc_chained,
+      output alloc_duplicate,
+      output src_full,
+      output req_trk_free,
+      output rsv_trk_free,
+      output lb_claimed,
+      input  busy_set,
       output busy_ways,
-      input upd_valid, upd_id, upd_action, upd_resource, upd_pending, upd_owner_valid,
-      input upd_owner, upd_set, upd_way, upd_fill,
-      output vic_avail, vic_id,
-      input vic_valid, vic_op, vic_pending, vic_owner_valid, vic_owner, vic_set, vic_way,
-      input vic_query_line, vic_query_trk, vic_query_trk_valid,
+      input  upd_valid,
+      input  upd_id,
+      input  upd_action,
+      input  upd_resource,
+      input  upd_pending,
+      input  upd_owner_valid,
+      input  upd_owner,
+      input  upd_set,
+      input  upd_way,
+      input  upd_fill,
+      output vic_avail,
+      output vic_id,
+      input  vic_valid,
+      input  vic_op,
+      input  vic_pending,
+      input  vic_owner_valid,
+      input  vic_owner,
+      input  vic_set,
+      input  vic_way,
+      input  vic_query_line,
+      input  vic_query_trk,
+      input  vic_query_trk_valid,
       output vic_query_hit,
-      input lb_rd_valid, lb_rd_id,
-      output lb_rd_data, lb_rd_parity, lb_rd_mask,
-      output wake_valid, wake_op,
-      input wake_ready,
-      input rsp_valid, rsp_msg,
-      output set_data_valid, set_data_line, set_data_source, set_data, set_data_parity,
+      input  lb_rd_valid,
+      input  lb_rd_id,
+      output lb_rd_data,
+      output lb_rd_parity,
+      output lb_rd_mask,
+      output wake_valid,
+      output wake_op,
+      input  wake_ready,
+      input  rsp_valid,
+      input  rsp_msg,
+      output set_data_valid,
+      output set_data_line,
+      output set_data_source,
+      output set_data,
+      output set_data_parity,
       output set_data_poison,
-      input fill_done_valid, fill_done_id,
-      input read_free, wb_free,
-      input fence,
-      output fence_req, names_agent, live_count
+      input  fill_done_valid,
+      input  fill_done_id,
+      input  read_free,
+      input  wb_free,
+      input  fence,
+      output fence_req,
+      output names_agent,
+      output live_count
   );
 
   modport arb(
-      output alloc_valid, alloc_reserved, alloc_op, alloc_data, alloc_parity, alloc_mask,
-      input alloc_ready, alloc_id, alloc_chained, alloc_duplicate, src_full,
-      input req_trk_free, rsv_trk_free, lb_claimed,
-      input wake_valid, wake_op,
+      output alloc_valid,
+      output alloc_reserved,
+      output alloc_op,
+      output alloc_data,
+      output alloc_parity,
+      output alloc_mask,
+      input  alloc_ready,
+      input  alloc_id,
+      input  alloc_chained,
+      input  alloc_duplicate,
+      input  src_full,
+      input  req_trk_free,
+      input  rsv_trk_free,
+      input  lb_claimed,
+      input  wake_valid,
+      input  wake_op,
       output wake_ready
   );
 
+  modport rsp(
+      output rsp_valid,
+      output rsp_msg
+  );
 
-  modport rsp(output rsp_valid, rsp_msg);
+  modport fill(
+      output fill_done_valid,
+      output fill_done_id,
+      output read_free,
+      output wb_free
+  );
 
-  modport fill(output fill_done_valid, fill_done_id, read_free, wb_free);
-
-  modport ctl(output fence, input fence_req, names_agent, live_count);
+  modport ctl(
+      output fence,
+      input  fence_req,
+      input  names_agent,
+      input  live_count
+  );
 
   // stage P and stage W/D2 each drive only their own half of the pipe side
   modport pipe_p(
-      output upd_valid, upd_id, upd_action, upd_resource, upd_pending, upd_owner_valid,
-      output upd_owner, upd_set, upd_way, upd_fill,
-      input vic_avail, vic_id,
-      output vic_valid, vic_op, vic_pending, vic_owner_valid, vic_owner, vic_set, vic_way,
-      output vic_query_line, vic_query_trk, vic_query_trk_valid,
-      input vic_query_hit,
-      output lb_rd_valid, lb_rd_id
+      output upd_valid,
+      output upd_id,
+      output upd_action,
+      output upd_resource,
+      output upd_pending,
+      output upd_owner_valid,
+      output upd_owner,
+      output upd_set,
+      output upd_way,
+      output upd_fill,
+      input  vic_avail,
+      input  vic_id,
+      output vic_valid,
+      output vic_op,
+      output vic_pending,
+      output vic_owner_valid,
+      output vic_owner,
+      output vic_set,
+      output vic_way,
+      output vic_query_line,
+      output vic_query_trk,
+      output vic_query_trk_valid,
+      input  vic_query_hit,
+      output lb_rd_valid,
+      output lb_rd_id
   );
 
-  modport pipe_wd(input lb_rd_data, lb_rd_parity, lb_rd_mask);
+  modport pipe_wd(
+      input  lb_rd_data,
+      input  lb_rd_parity,
+      input  lb_rd_mask
+  );
+  // verilog_format: on
 
 endinterface

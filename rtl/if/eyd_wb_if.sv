@@ -65,43 +65,89 @@ interface eyd_wb_if
   logic                 b_ready;
   logic [          1:0] b_resp;
 
+  // The formatter joins short port lists onto one line, so it is off here.
+  // verilog_format: off
   modport wb(
-      input alloc_valid, alloc_line,
-      output alloc_avail, alloc_id,
-      input data_valid, data_id, data, data_poison,
-      input data_hold, data_dirty, data_release, data_keep,
-      input reserve_valid, unreserve_valid,
+      input  alloc_valid,
+      input  alloc_line,
+      output alloc_avail,
+      output alloc_id,
+      input  data_valid,
+      input  data_id,
+      input  data,
+      input  data_poison,
+      input  data_hold,
+      input  data_dirty,
+      input  data_release,
+      input  data_keep,
+      input  reserve_valid,
+      input  unreserve_valid,
       output recall_avail,
-      input set_valid, set_line, set_source, set_data, set_poison,
+      input  set_valid,
+      input  set_line,
+      input  set_source,
+      input  set_data,
+      input  set_poison,
       output set_stall,
-      input check_line,
-      output check_hit, any_pending, free_valid,
+      input  check_line,
+      output check_hit,
+      output any_pending,
+      output free_valid,
       output check_lost,
-      output aw_valid, aw_addr, w_valid, w_data, w_last, w_user, b_ready,
-      input aw_ready, w_ready, b_valid, b_resp
+      output aw_valid,
+      output aw_addr,
+      output w_valid,
+      output w_data,
+      output w_last,
+      output w_user,
+      output b_ready,
+      input  aw_ready,
+      input  w_ready,
+      input  b_valid,
+      input  b_resp
   );
-
 
   modport axi(
       output check_line,
-      input check_hit,
-      input check_lost, free_valid,
-      input aw_valid, aw_addr, w_valid, w_data, w_last, w_user, b_ready,
-      output aw_ready, w_ready, b_valid, b_resp
+      input  check_hit,
+      input  check_lost,
+      input  free_valid,
+      input  aw_valid,
+      input  aw_addr,
+      input  w_valid,
+      input  w_data,
+      input  w_last,
+      input  w_user,
+      input  b_ready,
+      output aw_ready,
+      output w_ready,
+      output b_valid,
+      output b_resp
   );
 
   // stage P and stage W/D2 each drive only their own half of the pipe side
   modport pipe_p(
-      output alloc_valid, alloc_line,
-      input alloc_avail, alloc_id,
-      output reserve_valid, unreserve_valid,
-      input recall_avail,
-      input any_pending, free_valid
+      output alloc_valid,
+      output alloc_line,
+      input  alloc_avail,
+      input  alloc_id,
+      output reserve_valid,
+      output unreserve_valid,
+      input  recall_avail,
+      input  any_pending,
+      input  free_valid
   );
 
   modport pipe_wd(
-      output data_valid, data_id, data, data_poison,
-      output data_hold, data_dirty, data_release, data_keep
+      output data_valid,
+      output data_id,
+      output data,
+      output data_poison,
+      output data_hold,
+      output data_dirty,
+      output data_release,
+      output data_keep
   );
+  // verilog_format: on
 
 endinterface
