@@ -385,8 +385,11 @@ Storage
 
 Every RAM sits behind a wrapper (``eyd_ram_1rw``, ``eyd_ram_1r1w``,
 ``eyd_ram_1r1w_mask`` with a lane write mask) with a behavioural model for
-simulation and a macro mapping for layout. The
-following table lists the storage of one slice at full size.
+simulation and a macro mapping for layout. A read of the address written in
+the same cycle returns the old data in the model and undefined data from a
+macro. Only the tag and RRIP RAMs make such reads, and T2 then takes the set
+from the bypass. The following table lists the storage of one slice at full
+size.
 
 ==================== =============================================== ====== ===========
 RAM                  Organization                                    Ports  Bits
@@ -395,7 +398,7 @@ Tag and directory    2,048 sets of 16 entries of 48 bits + 7 check   1R1W   1.8 
 RRIP and loss flag   2,048 sets of 16 x 2 bits + 1                   1R1W   67 K
 Data                 2 banks of 16,384 lines of 8 x 72 bits          1RW    18.9 M
 Line buffer          64 lines of 64 lanes of 9 bits, lane mask       1R1W   37 K
-Tracker payload      64 entries of 33 bits                           1R1W   2 K
+Tracker payload      60 entries of 33 bits, requester trackers       1R1W   2 K
 AXI read lines       64 line addresses of 34 bits                    1R1W   2 K
 Fill buffer          64 lines with parity and poison                 1R1W   34 K
 Writeback buffer     48 lines with addresses and poison              1R1W   27 K

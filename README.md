@@ -167,12 +167,11 @@ weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`.
 
 - `slice_victim_stale_park` and its `_macro` build fail: their stimulus held a replay behind a run of completions, and with replay ageing no round now reaches an op at stage P in the cycle in which a victim of its line retires, so the test misses its corner (no design fault is shown, and assertion `a_park_head_linked` still runs in every slice test).
-- `make pnr` does not pass. `out_err` and `arb_maint` pass on RTL unchanged since b95df35, and `tag_p`, `pipe_wd`, `trk_file`, `wb_buf`, `axi_master` and `data_array` have no verdict for their current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
-- `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e, whose RTL is that of this commit, have no failing end.
+- `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their sources have changed since (the shared package, the interfaces and the RAM wrapper), so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
+- `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL of this commit differs from a29485e in the tracker payload RAM (60 rows), the register field structs, the op kind list and the modport layout.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at no size. Its parts are proved (`wake_prove`, `trk_bound`), the assume-guarantee pdr tasks `life` and `life_two` of `dv/formal/eyd_trk_formal.sby` gave no verdict within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
 - A fill buffer bit that flips after the fill has been dispatched is not detected, because the second read of a fill op by the pipeline (P to W) is not parity-checked.
-- The comment of the RAM wrapper `eyd_ram_1r1w_mask` says that no user reads and writes one address in a cycle, but the tag and RRIP RAMs do and take their data from the bypass. The file is shared by every layout block, so it was left unchanged.
-- Style findings of the last read of the RTL are not applied: register fields picked by literal bit positions in `eyd_regs`, modport lists with several ports per line in `rtl/if`, an op kind (`OPK_EMPTY`) that is never produced, four payload RAM rows of the reserved trackers that are read and never written, and `eyd_llc.sv` at 619 lines of wiring.
+- A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is 619 lines of wiring.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
 
 ### Limits of the checks
