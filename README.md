@@ -167,6 +167,7 @@ weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`.
 
 - `slice_victim_stale_park` and its `_macro` build fail: their stimulus held a replay behind a run of completions, and with replay ageing no round now reaches an op at stage P in the cycle in which a victim of its line retires, so the test misses its corner (no design fault is shown, and assertion `a_park_head_linked` still runs in every slice test).
+- `mutants` fails: row m36 (`eyd_pipe_p.sv:238`), drawn after three rows of `eyd_regs` lost their lines, survives `slice_smoke`. It drops the poison bit that W finds in the line buffer from the set copy of the operation in P on the same set, and no test fails a line buffer check in W while an operation of that set waits in P. Every other row is killed or waived (`dv/mutants/README.rst`, Results).
 - `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their sources have changed since (the shared package, the interfaces and the RAM wrapper), so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
 - `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL of this commit differs from a29485e in the tracker payload RAM (60 rows), the register field structs, the op kind list and the modport layout.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at no size. Its parts are proved (`wake_prove`, `trk_bound`), the assume-guarantee pdr tasks `life` and `life_two` of `dv/formal/eyd_trk_formal.sby` gave no verdict within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
