@@ -27,6 +27,7 @@ interface eyd_mem_if
   logic          [     TrkW-1:0] fb_rd_trk;
   logic          [    LineW-1:0] fb_rd_data;
   logic                          fb_rd_poison;
+  logic                          fb_rd_bad;
 
   // fills that need a pipeline slot (error, poison or DMA merge)
   logic                          op_valid;
@@ -55,6 +56,7 @@ interface eyd_mem_if
       input  fb_rd_trk,
       output fb_rd_data,
       output fb_rd_poison,
+      output fb_rd_bad,
       output op_valid,
       output op,
       input  op_ready,
@@ -88,6 +90,7 @@ interface eyd_mem_if
   modport pipe_wd(
       input  fb_rd_data,
       input  fb_rd_poison,
+      input  fb_rd_bad,
       output op_done_valid,
       output op_done_trk
   );

@@ -109,7 +109,7 @@ model.
 | Protocol engine (home-side table in one stage) | built | `proto_table`, `proto_corner`, `formal`, `formal_sva` |
 | Maintenance sequencer, release sweep and patrol scrub | built | `proto_maint`, `slice_maint_flush` |
 | Tracker file with replay ageing, line buffer RAM with parity, tracker payload RAM | built | `trk_unit`, `trk_unit_macro`, `trk_unit_replay_age`, `formal`, `formal_sva`, `slice_lb_owner_parity`, `slice_lb_victim_parity` |
-| Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_set_drop`) |
+| Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_fb_late_parity`, `mem_set_drop`), `slice_fb_late_parity` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` and their `_macro` builds, `slice_cfg_reset` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
 | Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
@@ -152,6 +152,7 @@ model runs.
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
 | Tracker wake queue order and waits (6-tracker package copy) | proved | unbounded (abc pdr) proof `wake_prove` passes | `make formal` | 3da96af |
 | Tracker waits of the completion bound, two agents (6-tracker package copy) | proved | 24-step BMC `trk_bound` passes | `make formal` | 3da96af |
+| Tracker life bound, two agents, two live requests (4-tracker package copy, 140 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 599cb88 |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
 | Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01, r02, r04 and r05 killed | `make test TEST=mutants` | decc4ff |
@@ -166,18 +167,17 @@ Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`.
 
-- `slice_victim_stale_park` and its `_macro` build fail: their stimulus held a replay behind a run of completions, and with replay ageing no round now reaches an op at stage P in the cycle in which a victim of its line retires, so the test misses its corner (no design fault is shown, and assertion `a_park_head_linked` still runs in every slice test).
 - `mutants` fails: row m36 (`eyd_pipe_p.sv:238`), drawn after three rows of `eyd_regs` lost their lines, survives `slice_smoke`. It drops the poison bit that W finds in the line buffer from the set copy of the operation in P on the same set, and no test fails a line buffer check in W while an operation of that set waits in P. Every other row is killed or waived (`dv/mutants/README.rst`, Results).
 - `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their sources have changed since (the shared package, the interfaces and the RAM wrapper), so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
-- `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL of this commit differs from a29485e in the tracker payload RAM (60 rows), the register field structs, the op kind list and the modport layout.
-- The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at no size. Its parts are proved (`wake_prove`, `trk_bound`), the assume-guarantee pdr tasks `life` and `life_two` of `dv/formal/eyd_trk_formal.sby` gave no verdict within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
-- A fill buffer bit that flips after the fill has been dispatched is not detected, because the second read of a fill op by the pipeline (P to W) is not parity-checked.
-- A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is 619 lines of wiring.
+- `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL has changed since.
+- The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
+- A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is not split, at 704 lines.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
 
 ### Limits of the checks
 
 - The tracker same-line order proof in CI is a 20-step BMC, and the unbounded order proof runs outside CI (`make formal-unbounded`).
+- The life proof at 4 trackers rests on the unbounded pdr proof `trk_life_parts`, whose wall time on the loaded machine ranged from 173 s to 594 s, so `make test TEST=formal JOBS=2` took 490 s and 604 s in its two runs of 599cb88 and 956f30b.
 - The tracker proofs issue `TRK_RESTART` only on the output resource, and a restart that parks on its set is not driven.
 - The reference model keeps at most 8,192 orders per line and 4,096 states per closure, and a run that reaches either fails with "model limit". A closure for the answer to a request keeps only the states in which that request still waits.
 - The testbench holds the model's events for 25 cycles before each FENCE_SET write and hands the fence to the model ahead of the port events of the second edge after the write. A test must not call the model from another thread while such a write is on its way.
