@@ -168,7 +168,7 @@ weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`.
 
 - `mutants` fails: row m36 (`eyd_pipe_p.sv:238`), drawn after three rows of `eyd_regs` lost their lines, survives `slice_smoke`. It drops the poison bit that W finds in the line buffer from the set copy of the operation in P on the same set, and no test fails a line buffer check in W while an operation of that set waits in P. Every other row is killed or waived (`dv/mutants/README.rst`, Results).
-- `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their sources have changed since (the shared package, the interfaces and the RAM wrapper), so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
+- `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their block netlists have changed since, so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
 - `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL has changed since.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
 - A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is not split, at 704 lines.
