@@ -61,7 +61,7 @@ $(PNR_SMALL_PKG): rtl/pkg/eyd_pkg.sv mk/pnr.mk
 	@mv $@.tmp $@
 
 # The carving rule of syn.mk, run on the package copy in its own folder
-$(PNR_SMALL)/eyd_slice_carved.v: $(PNR_SMALL_PKG) $(SYN_RTL) syn/carve.py syn/carve_check.py
+$(PNR_SMALL)/eyd_slice_carved.v: $(PNR_SMALL_PKG) $(SYN_RTL) syn/carve.py syn/carve_ports.py syn/carve_check.py
 	@$(MAKE) --no-print-directory SYN_BUILD=$(PNR_SMALL)/syn SYN_RTL="$(PNR_SMALL_RTL)" \
 	  $(PNR_SMALL)/syn/sets256/eyd_slice_carved.v
 	@cp $(PNR_SMALL)/syn/sets256/eyd_slice_carved.v $@

@@ -32,9 +32,13 @@ synth: $(addprefix synth-,$(SYN_SETS))
 # modport outputs to x. Cells are then moved back into one module per unit
 # so that ABC maps each unit on its own. splitnets -driver comes first,
 # because submod turns a net driven in two units into an inout port.
+# submod numbers the unit ports of unnamed nets in memory order, so
+# carve_ports.py deals the numbers out again in the order of the unit's
+# cells. read_json gives every alias of a net a wire of its own, and
+# opt_clean joins them again.
 .PRECIOUS: $(SYN_BUILD)/sets%/eyd_slice_carved.v
 
-$(SYN_BUILD)/sets%/eyd_slice_carved.v: $(SYN_RTL) syn/carve.py syn/carve_check.py
+$(SYN_BUILD)/sets%/eyd_slice_carved.v: $(SYN_RTL) syn/carve.py syn/carve_ports.py syn/carve_check.py
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/sets$*
 	@rm -f $@
@@ -53,10 +57,16 @@ $(SYN_BUILD)/sets%/eyd_slice_carved.v: $(SYN_RTL) syn/carve.py syn/carve_check.p
 	  || { echo "synth: unit carving failed at Sets=$*"; exit 1; }
 	@$(call SYN_YOSYS,$*) -l carve.log \
 	  -p "read_json eyd_slice_units.json; opt_clean -purge; splitnets -driver; submod; \
-	      script rename.ys; tee -q -o carved_check.txt check; \
+	      write_json eyd_slice_submod.json" \
+	  || { echo "synth: submod failed at Sets=$*"; exit 1; }
+	@python3 syn/carve_ports.py $(SYN_BUILD)/sets$*/eyd_slice_submod.json \
+	  $(SYN_BUILD)/sets$*/eyd_slice_ports.json > $(SYN_BUILD)/sets$*/ports.log \
+	  || { echo "synth: unit port numbering failed at Sets=$*"; exit 1; }
+	@$(call SYN_YOSYS,$*) -l carved.log \
+	  -p "read_json eyd_slice_ports.json; opt_clean; script rename.ys; tee -q -o carved_check.txt check; \
 	      write_verilog -noattr eyd_slice_carved.v; \
 	      flatten; opt_clean; tee -q -o reflat_stat.txt stat; tee -q -o reflat_check.txt check" \
-	  || { echo "synth: submod failed at Sets=$*"; exit 1; }
+	  || { echo "synth: carved netlist failed at Sets=$*"; exit 1; }
 	@cd $(SYN_BUILD)/sets$* && python3 $(CURDIR)/syn/carve_check.py flat_stat.txt flat_check.txt \
 	  carved_check.txt reflat_stat.txt reflat_check.txt eyd_slice_carved.v \
 	  || { rm -f $@; echo "synth: carved design differs from the flat one at Sets=$*"; exit 1; }
@@ -121,7 +131,7 @@ synth: synth-top
 
 .PRECIOUS: $(SYN_TOP)/eyd_llc_carved.v
 
-$(SYN_TOP)/eyd_llc_carved.v: $(SYN_TOP_RTL) syn/carve.py syn/carve_check.py
+$(SYN_TOP)/eyd_llc_carved.v: $(SYN_TOP_RTL) syn/carve.py syn/carve_ports.py syn/carve_check.py
 	@test -n "$(FLOW_HOME)" || { echo "synth-top: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_TOP)
 	@rm -f $@
@@ -141,10 +151,16 @@ $(SYN_TOP)/eyd_llc_carved.v: $(SYN_TOP_RTL) syn/carve.py syn/carve_check.py
 	  || { echo "synth-top: unit carving failed"; exit 1; }
 	@$(SYN_TOP_YOSYS) -l carve.log \
 	  -p "read_json eyd_llc_units.json; opt_clean -purge; splitnets -driver; submod; \
-	      script rename.ys; tee -q -o carved_check.txt check; \
+	      write_json eyd_llc_submod.json" \
+	  || { echo "synth-top: submod failed"; exit 1; }
+	@python3 syn/carve_ports.py $(SYN_TOP)/eyd_llc_submod.json $(SYN_TOP)/eyd_llc_ports.json \
+	  --top eyd_llc > $(SYN_TOP)/ports.log \
+	  || { echo "synth-top: unit port numbering failed"; exit 1; }
+	@$(SYN_TOP_YOSYS) -l carved.log \
+	  -p "read_json eyd_llc_ports.json; opt_clean; script rename.ys; tee -q -o carved_check.txt check; \
 	      write_verilog -noattr eyd_llc_carved.v; \
 	      flatten; opt_clean; tee -q -o reflat_stat.txt stat; tee -q -o reflat_check.txt check" \
-	  || { echo "synth-top: submod failed"; exit 1; }
+	  || { echo "synth-top: carved netlist failed"; exit 1; }
 	@cd $(SYN_TOP) && python3 $(CURDIR)/syn/carve_check.py flat_stat.txt flat_check.txt \
 	  carved_check.txt reflat_stat.txt reflat_check.txt eyd_llc_carved.v \
 	  || { rm -f $@; echo "synth-top: carved design differs from the flat one"; exit 1; }

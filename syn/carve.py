@@ -89,6 +89,7 @@ def cell_bits(cell):
 # ----------------------------------------------------------------------------
 
 cell_owner = {}
+tied = {}
 for name, cell in cells.items():
     match = re.match(r"\$(?:driver\$|memory\\?)([^$]+)", name)
     if not match and not name.startswith("$"):
@@ -107,32 +108,85 @@ for name, cell in cells.items():
     votes = Counter(inst for bit in cell_bits(cell) for inst in bit_owners.get(bit, ())
                     if module_of[inst] == module)
     if votes:
-        cell_owner[name] = votes.most_common(1)[0][0]
+        most = max(votes.values())
+        leaders = sorted(inst for inst, count in votes.items() if count == most)
+        if len(leaders) == 1:
+            cell_owner[name] = leaders[0]
+        else:
+            tied[name] = leaders
     elif len(instances_of[module]) == 1:
         cell_owner[name] = instances_of[module][0]
 
-# Cells with neither a name nor a source take the owner most common among
-# the cells that share a net with them.
 bit_cells = defaultdict(list)
 for name, cell in cells.items():
     for bit in cell_bits(cell):
         bit_cells[bit].append(name)
 
-unresolved = [name for name in cells if name not in cell_owner]
-for _ in range(50):
-    if not unresolved:
-        break
-    pending = []
-    for name in unresolved:
-        votes = Counter(cell_owner[other] for bit in cell_bits(cells[name])
-                        for other in bit_cells[bit] if other in cell_owner)
-        if votes:
-            cell_owner[name] = votes.most_common(1)[0][0]
-        else:
-            pending.append(name)
-    if len(pending) == len(unresolved):
-        break
-    unresolved = pending
+
+def pick(votes):
+    """Owner with the most votes, the first in name order on a tie."""
+    return min(votes, key=lambda inst: (-votes[inst], inst))
+
+
+# A cell whose named nets tie between instances of its module, such as the
+# reset multiplexer of a FIFO word that sees no named net but rst_n, goes
+# to the instance of the cells it shares an unnamed net with (the storage
+# it drives). Each round reads the owners of the round before, so the order
+# of the cells does not matter.
+def settle_ties():
+    while tied:
+        settled = {}
+        for name, leaders in tied.items():
+            votes = Counter()
+            for bit in cell_bits(cells[name]):
+                if bit in bit_owners:
+                    continue
+                for other in bit_cells[bit]:
+                    inst = cell_owner.get(other)
+                    for leader in leaders:
+                        if inst is not None and (inst == leader or inst.startswith(leader + ".")):
+                            votes[leader] += 1
+            if votes:
+                settled[name] = pick(votes)
+        if not settled:
+            return
+        cell_owner.update(settled)
+        for name in settled:
+            del tied[name]
+
+
+# Cells with neither a name nor a source take the owner most common among
+# the cells that share a net with them.
+def spread():
+    unresolved = [name for name in cells if name not in cell_owner and name not in tied]
+    for _ in range(50):
+        if not unresolved:
+            break
+        pending = []
+        for name in unresolved:
+            votes = Counter(cell_owner[other] for bit in cell_bits(cells[name])
+                            for other in bit_cells[bit] if other in cell_owner)
+            if votes:
+                cell_owner[name] = pick(votes)
+            else:
+                pending.append(name)
+        if len(pending) == len(unresolved):
+            break
+        unresolved = pending
+    return unresolved
+
+
+# A tie can hang on a cell without a source, so ties are settled again once
+# those have owners, and a tie left after that goes by name order.
+tied_cells = len(tied)
+settle_ties()
+spread()
+settle_ties()
+named_ties = len(tied)
+for name, leaders in tied.items():
+    cell_owner[name] = leaders[0]
+tied.clear()
+unresolved = spread()
 for name in unresolved:
     cell_owner[name] = ""
 
@@ -187,8 +241,10 @@ for name, cell in cells.items():
 if args.report:
     with open(args.report, "w") as handle:
         handle.write(f"{'group':<40} {'cells':>8} {'bits':>9}\n")
-        for label, bits in groups.most_common():
+        for label, bits in sorted(groups.items(), key=lambda item: (-item[1], item[0])):
             handle.write(f"{label:<40} {group_cells[label]:>8} {bits:>9}\n")
+        handle.write(f"{'tied cells':<40} {tied_cells:>8}\n")
+        handle.write(f"{'tied cells placed by name order':<40} {named_ties:>8}\n")
         handle.write(f"{'unresolved cells':<40} {len(unresolved):>8}\n")
 
 if args.script:
