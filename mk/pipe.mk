@@ -11,7 +11,7 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_fill_tag_double_dma slice_lost_tag_double_peer slice_cpl_park_recall \
                slice_cpl_park_wb slice_fill_restart_recall \
                slice_arb_aged_full slice_arb_maint_full \
-               slice_lb_owner_parity slice_lb_victim_parity slice_cfg_reset
+               slice_lb_owner_parity slice_lb_victim_parity slice_cfg_reset slice_fb_late_parity
 
 # tests that flip bits in the line buffer model, which the macro build lacks
 SLICE_LB_ERR_TESTS := slice_lb_owner_parity slice_lb_victim_parity
@@ -143,6 +143,10 @@ $(call slice_both,slice_buf_parity_port3,)
 # line buffer row inverted before the completion reads it
 $(call slice_both,slice_lb_owner_parity,)
 $(call slice_both,slice_lb_victim_parity,)
+
+# a masked DMA write miss whose fill buffer row has one bit inverted after
+# dispatch checked it and before stage P reads it again
+$(call slice_both,slice_fb_late_parity,)
 
 # one reset edge while the configuration input holds other values
 $(call slice_both,slice_cfg_reset,)

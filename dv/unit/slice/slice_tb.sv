@@ -995,6 +995,7 @@ module slice_tb;
   `include "slice_tb_tag.svh"
   `include "slice_tb_tag_fill.svh"
   `include "slice_tb_maint.svh"
+  `include "slice_tb_fill.svh"
 
   initial begin
     int unsigned waited;
@@ -1069,6 +1070,7 @@ module slice_tb;
     if (!found) run_tag(found);
     if (!found) run_tag_fill(found);
     if (!found) run_maint(found);
+    if (!found) run_fill(found);
     if (!found) fail($sformatf("unknown test %s", test_name));
 
     // drain
