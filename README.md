@@ -167,11 +167,11 @@ Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`.
 
-- `make pnr` does not pass. `out_err` and `arb_maint` pass on RTL unchanged since b95df35, and `tag_p`, `pipe_wd`, `trk_file`, `wb_buf`, `axi_master` and `data_array` have no verdict for their current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
-- `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e, whose RTL is that of this commit, have no failing end.
+- `mutants` fails: row m36 (`eyd_pipe_p.sv:238`), drawn after three rows of `eyd_regs` lost their lines, survives `slice_smoke`. It drops the poison bit that W finds in the line buffer from the set copy of the operation in P on the same set, and no test fails a line buffer check in W while an operation of that set waits in P. Every other row is killed or waived (`dv/mutants/README.rst`, Results).
+- `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their block netlists have changed since, so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
+- `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL has changed since.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), and pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s. In the random block tests the life checker holds every life to the bound at the longest waits the run has shown (15,092 to 142,728 cycles in the runs made, below the 150,000-cycle watchdog but close to it in `dr17_full_load_no_timeout`), because the waits derived from the testbench models give a bound of 2.7 x 10^8 cycles or more. A wait that grows within its derived value raises that bound with it and is caught only past its derived value (`dv/formal/README.rst`, Completion Bound at Each Size).
-- The comment of the RAM wrapper `eyd_ram_1r1w_mask` says that no user reads and writes one address in a cycle, but the tag and RRIP RAMs do and take their data from the bypass. The file is shared by every layout block, so it was left unchanged.
-- Style findings of the last read of the RTL are not applied: register fields picked by literal bit positions in `eyd_regs`, modport lists with several ports per line in `rtl/if`, an op kind (`OPK_EMPTY`) that is never produced, four payload RAM rows of the reserved trackers that are read and never written, and `eyd_llc.sv` at 619 lines of wiring.
+- A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is not split, at 704 lines.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
 
 ### Limits of the checks
