@@ -231,9 +231,14 @@ write bytes, owner data is written only under the inverse of the DMA byte
 mask. When a response write and a stage A write meet on the one write port of
 the line buffer, the response goes first and A holds for a cycle.
 
-When the mask is empty, when the forward timeout expires or when a fence
-removes the last pending agent, the tracker queues a completion op that
-carries a summary of the answers (``rsp_sum_t``). The protocol engine then
+The timer of a waiting tracker is loaded in the cycle after its forward, Inv
+or Inv-Set leaves the slice. The slice output handshake of every forward
+other than a Put-Ack names the tracker in its tag, and is registered before
+it reaches the 64 timers. When the mask is empty, when the forward timeout
+expires or when a fence removes the last pending agent, the tracker queues a
+completion op that carries a summary of the answers (``rsp_sum_t``), but
+never before its timer has started. A forward still in the slice therefore
+always belongs to the current wait of its tracker. The protocol engine then
 writes the final state.
 
 Owner Recall
@@ -435,8 +440,12 @@ that takes a reserved tracker. Forward-plane messages leave a slice once with
 a destination mask.
 
 The forward timeout (1,024 cycles after reset) bounds how long a tracker
-waits for an agent, and the egress timeout (512 after reset) bounds how long
-an agent that stops draining can hold a queue full. A conforming agent
+waits for an agent once its forward has left the slice, and the egress
+timeout (512 after reset) bounds how long an agent that stops draining can
+hold a queue full. A forward that has left the slice can wait at the top
+behind a multicast copy for such an agent, so the forward timeout must be
+programmed above the egress timeout as the interface specification requires
+(Forward Timeout). A conforming agent
 answers within the forward timeout even with the most responses queued that
 the home can demand of it, and takes at least one beat in every 16 cycles
 while a beat is offered. DMA read data never stalls a slice, because space for

@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-35 are cases found after the review. The
+model found. Rows DR-27 to DR-36 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -421,6 +421,21 @@ The following table lists the findings.
      - low
      - It is reset to the register file's reset values.
      - ``slice_cfg_reset`` (failed before the fix)
+   * - DR-36
+     - The forward timer started when the op left stage P. Agent 10 took one
+       rsp_out beat in 100 cycles, so the full response queues of the slice
+       held a Fwd-GetM to agent 1 in stage D2 for 300 cycles with
+       ``FWD_TIMEOUT`` at 200. The tracker timed out before the forward was
+       offered, fenced agent 1, and the GetM got poisoned data.
+     - high
+     - The timer starts when the forward leaves the slice, and a tracker
+       completes only after that. A forward can still wait at the top
+       behind a copy for a stuck agent until its egress timeout, so
+       ``FWD_TIMEOUT`` must exceed ``EGRESS_TIMEOUT`` by 256 cycles and the
+       answer time of the agents (``doc/interface.rst``, Forward Timeout).
+     - ``timer_start_rsp_stall`` (failed before the fix),
+       ``timer_start_fwd_hold``, ``trk_unit``, all added after the CI run
+       of d818370
 
 Loss Flag Test
 ==============

@@ -950,7 +950,8 @@ rounded down, which is 191 and 95 for the 64 trackers of a slice.
 A tracker lives from its allocation in stage A to its retirement. Its life is
 bounded by the waits that the rest of the slice and the agents impose on it,
 which are listed in the following table. The forward timeout ends every wait
-for answers, so the bound holds whether or not an agent answers.
+for answers once the forward has left the slice, so the bound holds whether
+or not an agent answers.
 
 ====== ===================================================================
 Symbol Wait
@@ -961,6 +962,8 @@ Symbol Wait
 *P*    longest time from the handshake of a wake operation, or from an
        allocation, to the update of that operation from stage P
 *T*    ``FWD_TIMEOUT`` (1 when it is 0)
+*S*    longest time from the update of an operation at stage P to the
+       departure of its forward, Inv or Inv-Set from the slice
 *R*    longest time from a park on a resource to the release of that resource
 *F*    longest time from a wait for a fill to the fill
 *V*    visits at stage P that a transaction needs, a restart included
@@ -977,14 +980,14 @@ The parts of a life are built from these waits as the following table gives.
    * - *Q*, from joining the wake queue to the handshake
      - (*L*\ (*K* + 1) + 1)(*G* + 1) - 1
    * - *B*, from an update to joining the wake queue again
-     - max(*T*, *R*, *F*) + 2
+     - max(*T* + *S*, *R*, *F*) + 2
    * - *C*, from one update of a tracker to its next
      - *B* + *Q* + 1 + *P*
    * - *Tr*, turn of a request, from its release to its retirement
      - *Q* + *P* + (*V* - 1) *C* + *F* + 3
    * - *Tv*, turn of a victim, from its choice to its retirement, with the
        replay of the request that it passed
-     - *T* + 2 *Q* + 2 *P* + (*V* - 1) *C* + 6
+     - *T* + *S* + 2 *Q* + 2 *P* + (*V* - 1) *C* + 6
 
 A request waits on its line for at most *L* - 1 older requests and *L*
 victims, because after a victim its line takes no other victim until a
@@ -995,9 +998,10 @@ cases that cannot all occur at once, so it is far above the lives seen in
 simulation.
 
 The parts that the tracker file decides are the order and waits of the wake
-queue, a wait for answers of at most *T* cycles and the replay of a chained
-tracker in the cycle after its older tracker retires. The other waits come
-from the pipeline, memory and resources around the tracker file. The wake
+queue, a wait for answers of at most *T* cycles after the forward left the
+slice and the replay of a chained tracker in the cycle after its older
+tracker retires. The other waits come from the pipeline, memory and
+resources around the tracker file. The wake
 queue is proved for any pattern of completions and replays by ``make formal``
 (``wake_prove``), the waits of a tracker with two agents on the 6-tracker copy
 of the proofs (``trk_bound``), and the whole bound is checked with 64
@@ -1058,17 +1062,43 @@ Forward Timeout
 ---------------
 
 A tracker that waits for answers from agents starts its timer when its
-forward, Inv or Inv-Set leaves the slice. When ``FWD_TIMEOUT`` cycles have
-passed and answers are missing, every agent still pending is fenced, one
-ERR_FWD_TIMEOUT event is logged for each with the home tracker ID, and the
-tracker completes as `Responses and Transient States`_ states. An answer
-taken on ``rsp_in`` at most ``FWD_TIMEOUT`` - 128 cycles after the forward was
-first offered on ``fwd`` is always in time, provided the agent took every
-forward-plane beat when it was offered. An answer not taken within
-``FWD_TIMEOUT`` cycles of that offer is always late. Between the two either
-outcome is correct, and tests that check timeouts keep away from that window.
-The egress offers a forward within 64 cycles of its leaving the slice when
-the agent takes every beat offered.
+forward, Inv or Inv-Set leaves the slice, so the time that the message waits
+in the slice behind a full output queue does not count. The tracker completes
+only after its timer has started, even when every answer came earlier or
+every pending agent was fenced. When ``FWD_TIMEOUT`` cycles have passed and
+answers are missing, every agent still pending is fenced, one ERR_FWD_TIMEOUT
+event is logged for each with the home tracker ID, and the tracker completes
+as `Responses and Transient States`_ states.
+
+After the slice, a forward waits in the boundary queue of its slice until
+every destination of the forward ahead of it has taken its copy. The
+following table gives the longest time from its leaving the slice to its
+first offer on ``fwd``, and the answer time that is always in time, for an
+agent that takes every forward-plane beat when it is offered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Other agents
+     - Offered within (cycles)
+     - An answer taken on ``rsp_in`` this long after the offer is in time
+   * - each takes a forward-plane beat in every 16 cycles in which one is
+       offered to it
+     - 96
+     - ``FWD_TIMEOUT`` - 128
+   * - any
+     - ``EGRESS_TIMEOUT`` + 128
+     - ``FWD_TIMEOUT`` - ``EGRESS_TIMEOUT`` - 256
+
+In the second case the forward ahead waits until its agent takes its copy or
+the egress timeout fences that agent (`Egress Timeout`_). ``FWD_TIMEOUT``
+must therefore be programmed at least ``EGRESS_TIMEOUT`` + 256 cycles above
+the longest answer time of the agents, so that an agent that answers in time
+is never fenced because another agent stopped taking beats. The reset values
+leave 256 cycles. An answer not taken within ``FWD_TIMEOUT`` cycles of the
+offer is always late. Between these limits either outcome is correct, and
+tests that check timeouts keep away from that window.
 
 Egress Timeout
 --------------

@@ -263,7 +263,8 @@ Bits    Field      Type Reset      Description
 
 A write with CYCLES = 0 is refused. The timeout applies to every tracker that
 waits for an answer from an agent, as defined in the interface specification
-(Timeouts and Fences).
+(Timeouts and Fences), which also gives the least value of CYCLES for a
+given EGRESS_TIMEOUT (Forward Timeout).
 
 EGRESS_TIMEOUT (0x00C4)
 -----------------------

@@ -65,6 +65,18 @@ module eyd_proto_chk
     valid && out_o.vic_trk_alloc
     |-> in_i.vic_trk_avail && (out_o.vic_pending != '0) && out_o.fwd_valid && out_o.fwd_victim);
 
+  // The forward, Inv or Inv-Set leaving the slice starts the timer of its
+  // tracker, so every wait for answers sends one, for the op's own tracker
+  // or for its new victim tracker, and every other forward is a Put-Ack.
+  a_wait_sends_fwd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid && (out_o.trk_action == TRK_WAIT_RSP)
+    |-> out_o.fwd_valid && !out_o.fwd_victim && (out_o.fwd_opcode != OP_PUT_ACK));
+  a_fwd_has_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid && out_o.fwd_valid && (out_o.fwd_opcode != OP_PUT_ACK)
+    |-> (out_o.fwd_victim ? out_o.vic_trk_alloc : (out_o.trk_action == TRK_WAIT_RSP)));
+
   a_wb_avail :
   assert property (@(posedge clk) disable iff (!rst_n) valid && out_o.wb_alloc |-> in_i.wb_avail);
 

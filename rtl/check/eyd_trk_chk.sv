@@ -20,6 +20,8 @@ module eyd_trk_chk
     input logic [NumTrackers-1:0][LineAddrW-1:0] line,
     input logic [NumTrackers-1:0][NumAgents-1:0] pending_q,
     input logic [NumTrackers-1:0][ TimeoutW-1:0] timer_q,
+    input logic [NumTrackers-1:0]                started_q,
+    input logic [   TimeoutW-1:0]                fwd_timeout,
     input logic [NumTrackers-1:0]                tmo_fire_q,
     input logic [NumTrackers-1:0]                tmo_err_q,
     input logic [NumTrackers-1:0]                requester,
@@ -34,6 +36,8 @@ module eyd_trk_chk
     input logic                          upd_q_fill,
     input logic                          fill_q_valid,
     input logic        [       TrkW-1:0] fill_q_id,
+    input logic                          sent_q_valid,
+    input logic        [       TrkW-1:0] sent_q_id,
     input logic                          vic_q_valid,
     input logic                          vic_link,
     input logic        [       TrkW-1:0] vic_q_id,
@@ -148,13 +152,24 @@ module eyd_trk_chk
   // Pending masks
   // ==========================================================================
 
+  logic [NumTrackers-1:0]                waiting;
+  logic [NumTrackers-1:0]                running;
   logic [NumTrackers-1:0]                was_waiting;
+  logic [NumTrackers-1:0]                was_running;
   logic [NumTrackers-1:0][NumAgents-1:0] was_pending;
   logic                                  mask_grew;
 
+  always_comb begin
+    for (int i = 0; i < NumTrackers; i++) begin
+      waiting[i] = valid_q[i] && (state_q[i] == TsWaitRsp);
+      running[i] = waiting[i] && started_q[i];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < NumTrackers; i++) begin
-      was_waiting[i] <= rst_n && valid_q[i] && (state_q[i] == TsWaitRsp);
+      was_waiting[i] <= rst_n && waiting[i];
+      was_running[i] <= rst_n && running[i];
       was_pending[i] <= pending_q[i];
     end
   end
@@ -191,6 +206,7 @@ module eyd_trk_chk
   logic [NumTrackers-1:0][   PassW-1:0] passed_q;
   logic [NumTrackers-1:0][TimeoutW-1:0] rsp_age_q;
   logic [NumTrackers-1:0][TimeoutW-1:0] rsp_limit_q;
+  logic [NumTrackers-1:0][TimeoutW-1:0] hold_age_q;
 
   always_comb begin
     for (int i = 0; i < NumTrackers; i++) begin
@@ -207,20 +223,23 @@ module eyd_trk_chk
     else if (take && (turn_q != '1)) turn_q <= turn_q + 1'b1;
   end
 
-  // ops taken ahead of each queued tracker, and the age of each wait for
-  // answers against the timer it was loaded with
+  // Ops taken ahead of each queued tracker, the age of each wait for
+  // answers against the timer it was loaded with, and the cycles that a
+  // waiting tracker's forward spent in the slice before its timer started.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NumTrackers; i++) begin
       if (!rst_n || !queued[i]) passed_q[i] <= '0;
       else if (take && (take_id != TrkW'(i)) && (passed_q[i] != '1)) begin
         passed_q[i] <= passed_q[i] + 1'b1;
       end
-      if (!(valid_q[i] && (state_q[i] == TsWaitRsp)) || !was_waiting[i]) begin
+      if (!running[i] || !was_running[i]) begin
         rsp_age_q[i]   <= '0;
         rsp_limit_q[i] <= timer_q[i];
       end else if (rsp_age_q[i] != '1) begin
         rsp_age_q[i] <= rsp_age_q[i] + 1'b1;
       end
+      if (!rst_n || !waiting[i] || running[i]) hold_age_q[i] <= '0;
+      else if (hold_age_q[i] != '1) hold_age_q[i] <= hold_age_q[i] + 1'b1;
     end
   end
 
@@ -303,11 +322,15 @@ module eyd_trk_chk
     a_queue_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
       queued[i] |-> passed_q[i] <= PassW'(QueueTakes));
-    // the first waiting cycle holds the loaded timer, which is never zero
+    // the first running cycle holds the loaded timer, which is never zero
     a_rsp_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-      was_waiting[i] && valid_q[i] && (state_q[i] == TsWaitRsp)
-      |-> rsp_age_q[i] < rsp_limit_q[i] - 1'b1);
+      was_running[i] && running[i] |-> rsp_age_q[i] < rsp_limit_q[i] - 1'b1);
+    // a tracker whose forward is still in the slice neither completes nor
+    // times out
+    a_held_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      waiting[i] && !started_q[i] |=> waiting[i] && !tmo_fire_q[i]);
 
     a_tmo_record_free :
     assert property (@(posedge clk) disable iff (!rst_n) tmo_fire_q[i] |-> !was_tmo_err[i]);
@@ -320,6 +343,17 @@ module eyd_trk_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[i] && recall[i] |-> !pred_valid_q[i] && !succ_valid_q[i]);
   end
+
+  // Every forward, Inv or Inv-Set leaving the slice names a tracker that
+  // waits for it, exactly once per wait.
+  a_sent_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sent_q_valid |-> waiting[sent_q_id] && !started_q[sent_q_id]);
+
+  // a forward held in the slice for longer than the timeout
+  c_sent_after_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sent_q_valid && (hold_age_q[sent_q_id] > fwd_timeout));
 
   // a macro read of the word being written is undefined
   a_lb_read_not_written :
@@ -356,6 +390,8 @@ bind eyd_trk_file eyd_trk_chk u_trk_chk (
     .line            (line),
     .pending_q       (pending_q),
     .timer_q         (u_state.timer_q),
+    .started_q       (u_state.started_q),
+    .fwd_timeout     (cfg.fwd_timeout),
     .tmo_fire_q      (tmo_fire_q),
     .tmo_err_q       (tmo_err_q),
     .requester       (requester),
@@ -369,6 +405,8 @@ bind eyd_trk_file eyd_trk_chk u_trk_chk (
     .upd_q_fill      (upd_q_fill),
     .fill_q_valid    (fill_q_valid),
     .fill_q_id       (fill_q_id),
+    .sent_q_valid    (sent_q_valid),
+    .sent_q_id       (sent_q_id),
     .vic_q_valid     (vic_q_valid),
     .vic_link        (vic_link),
     .vic_q_id        (vic_q_id),

@@ -88,6 +88,10 @@ interface eyd_trk_if
   logic                         fill_done_valid;
   logic        [      TrkW-1:0] fill_done_id;
 
+  // forward, Inv or Inv-Set leaving the slice
+  logic                         fwd_sent_valid;
+  logic        [      TrkW-1:0] fwd_sent_trk;
+
   // resources returned
   logic                         read_free;
   logic                         wb_free;
@@ -120,6 +124,7 @@ interface eyd_trk_if
       output set_data_valid, set_data_line, set_data_source, set_data, set_data_parity,
       output set_data_poison,
       input fill_done_valid, fill_done_id,
+      input fwd_sent_valid, fwd_sent_trk,
       input read_free, wb_free,
       input fence,
       output fence_req, names_agent, live_count

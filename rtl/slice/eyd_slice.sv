@@ -542,6 +542,12 @@ module eyd_slice
   assign u_trk_if.rsp_valid = rsp_in_valid;
   assign u_trk_if.rsp_msg = rsp_in_msg;
   assign u_trk_if.fence = cfg_q.fence;
+
+  // A forward starts the timer of its tracker when it leaves the slice. A
+  // Put-Ack carries the requester's tag and has no tracker waiting.
+  assign u_trk_if.fwd_sent_valid = fwd_valid && fwd_ready && (fwd_msg.opcode != OP_PUT_ACK);
+  assign u_trk_if.fwd_sent_trk = fwd_msg.tid[TrkW-1:0];
+
   assign src_full = u_trk_if.src_full;
   assign trk_live = u_trk_if.live_count;
 

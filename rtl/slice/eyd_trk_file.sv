@@ -95,15 +95,22 @@ module eyd_trk_file
   logic                                         fill_q_valid;
   logic        [       TrkW-1:0]                fill_q_id;
 
+  // A forward that left the slice is registered before it starts a timer,
+  // which keeps the slice output handshake away from the timer array.
+  logic                                         sent_q_valid;
+  logic        [       TrkW-1:0]                sent_q_id;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       upd_q_valid  <= 1'b0;
       vic_q_valid  <= 1'b0;
       fill_q_valid <= 1'b0;
+      sent_q_valid <= 1'b0;
     end else begin
       upd_q_valid  <= trk.upd_valid;
       vic_q_valid  <= trk.vic_valid;
       fill_q_valid <= trk.fill_done_valid;
+      sent_q_valid <= trk.fwd_sent_valid;
     end
   end
 
@@ -129,6 +136,7 @@ module eyd_trk_file
       vic_q_way         <= trk.vic_way;
     end
     if (trk.fill_done_valid) fill_q_id <= trk.fill_done_id;
+    if (trk.fwd_sent_valid) sent_q_id <= trk.fwd_sent_trk;
   end
 
   // ==========================================================================
@@ -436,6 +444,8 @@ module eyd_trk_file
       .fill_valid      (fill_q_valid),
       .fill_id         (fill_q_id),
       .freeing         (freeing),
+      .sent_valid      (sent_q_valid),
+      .sent_id         (sent_q_id),
       .rsp_accept      (rsp_accept),
       .rsp_id          (rsp_id),
       .rsp_agent       (rsp_agent),

@@ -56,6 +56,10 @@ module eyd_trk_state
     input logic        [       TrkW-1:0] fill_id,
     input logic        [NumTrackers-1:0] freeing,
 
+    // forward, Inv or Inv-Set of a tracker that left the slice
+    input logic            sent_valid,
+    input logic [TrkW-1:0] sent_id,
+
     // accepted responses
     input logic                 rsp_accept,
     input logic [     TrkW-1:0] rsp_id,
@@ -127,6 +131,7 @@ module eyd_trk_state
   logic       [NumTrackers-1:0]                   succ_valid_q;
   logic       [NumTrackers-1:0][        TrkW-1:0] succ_q;
   logic       [NumTrackers-1:0][    TimeoutW-1:0] timer_q;
+  logic       [NumTrackers-1:0]                   started_q;
   logic       [NumTrackers-1:0]                   completed_q;
   resource_e  [NumTrackers-1:0]                   park_res_q;
   logic       [NumTrackers-1:0]                   seen_set_q;
@@ -142,6 +147,7 @@ module eyd_trk_state
   logic       [NumTrackers-1:0][   NumAgents-1:0] pending_d;
   logic       [NumTrackers-1:0][   NumAgents-1:0] missing_d;
   logic       [NumTrackers-1:0][    TimeoutW-1:0] timer_d;
+  logic       [NumTrackers-1:0]                   started_d;
   logic       [NumTrackers-1:0]                   seen_set_d;
   logic       [NumTrackers-1:0][NumResources-1:0] seen_res_d;
   logic       [NumTrackers-1:0]                   tmo_err_d;
@@ -164,6 +170,7 @@ module eyd_trk_state
   logic       [NumTrackers-1:0]                   vic_sel;
   logic       [NumTrackers-1:0]                   upd_sel;
   logic       [NumTrackers-1:0]                   take_sel;
+  logic       [NumTrackers-1:0]                   sent_sel;
   logic       [NumTrackers-1:0]                   rsp_hit;
   logic       [NumTrackers-1:0]                   tail_hit;
   logic       [NumTrackers-1:0]                   head_hit;
@@ -176,6 +183,7 @@ module eyd_trk_state
       vic_sel[i]   = vic_valid && (vic_id == TrkW'(i));
       upd_sel[i]   = upd_valid && (upd_id == TrkW'(i));
       take_sel[i]  = take && (take_id == TrkW'(i));
+      sent_sel[i]  = sent_valid && (sent_id == TrkW'(i));
       rsp_hit[i]   = (rsp_id == TrkW'(i));
       tail_hit[i]  = (tail_id == TrkW'(i));
       head_hit[i]  = (head_id == TrkW'(i));
@@ -252,6 +260,7 @@ module eyd_trk_state
     pending_d    = pending_q;
     missing_d    = missing_q;
     timer_d      = timer_q;
+    started_d    = started_q;
     seen_set_d   = seen_set_q;
     seen_res_d   = seen_res_q;
     tmo_err_d    = tmo_err_q;
@@ -296,23 +305,33 @@ module eyd_trk_state
         seen_res_d[i] = seen_res_q[i] | res_event;
       end
 
-      // responses, fences and timeout
+      // Responses, fences and timeout. The timer is loaded in the cycle
+      // after the forward left the slice, and the tracker completes only
+      // once it runs, so a forward still in the slice never meets a later
+      // use of its tracker.
       if (waiting[i]) begin
         clear = (rsp_accept && rsp_hit[i]) ? rsp_agent : '0;
         still = pending_q[i] & ~clear & ~fence;
         missing_d[i] = missing_q[i] | (pending_q[i] & fence);
         pending_d[i] = still;
-        timer_d[i] = timer_q[i] - 1'b1;
-        if (still == '0) begin
-          state_d[i] = TS_CMPL_Q;
-        end else if (timer_q[i] == TimeoutW'(1)) begin
-          missing_d[i]    = missing_d[i] | still;
-          pending_d[i]    = '0;
-          tmo_err_d[i]    = 1'b1;
-          tmo_fire_d[i]   = 1'b1;
-          tmo_agents_d[i] = still;
-          fence_req_d     = fence_req_d | still;
-          state_d[i]      = TS_CMPL_Q;
+        if (!started_q[i]) begin
+          if (sent_sel[i]) begin
+            timer_d[i]   = timeout_load;
+            started_d[i] = 1'b1;
+          end
+        end else begin
+          timer_d[i] = timer_q[i] - 1'b1;
+          if (still == '0) begin
+            state_d[i] = TS_CMPL_Q;
+          end else if (timer_q[i] == TimeoutW'(1)) begin
+            missing_d[i]    = missing_d[i] | still;
+            pending_d[i]    = '0;
+            tmo_err_d[i]    = 1'b1;
+            tmo_fire_d[i]   = 1'b1;
+            tmo_agents_d[i] = still;
+            fence_req_d     = fence_req_d | still;
+            state_d[i]      = TS_CMPL_Q;
+          end
         end
       end
 
@@ -330,7 +349,7 @@ module eyd_trk_state
             state_d[i]   = TS_WAIT_RSP;
             pending_d[i] = upd_pending;
             missing_d[i] = '0;
-            timer_d[i]   = timeout_load;
+            started_d[i] = 1'b0;
           end
           TRK_WAIT_FILL: state_d[i] = TS_WAIT_FIL;
           TRK_PARK_SET: begin
@@ -369,7 +388,7 @@ module eyd_trk_state
         tail_d[i]       = !succ_valid_d[i];
         pending_d[i]    = vic_pending;
         missing_d[i]    = '0;
-        timer_d[i]      = timeout_load;
+        started_d[i]    = 1'b0;
         tmo_err_d[i]    = 1'b0;
         tmo_reuse[i]    = 1'b1;
       end
@@ -415,6 +434,7 @@ module eyd_trk_state
       succ_valid_q <= '0;
       pending_q    <= '0;
       missing_q    <= '0;
+      started_q    <= '0;
       way_valid_q  <= '0;
       victim_q     <= '0;
       completed_q  <= '0;
@@ -431,6 +451,7 @@ module eyd_trk_state
       succ_valid_q <= succ_valid_d;
       pending_q    <= pending_d;
       missing_q    <= missing_d;
+      started_q    <= started_d;
       seen_set_q   <= seen_set_d;
       seen_res_q   <= seen_res_d;
       tmo_err_q    <= tmo_err_d;

@@ -79,6 +79,9 @@ module eyd_trk_tb;
   bit                        m_ownv      [NumTrackers];
   bit        [   AgentW-1:0] m_own       [NumTrackers];
   int                        m_expire    [NumTrackers];
+  bit                        m_run       [NumTrackers];
+  bit                        run0        [NumTrackers];
+  int                        m_wait_at   [NumTrackers];
   bit                        m_dv        [NumTrackers];
   bit                        m_whole     [NumTrackers];
   bit                        m_dd        [NumTrackers];
@@ -131,6 +134,7 @@ module eyd_trk_tb;
   pipe_t                       pipe          [        $];
   sched_t                      rsched        [        $];
   fill_t                       fills         [        $];
+  fill_t                       sends         [        $];
   fence_t                      fence_set     [        $];
   err_event_t                  err_q         [        $];
 
@@ -170,6 +174,8 @@ module eyd_trk_tb;
   bit          [     WayW-1:0] p_vic_way;
   bit                          p_fill_valid;
   int                          p_fill_id;
+  bit                          p_sent_valid;
+  int                          p_sent_id;
   bit                          p_rsp_valid;
   msg_t                        p_rsp;
   bit                          p_rd_valid;
@@ -218,6 +224,7 @@ module eyd_trk_tb;
   int cov_chain_wake, cov_wake_stall, cov_two_free, cov_err_stall, cov_bad_parity, cov_err_drop;
   int cov_query_hit, cov_query_retiring, cov_query_own;
   int cov_replay_turn;
+  int cov_late_start;
   int cov_set_data_own, cov_set_data_foreign;
   int cov_unexp[NumUnexpected];
 
@@ -328,17 +335,20 @@ module eyd_trk_tb;
       m_maskk[t] = 1'b0;
       m_whole[t] = 1'b0;
       m_vic[t]   = 1'b0;
+      m_run[t]   = 1'b0;
       for (int b = 0; b < LineBytes; b++) m_lbk[t][b] = 1'b0;
     end
     for (int k = 0; k < NumLines; k++) chain[k].delete();
     pipe.delete();
     rsched.delete();
     fills.delete();
+    sends.delete();
     err_q.delete();
     for (int t = 0; t < NumTrackers; t++) m_tmo[t] = 1'b0;
     p_upd_valid       = 1'b0;
     p_vic_valid       = 1'b0;
     p_fill_valid      = 1'b0;
+    p_sent_valid      = 1'b0;
     p_rsp_valid       = 1'b0;
     p_rd_valid        = 1'b0;
     p_wake_valid      = 1'b0;
@@ -747,7 +757,8 @@ module eyd_trk_tb;
     rq_any    = 1'b0;
     queue_any = 1'b0;
     for (int t = 0; t < NumTrackers; t++) begin
-      st0[t] = m_st[t];
+      st0[t]  = m_st[t];
+      run0[t] = m_run[t];
       if (m_st[t] == M_CQ) cq_any = 1'b1;
       if (m_st[t] == M_RQ) rq_any = 1'b1;
       if (m_st[t] == M_CQ || m_st[t] == M_RQ) queue_any = 1'b1;
@@ -882,7 +893,8 @@ module eyd_trk_tb;
       m_miss[v]   = '0;
       m_ownv[v]   = p_vic_ownv;
       m_own[v]    = p_vic_own;
-      m_expire[v] = timeout_at();
+      m_run[v]    = 1'b0;
+      m_wait_at[v] = cycle;
       m_dv[v]     = 1'b0;
       m_dd[v]     = 1'b0;
       m_dp[v]     = 1'b0;
@@ -1007,7 +1019,9 @@ module eyd_trk_tb;
         still     = m_pend[t] & ~clear & ~fence_c;
         m_miss[t] = m_miss[t] | (m_pend[t] & fence_c);
         m_pend[t] = still;
-        if (still == '0) begin
+        // the tracker waits for its forward to leave the slice
+        if (!run0[t]) begin
+        end else if (still == '0) begin
           m_st[t]   = M_CQ;
           m_qcyc[t] = cycle;
           if (m_miss[t] != '0) cov_fence_missing++;
@@ -1024,6 +1038,17 @@ module eyd_trk_tb;
           cov_timeout++;
         end
       end
+    end
+
+    // forward that left the slice last cycle, which starts the timer
+    if (p_sent_valid) begin
+      if (st0[p_sent_id] != M_WAIT || run0[p_sent_id]) begin
+        fail($sformatf("testbench sent the forward of tracker %0d, which does not wait for it",
+                       p_sent_id));
+      end
+      m_run[p_sent_id]    = 1'b1;
+      m_expire[p_sent_id] = timeout_at();
+      if (cycle - m_wait_at[p_sent_id] > int'(cfg.fwd_timeout)) cov_late_start++;
     end
 
     // parked trackers
@@ -1056,7 +1081,8 @@ module eyd_trk_tb;
           m_miss[u]   = '0;
           m_ownv[u]   = p_upd_ownv;
           m_own[u]    = p_upd_own;
-          m_expire[u] = timeout_at();
+          m_run[u]    = 1'b0;
+          m_wait_at[u] = cycle;
           m_dv[u]     = 1'b0;
           m_dd[u]     = 1'b0;
           m_dp[u]     = 1'b0;
@@ -1171,6 +1197,8 @@ module eyd_trk_tb;
     p_vic_way         = trk.vic_way;
     p_fill_valid      = trk.fill_done_valid;
     p_fill_id         = int'(trk.fill_done_id);
+    p_sent_valid      = trk.fwd_sent_valid;
+    p_sent_id         = int'(trk.fwd_sent_trk);
     p_rsp_valid       = trk.rsp_valid;
     p_rsp             = trk.rsp_msg;
     p_wake_valid      = trk.wake_valid;
@@ -1289,6 +1317,19 @@ module eyd_trk_tb;
     end
   endfunction
 
+  // The forward leaves the slice two or more cycles after its op left P. A
+  // few wait far longer, as behind a full output queue, and hold every
+  // forward behind them.
+  function automatic void schedule_send(int t);
+    int due;
+    int span;
+    span = (cfg.fwd_timeout == 0) ? 4 : 2 * int'(cfg.fwd_timeout);
+    due  = cycle + 2 + rnd(6);
+    if (!stream && chance(20)) due = cycle + 2 + rnd(span + 50);
+    if (sends.size() > 0 && sends[$].due > due) due = sends[$].due;
+    sends.push_back('{due: due, id: t});
+  endfunction
+
   function automatic bit [NumAgents-1:0] random_agents();
     bit [NumAgents-1:0] p;
     p = '0;
@@ -1320,7 +1361,7 @@ module eyd_trk_tb;
     cls = rnd(NumUnexpected);
     t   = rnd(NumTrackers);
     for (int tries = 0; tries < 16 && cls >= 2; tries++) begin
-      if (m_st[t] == M_WAIT && m_pend[t] != '0) break;
+      if (m_st[t] == M_WAIT && m_pend[t] != '0 && (cls != 7 || is_recall(t))) break;
       t = rnd(NumTrackers);
     end
     a = rnd(NumAgents);
@@ -1373,6 +1414,7 @@ module eyd_trk_tb;
     trk.upd_valid       = 1'b0;
     trk.vic_valid       = 1'b0;
     trk.fill_done_valid = 1'b0;
+    trk.fwd_sent_valid  = 1'b0;
     trk.rsp_valid       = 1'b0;
     trk.lb_rd_valid     = 1'b0;
     c_rd_valid          = 1'b0;
@@ -1453,6 +1495,7 @@ module eyd_trk_tb;
         trk.upd_way         = WayW'($urandom);
         if (action == TRK_WAIT_RSP) begin
           schedule_answers(t, trk.upd_pending, trk.upd_owner_valid, trk.upd_owner, is_recall(t));
+          schedule_send(t);
         end
         if (action == TRK_NONE) pipe[j].due = cycle + 3;
         else pipe.delete(j);
@@ -1489,6 +1532,7 @@ module eyd_trk_tb;
         trk.vic_way         = WayW'($urandom);
         schedule_answers(int'(trk.vic_id), trk.vic_pending, trk.vic_owner_valid, trk.vic_owner,
                          recall);
+        schedule_send(int'(trk.vic_id));
       end
     end
 
@@ -1500,6 +1544,13 @@ module eyd_trk_tb;
         fills.delete(j);
         break;
       end
+    end
+
+    // forwards leave the slice in the order their ops left P
+    if (sends.size() > 0 && sends[0].due <= cycle) begin
+      trk.fwd_sent_valid = 1'b1;
+      trk.fwd_sent_trk   = TrkW'(sends[0].id);
+      void'(sends.pop_front());
     end
 
     // agents answering, plus injected bad responses
@@ -1597,6 +1648,7 @@ module eyd_trk_tb;
 
   function automatic bit quiet();
     if (pipe.size() != 0 || rsched.size() != 0 || fills.size() != 0) return 1'b0;
+    if (sends.size() != 0) return 1'b0;
     if (err_q.size() != 0 || trk.wake_valid || alloc_pending) return 1'b0;
     for (int t = 0; t < NumTrackers; t++) if (m_tmo[t]) return 1'b0;
     for (int t = 0; t < NumTrackers; t++) begin
@@ -1644,6 +1696,8 @@ module eyd_trk_tb;
     trk.rsp_msg         = '0;
     trk.fill_done_valid = 1'b0;
     trk.fill_done_id    = '0;
+    trk.fwd_sent_valid  = 1'b0;
+    trk.fwd_sent_trk    = '0;
     trk.read_free       = 1'b0;
     trk.wb_free         = 1'b0;
     err.ready           = 1'b0;
@@ -1698,6 +1752,7 @@ module eyd_trk_tb;
     limit      = int'(cycles) + DrainLimit;
     quiet_seen = 1'b0;
     foreach (cov_unexp[i]) cov_unexp[i] = 0;
+    cov_late_start = 0;
 
     hold_reset(5);
     while (1) begin
@@ -1748,6 +1803,7 @@ module eyd_trk_tb;
       if (cov_data_masked == 0) missing = {missing, " data_masked"};
       if (cov_set_ack == 0) missing = {missing, " set_ack"};
       if (cov_timeout == 0) missing = {missing, " timeout"};
+      if (cov_late_start == 0) missing = {missing, " late_start"};
       if (cov_fence_missing == 0) missing = {missing, " fence"};
       if (cov_clean_cmpl == 0) missing = {missing, " clean_completion"};
       if (cov_set_wake == 0) missing = {missing, " set_wake"};

@@ -118,7 +118,7 @@ model.
 | Duplicate requests (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Fence release, also of an agent reset in the middle of a message (`doc/interface.rst`, Fences) | built | `release_queued_response`, `release_request_behind_full_slice`, `release_reset_mid_request`, `dr04_fence_release_first_access`, `fence_release_keeps_other_fenced`, `top_llc_fence`, assertion `a_release_idle` |
-| Timeouts, fences with their answer window, and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `owner_data_before_fence`, `fence_answer_*`, `fence_release_random`, `egress_*`, `dr18` to `dr22` |
+| Timeouts, fences with their answer window, and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `owner_data_before_fence`, `fence_answer_*`, `fence_release_random`, `egress_*`, `dr18` to `dr22`, `timer_start_rsp_stall`, `timer_start_fwd_hold` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
 | Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
 | Mixed traffic beside range maintenance, partition mask changes, a fence and release under DMA writes, patrol scrub with injected errors, stalls on every output, and all of these at once | built | the `mix` group (`mix_maint_range_traffic`, `mix_part_masks_traffic`, `mix_fence_release_dma`, `mix_scrub_inject_traffic`, `mix_backpressure_all`, `mix_all_at_once`) |
