@@ -480,7 +480,8 @@ module eyd_maint
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE) begin
+    if (!rst_n) op_q <= '0;
+    else if (state == ST_IDLE) begin
       if (pick_recall) op_q <= recall_step;
       else if (pick_cmd) op_q <= cmd_step;
       else op_q <= scrub_step;

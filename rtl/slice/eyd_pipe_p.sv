@@ -417,7 +417,10 @@ module eyd_pipe_p
   end
 
   always_ff @(posedge clk) begin
-    if (fire && pout.merge_pending) begin
+    if (!rst_n) begin
+      merge_trk <= '0;
+      merge_way <= '0;
+    end else if (fire && pout.merge_pending) begin
       merge_trk <= p_op.trk;
       merge_way <= hit ? hit_way : line_way;
     end
@@ -473,21 +476,25 @@ module eyd_pipe_p
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w_valid <= 1'b0;
+      w_valid      <= 1'b0;
+      w_ctl        <= '0;
+      w_tag_write  <= 1'b0;
+      w_rrip_write <= 1'b0;
     end else if (pipe_adv) begin
-      w_valid <= p_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_adv) begin
+      w_valid      <= p_valid;
       w_ctl        <= ctl;
       w_tag_write  <= tag_write;
       w_rrip_write <= rrip_write;
-      w_set        <= p_set;
-      w_entries_q  <= new_entries;
-      w_rrip       <= new_rrip;
-      w_loss       <= new_loss;
+    end
+  end
+
+  // the set copy is used only while w_valid is set
+  always_ff @(posedge clk) begin
+    if (pipe_adv) begin
+      w_set       <= p_set;
+      w_entries_q <= new_entries;
+      w_rrip      <= new_rrip;
+      w_loss      <= new_loss;
     end
   end
 

@@ -210,40 +210,44 @@ module eyd_tag_pipe
   assign t1_prod_hit = prod_valid && (prod_set == t1_set);
   assign t1_w_hit    = w_set == t1_set;
 
+  logic t1_tag_prod;
+  logic t1_tag_w;
+  logic t1_rrip_prod;
+  logic t1_rrip_w;
+
+  assign t1_tag_prod  = t1_prod_hit && prod_tag_write;
+  assign t1_tag_w     = t1_w_hit && w_tag_we;
+  assign t1_rrip_prod = t1_prod_hit && prod_rrip_write;
+  assign t1_rrip_w    = t1_w_hit && w_rrip_we;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      t2_valid <= 1'b0;
+      t2_valid    <= 1'b0;
+      t2_busy     <= '0;
+      t2_tag_ovr  <= 1'b0;
+      t2_rrip_ovr <= 1'b0;
     end else if (pipe_adv) begin
-      t2_valid <= t1_valid;
+      t2_valid    <= t1_valid;
+      t2_busy     <= busy_ways | (t1_prod_hit ? prod_busy : '0);
+      t2_tag_ovr  <= t1_tag_prod || t1_tag_w;
+      t2_rrip_ovr <= t1_rrip_prod || t1_rrip_w;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe_adv) begin
-      t2_op   <= t1_op;
-      t2_set  <= t1_set;
-      t2_busy <= busy_ways | (t1_prod_hit ? prod_busy : '0);
+      t2_op  <= t1_op;
+      t2_set <= t1_set;
 
-      if (t1_prod_hit && prod_tag_write) begin
-        t2_tag_ovr <= 1'b1;
-        t2_tag_row <= prod_entries;
-      end else if (t1_w_hit && w_tag_we) begin
-        t2_tag_ovr <= 1'b1;
-        t2_tag_row <= w_entries;
-      end else begin
-        t2_tag_ovr <= 1'b0;
-      end
+      if (t1_tag_prod) t2_tag_row <= prod_entries;
+      else if (t1_tag_w) t2_tag_row <= w_entries;
 
-      if (t1_prod_hit && prod_rrip_write) begin
-        t2_rrip_ovr <= 1'b1;
+      if (t1_rrip_prod) begin
         t2_rrip_row <= prod_rrip;
         t2_loss_row <= prod_loss;
-      end else if (t1_w_hit && w_rrip_we) begin
-        t2_rrip_ovr <= 1'b1;
+      end else if (t1_rrip_w) begin
         t2_rrip_row <= w_rrip;
         t2_loss_row <= w_loss;
-      end else begin
-        t2_rrip_ovr <= 1'b0;
       end
     end
   end
@@ -327,9 +331,15 @@ module eyd_tag_pipe
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p_valid <= 1'b0;
+      p_valid      <= 1'b0;
+      p_busy       <= '0;
+      p_tag_single <= 1'b0;
+      p_tag_double <= 1'b0;
     end else if (pipe_adv) begin
-      p_valid <= t2_valid;
+      p_valid      <= t2_valid;
+      p_busy       <= t2_busy | (t2_prod_hit ? prod_busy : '0);
+      p_tag_single <= t2_single && !(t2_prod_hit && prod_tag_write);
+      p_tag_double <= t2_double && !(t2_prod_hit && prod_tag_write);
     end
   end
 
@@ -341,9 +351,6 @@ module eyd_tag_pipe
                  : t2_w_hit ? w_entries : t2_entries;
       p_rrip <= (t2_prod_hit && prod_rrip_write) ? prod_rrip : t2_rrip;
       p_loss <= (t2_prod_hit && prod_rrip_write) ? prod_loss : t2_loss;
-      p_busy <= t2_busy | (t2_prod_hit ? prod_busy : '0);
-      p_tag_single <= t2_single && !(t2_prod_hit && prod_tag_write);
-      p_tag_double <= t2_double && !(t2_prod_hit && prod_tag_write);
       p_tag_double_ways <= (t2_tag_ovr || (t2_prod_hit && prod_tag_write)) ? '0 : dec_double;
       p_tag_syndrome <= t2_syndrome;
     end

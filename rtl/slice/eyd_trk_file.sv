@@ -115,28 +115,49 @@ module eyd_trk_file
   end
 
   always_ff @(posedge clk) begin
-    if (trk.upd_valid) begin
-      upd_q_id          <= trk.upd_id;
-      upd_q_action      <= trk.upd_action;
-      upd_q_resource    <= trk.upd_resource;
-      upd_q_pending     <= trk.upd_pending;
-      upd_q_owner_valid <= trk.upd_owner_valid;
-      upd_q_owner       <= trk.upd_owner;
-      upd_q_set         <= trk.upd_set;
-      upd_q_way         <= trk.upd_way;
-      upd_q_fill        <= trk.upd_fill;
+    if (!rst_n) begin
+      upd_q_id          <= '0;
+      upd_q_action      <= TRK_NONE;
+      upd_q_resource    <= RES_VICTIM_TRK;
+      upd_q_pending     <= '0;
+      upd_q_owner_valid <= 1'b0;
+      upd_q_owner       <= '0;
+      upd_q_set         <= '0;
+      upd_q_way         <= '0;
+      upd_q_fill        <= 1'b0;
+      vic_q_id          <= '0;
+      vic_q_op          <= '0;
+      vic_q_pending     <= '0;
+      vic_q_owner_valid <= 1'b0;
+      vic_q_owner       <= '0;
+      vic_q_set         <= '0;
+      vic_q_way         <= '0;
+      fill_q_id         <= '0;
+      sent_q_id         <= '0;
+    end else begin
+      if (trk.upd_valid) begin
+        upd_q_id          <= trk.upd_id;
+        upd_q_action      <= trk.upd_action;
+        upd_q_resource    <= trk.upd_resource;
+        upd_q_pending     <= trk.upd_pending;
+        upd_q_owner_valid <= trk.upd_owner_valid;
+        upd_q_owner       <= trk.upd_owner;
+        upd_q_set         <= trk.upd_set;
+        upd_q_way         <= trk.upd_way;
+        upd_q_fill        <= trk.upd_fill;
+      end
+      if (trk.vic_valid) begin
+        vic_q_id          <= trk.vic_id;
+        vic_q_op          <= trk.vic_op;
+        vic_q_pending     <= trk.vic_pending;
+        vic_q_owner_valid <= trk.vic_owner_valid;
+        vic_q_owner       <= trk.vic_owner;
+        vic_q_set         <= trk.vic_set;
+        vic_q_way         <= trk.vic_way;
+      end
+      if (trk.fill_done_valid) fill_q_id <= trk.fill_done_id;
+      if (trk.fwd_sent_valid) sent_q_id <= trk.fwd_sent_trk;
     end
-    if (trk.vic_valid) begin
-      vic_q_id          <= trk.vic_id;
-      vic_q_op          <= trk.vic_op;
-      vic_q_pending     <= trk.vic_pending;
-      vic_q_owner_valid <= trk.vic_owner_valid;
-      vic_q_owner       <= trk.vic_owner;
-      vic_q_set         <= trk.vic_set;
-      vic_q_way         <= trk.vic_way;
-    end
-    if (trk.fill_done_valid) fill_q_id <= trk.fill_done_id;
-    if (trk.fwd_sent_valid) sent_q_id <= trk.fwd_sent_trk;
   end
 
   // ==========================================================================

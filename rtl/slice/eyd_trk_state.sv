@@ -480,53 +480,81 @@ module eyd_trk_state
     end
   end
 
-  // pointers, stored request fields and collected data flags
+  // Links, timers, flags and collected data flags. The line, source, owner,
+  // set and way fields below them are read only while their valid bits
+  // say so, and stay without reset.
   always_ff @(posedge clk) begin
-    pred_q       <= pred_d;
-    succ_q       <= succ_d;
-    timer_q      <= timer_d;
-    tmo_agents_q <= tmo_agents_d;
+    if (!rst_n) begin
+      pred_q        <= '0;
+      succ_q        <= '0;
+      timer_q       <= '0;
+      tmo_agents_q  <= '0;
+      recall_q      <= '0;
+      masked_q      <= '0;
+      owner_valid_q <= '0;
+      data_valid_q  <= '0;
+      data_dirty_q  <= '0;
+      data_poison_q <= '0;
+      park_res_q    <= '{default: RES_VICTIM_TRK};
+    end else begin
+      pred_q       <= pred_d;
+      succ_q       <= succ_d;
+      timer_q      <= timer_d;
+      tmo_agents_q <= tmo_agents_d;
 
-    for (int i = 0; i < NumTrackers; i++) begin
-      if (alloc_sel[i]) begin
-        line_q[i]        <= alloc_op.line;
-        source_q[i]      <= alloc_op.source;
-        recall_q[i]      <= alloc_recall;
-        way_q[i]         <= alloc_op.way;
-        masked_q[i]      <= (alloc_op.kind == OPK_DMA) && alloc_op.dma_write;
-        owner_valid_q[i] <= 1'b0;
-      end
-      if (vic_sel[i]) begin
-        line_q[i]        <= vic_op.line;
-        source_q[i]      <= vic_op.source;
-        recall_q[i]      <= vic_recall;
-        masked_q[i]      <= 1'b0;
-        owner_valid_q[i] <= vic_owner_valid;
-        owner_q[i]       <= vic_owner;
-        set_q[i]         <= vic_set;
-        way_q[i]         <= vic_way;
-        data_valid_q[i]  <= 1'b0;
-        data_dirty_q[i]  <= 1'b0;
-        data_poison_q[i] <= 1'b0;
-      end
-      if (upd_sel[i]) begin
-        if (upd_action == TRK_WAIT_RSP) begin
-          owner_valid_q[i] <= upd_owner_valid;
-          owner_q[i]       <= upd_owner;
+      for (int i = 0; i < NumTrackers; i++) begin
+        if (alloc_sel[i]) begin
+          recall_q[i]      <= alloc_recall;
+          masked_q[i]      <= (alloc_op.kind == OPK_DMA) && alloc_op.dma_write;
+          owner_valid_q[i] <= 1'b0;
+        end
+        if (vic_sel[i]) begin
+          recall_q[i]      <= vic_recall;
+          masked_q[i]      <= 1'b0;
+          owner_valid_q[i] <= vic_owner_valid;
           data_valid_q[i]  <= 1'b0;
           data_dirty_q[i]  <= 1'b0;
           data_poison_q[i] <= 1'b0;
         end
+        if (upd_sel[i]) begin
+          if (upd_action == TRK_WAIT_RSP) begin
+            owner_valid_q[i] <= upd_owner_valid;
+            data_valid_q[i]  <= 1'b0;
+            data_dirty_q[i]  <= 1'b0;
+            data_poison_q[i] <= 1'b0;
+          end
+          if (upd_action == TRK_PARK_RES) park_res_q[i] <= upd_resource;
+        end
+        if (rsp_data && rsp_hit[i]) begin
+          data_valid_q[i]  <= 1'b1;
+          data_dirty_q[i]  <= rsp_dirty;
+          data_poison_q[i] <= rsp_poison;
+        end
+      end
+    end
+  end
+
+  // stored request fields
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumTrackers; i++) begin
+      if (alloc_sel[i]) begin
+        line_q[i]   <= alloc_op.line;
+        source_q[i] <= alloc_op.source;
+        way_q[i]    <= alloc_op.way;
+      end
+      if (vic_sel[i]) begin
+        line_q[i]   <= vic_op.line;
+        source_q[i] <= vic_op.source;
+        owner_q[i]  <= vic_owner;
+        set_q[i]    <= vic_set;
+        way_q[i]    <= vic_way;
+      end
+      if (upd_sel[i]) begin
+        if (upd_action == TRK_WAIT_RSP) owner_q[i] <= upd_owner;
         if ((upd_action == TRK_WAIT_RSP) || (upd_action == TRK_WAIT_FILL)) begin
           set_q[i] <= upd_set;
           way_q[i] <= upd_way;
         end
-        if (upd_action == TRK_PARK_RES) park_res_q[i] <= upd_resource;
-      end
-      if (rsp_data && rsp_hit[i]) begin
-        data_valid_q[i]  <= 1'b1;
-        data_dirty_q[i]  <= rsp_dirty;
-        data_poison_q[i] <= rsp_poison;
       end
     end
   end

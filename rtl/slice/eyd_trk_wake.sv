@@ -121,10 +121,13 @@ module eyd_trk_wake
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      wake_id   <= take_id;
-      wake_data <= trk_data[take_id];
-    end
+    if (!rst_n) wake_id <= '0;
+    else if (take) wake_id <= take_id;
+  end
+
+  // the op fields are read only while wake_valid is set
+  always_ff @(posedge clk) begin
+    if (take) wake_data <= trk_data[take_id];
   end
 
 endmodule
