@@ -433,11 +433,10 @@ A slice accepts a new request only when a tracker is free for it and its
 source is below its quota. Completions and replays have priority over new
 work in the arbiter, and the age counters raise any source that has waited
 15 cycles. A raised source that can be taken in the cycle wins over the
-others. A source that cannot be taken is granted only in a cycle in which no
-waiting source can be. A request that finds no free request tracker therefore
-never holds back the completions that would free one, nor a maintenance step
-that takes a reserved tracker. Forward-plane messages leave a slice once with
-a destination mask.
+others. A source that cannot be taken is never granted. A request that finds
+no free request tracker therefore never holds back the completions that would
+free one, nor a maintenance step that takes a reserved tracker.
+Forward-plane messages leave a slice once with a destination mask.
 
 The forward timeout (1,024 cycles after reset) bounds how long a tracker
 waits for an agent once its forward has left the slice, and the egress

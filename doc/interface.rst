@@ -934,8 +934,8 @@ Tracker Progress
 
 An operation that cannot go on at stage P parks in its tracker: behind an
 older operation on its line, on its set while every way is busy, on a
-resource (memory read slot, writeback entry, victim tracker, output slot) or
-after a restart on an unreadable directory way. A tracker whose answers are
+resource (memory read slot, writeback entry, victim tracker) or after a
+restart on an unreadable directory way. A tracker whose answers are
 all in, or whose forward timeout has expired, waits for its completion. Both
 wait in one wake queue per slice, from which the arbiter takes one operation
 at a time. Completions go first, because they free trackers and lines, and

@@ -12,6 +12,7 @@ module eyd_arb_chk
     input logic                       pipe_adv,
     input logic                       sweep_busy,
     input logic      [NumClasses-1:0] cls_valid,
+    input logic                       can_issue,
     input logic      [NumClasses-1:0] grant,
     input logic      [NumClasses-1:0] can_take,
     input logic      [NumClasses-1:0] taken,
@@ -64,16 +65,17 @@ module eyd_arb_chk
   a_one_taken :
   assert property ($onehot0({req_ready, dma_ready, wake_ready, fill_ready, mnt_ready}));
 
-  // the take forecast used for aged classes matches the tracker file, and an
-  // aged class that can be taken is never passed over
+  // Only a class that can be taken is granted, and the tracker file takes
+  // every grant, so the forecast never promises what alloc_ready refuses.
+  // An aged class that can be taken is never passed over.
   a_take_forecast :
-  assert property ((grant & can_take) == (grant & taken));
+  assert property ((grant & ~can_take) == '0 && (grant & ~taken) == '0);
   a_urgent_wins :
   assert property ((urgent != '0) && (grant != '0) |-> (grant & urgent) != '0);
 
-  // a class that cannot be taken is granted only when no waiting class can be
+  // a waiting class that can be taken is granted whenever the arbiter issues
   a_takeable_first :
-  assert property ((grant != '0) && ((cls_valid & can_take) != '0) |-> (grant & can_take) != '0);
+  assert property (can_issue && ((cls_valid & can_take) != '0) |-> grant != '0);
 
   // a new request enters T1 with a request tracker, a duplicate without one
   a_new_trk :
@@ -166,6 +168,7 @@ bind eyd_arb eyd_arb_chk #(
     .pipe_adv       (pipe_adv),
     .sweep_busy     (sweep_busy),
     .cls_valid      (cls_valid),
+    .can_issue      (can_issue),
     .grant          (grant),
     .can_take       (can_take),
     .taken          (taken),

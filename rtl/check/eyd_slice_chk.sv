@@ -55,6 +55,9 @@ module eyd_slice_chk
     input trk_action_e                                    trk_upd_action,
     input logic          [       TrkW-1:0]                trk_upd_id,
     input logic          [NumTrackers-1:0]                trk_pred_valid_next,
+    input logic                                           trk_p_upd_valid,
+    input logic          [       TrkW-1:0]                trk_p_upd_id,
+    input logic          [NumTrackers-1:0][          2:0] trk_state,
     // reserved trackers held by maintenance ops and victim recalls
     input logic          [  RsvCountW-1:0]                home_live,
     input logic                                           home_alloc,
@@ -144,6 +147,17 @@ module eyd_slice_chk
   a_park_head_linked :
   assert property (trk_upd_valid && (trk_upd_action == TRK_PARK_HEAD) |->
                    trk_pred_valid_next[trk_upd_id]);
+
+  // A fill op updates the tracker that waits for its fill, every other op
+  // the running tracker that it belongs to (tracker states 5 and 0).
+  logic p_fill_op;
+
+  assign p_fill_op = p_op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG};
+
+  a_fill_op_update :
+  assert property (trk_p_upd_valid && p_fill_op |-> trk_state[trk_p_upd_id] == 3'd5);
+  a_run_op_update :
+  assert property (trk_p_upd_valid && !p_fill_op |-> trk_state[trk_p_upd_id] == 3'd0);
 
   // ==========================================================================
   // Reserved tracker counts
@@ -252,6 +266,9 @@ bind eyd_slice eyd_slice_chk #(
     .trk_upd_action     (u_trk_file.upd_q_action),
     .trk_upd_id         (u_trk_file.upd_q_id),
     .trk_pred_valid_next(u_trk_file.u_state.pred_valid_d),
+    .trk_p_upd_valid    (u_trk_if.upd_valid),
+    .trk_p_upd_id       (u_trk_if.upd_id),
+    .trk_state          (u_trk_file.u_state.state_q),
     .home_live          (home_live),
     .home_alloc         (home_alloc),
     .home_retire        (home_retire),

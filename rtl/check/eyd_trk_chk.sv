@@ -33,7 +33,6 @@ module eyd_trk_chk
     input logic                          upd_q_valid,
     input logic        [       TrkW-1:0] upd_q_id,
     input trk_action_e                   upd_q_action,
-    input logic                          upd_q_fill,
     input logic                          fill_q_valid,
     input logic        [       TrkW-1:0] fill_q_id,
     input logic                          sent_q_valid,
@@ -258,29 +257,22 @@ module eyd_trk_chk
   a_pending_shrinks :
   assert property (@(posedge clk) disable iff (!rst_n) !mask_grew);
 
-  // nothing lost or freed twice
-  logic retire_run;
-  logic retire_fill;
+  // Nothing lost or freed twice. An op at P updates its running tracker,
+  // and a fill op (poisoned, merged or for a fenced requester) the tracker
+  // that waits for that fill, so an update names a tracker in one of the
+  // two states. The slice checker matches the state to the op kind.
+  logic upd_fill;
 
-  assign retire_run  = upd_q_valid && (upd_q_action == TRK_RETIRE) && !upd_q_fill;
-  assign retire_fill = upd_q_valid && (upd_q_action == TRK_RETIRE) && upd_q_fill;
+  assign upd_fill = valid_q[upd_q_id] && (state_q[upd_q_id] == TsWaitFil);
 
-  // A request op retires its running tracker. A fill op (poisoned, merged or
-  // for a fenced requester) retires the tracker that waits for that fill.
-  a_retire_live :
+  a_update_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retire_run |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsRun));
-  a_retire_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    retire_fill |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsWaitFil));
+    upd_q_valid && (upd_q_action != TRK_NONE)
+    |-> valid_q[upd_q_id] && (state_q[upd_q_id] inside {TsRun, TsWaitFil}));
   // A fill op whose own way became unreadable restarts its tracker instead.
   a_fill_retires_or_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_q_valid && upd_q_fill |-> upd_q_action inside {TRK_RETIRE, TRK_RESTART});
-  a_restart_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    upd_q_valid && upd_q_fill && (upd_q_action == TRK_RESTART)
-    |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsWaitFil));
+    upd_q_valid && upd_fill |-> upd_q_action inside {TRK_RETIRE, TRK_RESTART});
   a_retire_is_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_q_valid && (upd_q_action == TRK_RETIRE) |-> !pred_valid_q[upd_q_id]);
@@ -292,10 +284,6 @@ module eyd_trk_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_q_valid && (upd_q_action == TRK_RETIRE) && fill_q_valid |-> upd_q_id != fill_q_id);
 
-  a_update_running :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    upd_q_valid && (upd_q_action != TRK_NONE) && !upd_q_fill |-> valid_q[upd_q_id]
-                                                 && (state_q[upd_q_id] == TsRun));
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !occupied[alloc_id]);
   a_victim_free :
@@ -402,7 +390,6 @@ bind eyd_trk_file eyd_trk_chk u_trk_chk (
     .upd_q_valid     (upd_q_valid),
     .upd_q_id        (upd_q_id),
     .upd_q_action    (upd_q_action),
-    .upd_q_fill      (upd_q_fill),
     .fill_q_valid    (fill_q_valid),
     .fill_q_id       (fill_q_id),
     .sent_q_valid    (sent_q_valid),

@@ -41,7 +41,6 @@ interface eyd_trk_if
   logic        [    AgentW-1:0] upd_owner;
   logic        [      SetW-1:0] upd_set;
   logic        [      WayW-1:0] upd_way;
-  logic                         upd_fill;  // update comes from a fill op
 
   // victim tracker taken in stage P, placed at the head of its line
   logic                         vic_avail;
@@ -111,7 +110,7 @@ interface eyd_trk_if
       input busy_set,
       output busy_ways,
       input upd_valid, upd_id, upd_action, upd_resource, upd_pending, upd_owner_valid,
-      input upd_owner, upd_set, upd_way, upd_fill,
+      input upd_owner, upd_set, upd_way,
       output vic_avail, vic_id,
       input vic_valid, vic_op, vic_pending, vic_owner_valid, vic_owner, vic_set, vic_way,
       input vic_query_line, vic_query_trk, vic_query_trk_valid,
@@ -148,7 +147,7 @@ interface eyd_trk_if
   // stage P and stage W/D2 each drive only their own half of the pipe side
   modport pipe_p(
       output upd_valid, upd_id, upd_action, upd_resource, upd_pending, upd_owner_valid,
-      output upd_owner, upd_set, upd_way, upd_fill,
+      output upd_owner, upd_set, upd_way,
       input vic_avail, vic_id,
       output vic_valid, vic_op, vic_pending, vic_owner_valid, vic_owner, vic_set, vic_way,
       output vic_query_line, vic_query_trk, vic_query_trk_valid,

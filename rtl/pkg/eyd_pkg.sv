@@ -404,14 +404,14 @@ package eyd_pkg;
     TRK_PARK_RES  = 3'd4,  // resource missing, replay when it frees
     TRK_PARK_HEAD = 3'd5,  // victim tracker now heads the line
     TRK_RETIRE    = 3'd6,  // done, free and wake successor
-    TRK_RESTART   = 3'd7   // answers dropped, way freed, request waits on its set
+    TRK_RESTART   = 3'd7   // answers dropped, way freed, waits on its set unless RES_NONE
   } trk_action_e;
 
   typedef enum logic [1:0] {
     RES_VICTIM_TRK = 2'd0,
     RES_READ       = 2'd1,
     RES_WB_ENTRY   = 2'd2,
-    RES_OUTPUT     = 2'd3
+    RES_NONE       = 2'd3   // nothing to wait for, replay at once
   } resource_e;
 
   // ==========================================================================

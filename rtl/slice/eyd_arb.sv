@@ -61,7 +61,6 @@ module eyd_arb
   logic         [NumClasses-1:0]           urgent;
   logic         [NumClasses-1:0]           first_urgent;
   logic         [NumClasses-1:0]           first_takeable;
-  logic         [NumClasses-1:0]           first_valid;
   logic         [NumClasses-1:0]           grant;
   logic         [NumClasses-1:0]           taken;
   logic         [NumClasses-1:0][AgeW-1:0] age;
@@ -164,21 +163,15 @@ module eyd_arb
     return first;
   endfunction
 
-  // Aged classes first, then the others that can be taken. When none can be
-  // taken the plain order still grants one, so that a_take_forecast also
-  // sees the tracker file refuse what can_take refuses. The three picks run
-  // side by side ahead of two selects, to keep the path from can_take short.
+  // Aged classes first, then the others that can be taken. The two picks
+  // run side by side ahead of one select, to keep the path from can_take
+  // short.
   assign first_urgent   = first_class(urgent);
   assign first_takeable = first_class(takeable);
-  assign first_valid    = first_class(cls_valid);
 
   always_comb begin
     grant = '0;
-    if (can_issue) begin
-      if (urgent != '0) grant = first_urgent;
-      else if (takeable != '0) grant = first_takeable;
-      else grant = first_valid;
-    end
+    if (can_issue) grant = (urgent != '0) ? first_urgent : first_takeable;
   end
 
   // ==========================================================================

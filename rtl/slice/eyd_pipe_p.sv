@@ -76,12 +76,12 @@ module eyd_pipe_p
     output logic       [RripW-1:0] dir_rrip,
 
     // errors
-    output logic                       tag_err_valid,
-    output err_event_t                 tag_err_ev,
-    output logic                       proto_err_valid,
-    output err_event_t                 proto_err_ev,
-    output logic                       loss_err_valid,
-    output err_event_t                 loss_err_ev
+    output logic       tag_err_valid,
+    output err_event_t tag_err_ev,
+    output logic       proto_err_valid,
+    output err_event_t proto_err_ev,
+    output logic       loss_err_valid,
+    output err_event_t loss_err_ev
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
@@ -299,7 +299,6 @@ module eyd_pipe_p
   assign trk.upd_owner       = pout.trk_owner;
   assign trk.upd_set         = p_set;
   assign trk.upd_way         = line_way;
-  assign trk.upd_fill        = p_op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG};
 
   always_comb begin
     trk.vic_op           = '0;

@@ -92,14 +92,11 @@ module eyd_proto_cpl
       // Victim recall finished, the line has already left the directory
       // ----------------------------------------------------------------------
       // A victim replay has lost its answers and cannot tell whether memory
-      // is current, so its held copy is written poisoned.
+      // is current, so its held copy is written poisoned. Other replays go
+      // to the request table.
       OPK_REPLAY: begin
-        if (!victim_op) begin
-          out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
-        end else begin
-          out = with_wb_release(out, 1'b1, DSRC_NONE, 1'b1);
-          out = with_retire(out, op.trk_valid);
-        end
+        out = with_wb_release(out, 1'b1, DSRC_NONE, 1'b1);
+        out = with_retire(out, op.trk_valid);
       end
 
       OPK_COMPLETE: begin
@@ -259,7 +256,7 @@ module eyd_proto_cpl
         if (!in_i.hit && in_i.set_double_error) begin
           out.set_recall = in_i.recall_ready;
           out.trk_action = TRK_RESTART;
-          if (!in_i.recall_ready) out.trk_resource = RES_OUTPUT;
+          if (!in_i.recall_ready) out.trk_resource = RES_NONE;
 
         end else if (!in_i.hit) begin
           out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
@@ -309,7 +306,8 @@ module eyd_proto_cpl
         end
       end
 
-      default: out = with_event(out, op.trk_valid, ERR_UNEXPECTED);
+      // requests, DMA lines and maintenance go to the other tables
+      default: ;
     endcase
 
     out_o = out;

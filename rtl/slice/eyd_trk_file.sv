@@ -79,9 +79,6 @@ module eyd_trk_file
   logic        [     AgentW-1:0]                upd_q_owner;
   logic        [       SetW-1:0]                upd_q_set;
   logic        [       WayW-1:0]                upd_q_way;
-  /* verilator lint_off UNUSEDSIGNAL */  // the bound checker tells fill retires apart with it
-  logic                                         upd_q_fill;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                         vic_q_valid;
   logic        [       TrkW-1:0]                vic_q_id;
@@ -124,7 +121,6 @@ module eyd_trk_file
       upd_q_owner       <= '0;
       upd_q_set         <= '0;
       upd_q_way         <= '0;
-      upd_q_fill        <= 1'b0;
       vic_q_id          <= '0;
       vic_q_op          <= '0;
       vic_q_pending     <= '0;
@@ -144,7 +140,6 @@ module eyd_trk_file
         upd_q_owner       <= trk.upd_owner;
         upd_q_set         <= trk.upd_set;
         upd_q_way         <= trk.upd_way;
-        upd_q_fill        <= trk.upd_fill;
       end
       if (trk.vic_valid) begin
         vic_q_id          <= trk.vic_id;

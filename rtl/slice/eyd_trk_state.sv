@@ -239,11 +239,11 @@ module eyd_trk_state
   assign alloc_set_event = (freed_set_a_valid && (freed_set_a == alloc_set))
                            || (freed_set_b_valid && (freed_set_b == alloc_set));
 
-  // indexed by resource_e, an output stall is simply retried
+  // indexed by resource_e
   assign res_event[RES_VICTIM_TRK] = |freeing[NumTrackers-1:NumReqTrk];
   assign res_event[RES_READ] = read_free;
   assign res_event[RES_WB_ENTRY] = wb_free;
-  assign res_event[RES_OUTPUT] = 1'b1;
+  assign res_event[RES_NONE] = 1'b1;
 
   // ==========================================================================
   // Next state
@@ -360,10 +360,10 @@ module eyd_trk_state
                          ? TS_REPLAY_Q : TS_PARK_RES;
           end
           TRK_PARK_HEAD: state_d[i] = pred_valid_d[i] ? TS_CHAIN : TS_REPLAY_Q;
-          // A restart that found the recall queue full names the output
-          // resource and runs again at once, so its request asks again.
+          // A restart that found the recall queue full names no resource
+          // and runs again at once, so that it asks for the recall again.
           TRK_RESTART: begin
-            state_d[i]   = (seen_set_q[i] || set_event || (upd_resource == RES_OUTPUT))
+            state_d[i]   = (seen_set_q[i] || set_event || (upd_resource == RES_NONE))
                            ? TS_REPLAY_Q : TS_PARK_SET;
             missing_d[i] = '0;
           end

@@ -848,7 +848,7 @@ module eyd_trk_tb;
     set_ev_valid[0]      = 1'b0;
     set_ev_valid[1]      = 1'b0;
     res_ev               = '0;
-    res_ev[RES_OUTPUT]   = 1'b1;
+    res_ev[RES_NONE]     = 1'b1;
     res_ev[RES_READ]     = trk.read_free;
     res_ev[RES_WB_ENTRY] = trk.wb_free;
     nfree                = 0;
@@ -1109,7 +1109,7 @@ module eyd_trk_tb;
           if (m_seen_res[u][p_upd_res] || res_ev[p_upd_res]) begin
             m_st[u]   = M_RQ;
             m_qcyc[u] = cycle;
-            if (p_upd_res != RES_OUTPUT) cov_res_now++;
+            if (p_upd_res != RES_NONE) cov_res_now++;
           end else m_st[u] = M_PRES;
         end
         TRK_PARK_HEAD: begin
@@ -1486,7 +1486,7 @@ module eyd_trk_tb;
         trk.upd_valid       = 1'b1;
         trk.upd_id          = TrkW'(t);
         trk.upd_action      = action;
-        trk.upd_resource    = stream ? RES_OUTPUT : resource_e'(rnd(4));
+        trk.upd_resource    = stream ? RES_NONE : resource_e'(rnd(4));
         trk.upd_pending     = !stream ? random_agents()
                                       : chance(750) ? '0 : NumAgents'(1) << rnd(NumAgents);
         trk.upd_owner_valid = chance(500) && !is_recall(t) && (trk.upd_pending != '0);
@@ -1633,7 +1633,7 @@ module eyd_trk_tb;
   // Completion stream: P sends most completions back to wait for one quick
   // answer or none, and the arbiter takes a wake op in about half of the
   // cycles, so that completions queue faster than they are taken. P parks a
-  // few requests on the output resource, which replays them at once.
+  // few requests on no resource (RES_NONE), which replays them at once.
   function automatic void stream_config();
     for (int s = 0; s < NumSources; s++) cfg.quota[s] = (TrkW + 1)'(StreamLive);
     cfg.fwd_timeout = TimeoutW'(FwdTimeoutReset);
@@ -1678,7 +1678,6 @@ module eyd_trk_tb;
     trk.upd_owner       = '0;
     trk.upd_set         = '0;
     trk.upd_way         = '0;
-    trk.upd_fill        = 1'b0;
     trk.vic_query_line      = '0;
     trk.vic_query_trk       = '0;
     trk.vic_query_trk_valid = 1'b0;
