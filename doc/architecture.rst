@@ -390,8 +390,11 @@ Storage
 
 Every RAM sits behind a wrapper (``eyd_ram_1rw``, ``eyd_ram_1r1w``,
 ``eyd_ram_1r1w_mask`` with a lane write mask) with a behavioural model for
-simulation and a macro mapping for layout. The
-following table lists the storage of one slice at full size.
+simulation and a macro mapping for layout. A read of the address written in
+the same cycle returns the old data in the model and undefined data from a
+macro. Only the tag and RRIP RAMs make such reads, and T2 then takes the set
+from the bypass. The following table lists the storage of one slice at full
+size.
 
 ==================== =============================================== ====== ===========
 RAM                  Organization                                    Ports  Bits
@@ -400,7 +403,7 @@ Tag and directory    2,048 sets of 16 entries of 48 bits + 7 check   1R1W   1.8 
 RRIP and loss flag   2,048 sets of 16 x 2 bits + 1                   1R1W   67 K
 Data                 2 banks of 16,384 lines of 8 x 72 bits          1RW    18.9 M
 Line buffer          64 lines of 64 lanes of 9 bits, lane mask       1R1W   37 K
-Tracker payload      64 entries of 33 bits                           1R1W   2 K
+Tracker payload      60 entries of 33 bits, requester trackers       1R1W   2 K
 AXI read lines       64 line addresses of 34 bits                    1R1W   2 K
 Fill buffer          64 lines with parity and poison                 1R1W   34 K
 Writeback buffer     48 lines with addresses and poison              1R1W   27 K
@@ -418,10 +421,16 @@ A line buffer row is checked over the groups of its allocation mask until a
 write such as owner Data has filled every byte the mask leaves out. From then
 on every group is checked, and a failing group also joins the read mask, so
 that a merge takes its bytes. The fill buffer stores the parity of each beat
-beside it and checks a line when dispatch reads it. A failing fill is sent as
-an error op, as after an AXI read error, and an ordinary fill goes back to
-dispatch for this, because only the pipeline can poison its directory entry.
-The second read of a fill op by the pipeline is not checked.
+beside it and checks a line at both of its reads. A fill failing at dispatch
+is sent as an error op, as after an AXI read error, and an ordinary fill goes
+back to dispatch for this, because only the pipeline can poison its directory
+entry. A fill op reads its line again in P, and the check of that read
+reaches W. Its flag poisons the set write, which every fill op makes, and the
+response, DMA ack and writeback of the op, but not the data array write, so
+that the parity tree stays off the array write path. The line is then stored
+as read, under the poison bit of its directory entry. Both checks log
+ERR_BUF_PARITY once per line through one event queue of six entries, one
+for each fill op that can be past dispatch when dispatch stops.
 
 Buffers of 4,096 bits or less, or that map poorly to macros, may be built
 from flops.
