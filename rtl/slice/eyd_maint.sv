@@ -455,8 +455,8 @@ module eyd_maint
 
   always_comb begin
     // A set recall writes back the readable dirty ways one by one, then
-    // broadcasts. Only the set index of its line counts, because the tracker
-    // file never chains a recall tracker, and the tag is all ones.
+    // broadcasts. Only the set index of its line is used, and the tag is all
+    // ones. The tracker file never chains a recall tracker.
     recall_step          = '0;
     recall_step.kind     = OPK_MAINT;
     recall_step.opcode   = OpHome;
