@@ -20,6 +20,8 @@ module eyd_trk_chk
     input logic [NumTrackers-1:0][LineAddrW-1:0] line,
     input logic [NumTrackers-1:0][NumAgents-1:0] pending_q,
     input logic [NumTrackers-1:0][ TimeoutW-1:0] timer_q,
+    input logic [NumTrackers-1:0]                started_q,
+    input logic [   TimeoutW-1:0]                fwd_timeout,
     input logic [NumTrackers-1:0]                tmo_fire_q,
     input logic [NumTrackers-1:0]                tmo_err_q,
     input logic [NumTrackers-1:0]                requester,
@@ -31,9 +33,10 @@ module eyd_trk_chk
     input logic                          upd_q_valid,
     input logic        [       TrkW-1:0] upd_q_id,
     input trk_action_e                   upd_q_action,
-    input logic                          upd_q_fill,
     input logic                          fill_q_valid,
     input logic        [       TrkW-1:0] fill_q_id,
+    input logic                          sent_q_valid,
+    input logic        [       TrkW-1:0] sent_q_id,
     input logic                          vic_q_valid,
     input logic                          vic_link,
     input logic        [       TrkW-1:0] vic_q_id,
@@ -148,13 +151,24 @@ module eyd_trk_chk
   // Pending masks
   // ==========================================================================
 
+  logic [NumTrackers-1:0]                waiting;
+  logic [NumTrackers-1:0]                running;
   logic [NumTrackers-1:0]                was_waiting;
+  logic [NumTrackers-1:0]                was_running;
   logic [NumTrackers-1:0][NumAgents-1:0] was_pending;
   logic                                  mask_grew;
 
+  always_comb begin
+    for (int i = 0; i < NumTrackers; i++) begin
+      waiting[i] = valid_q[i] && (state_q[i] == TsWaitRsp);
+      running[i] = waiting[i] && started_q[i];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < NumTrackers; i++) begin
-      was_waiting[i] <= rst_n && valid_q[i] && (state_q[i] == TsWaitRsp);
+      was_waiting[i] <= rst_n && waiting[i];
+      was_running[i] <= rst_n && running[i];
       was_pending[i] <= pending_q[i];
     end
   end
@@ -191,6 +205,7 @@ module eyd_trk_chk
   logic [NumTrackers-1:0][   PassW-1:0] passed_q;
   logic [NumTrackers-1:0][TimeoutW-1:0] rsp_age_q;
   logic [NumTrackers-1:0][TimeoutW-1:0] rsp_limit_q;
+  logic [NumTrackers-1:0][TimeoutW-1:0] hold_age_q;
 
   always_comb begin
     for (int i = 0; i < NumTrackers; i++) begin
@@ -207,20 +222,23 @@ module eyd_trk_chk
     else if (take && (turn_q != '1)) turn_q <= turn_q + 1'b1;
   end
 
-  // ops taken ahead of each queued tracker, and the age of each wait for
-  // answers against the timer it was loaded with
+  // Ops taken ahead of each queued tracker, the age of each wait for
+  // answers against the timer it was loaded with, and the cycles that a
+  // waiting tracker's forward spent in the slice before its timer started.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NumTrackers; i++) begin
       if (!rst_n || !queued[i]) passed_q[i] <= '0;
       else if (take && (take_id != TrkW'(i)) && (passed_q[i] != '1)) begin
         passed_q[i] <= passed_q[i] + 1'b1;
       end
-      if (!(valid_q[i] && (state_q[i] == TsWaitRsp)) || !was_waiting[i]) begin
+      if (!running[i] || !was_running[i]) begin
         rsp_age_q[i]   <= '0;
         rsp_limit_q[i] <= timer_q[i];
       end else if (rsp_age_q[i] != '1) begin
         rsp_age_q[i] <= rsp_age_q[i] + 1'b1;
       end
+      if (!rst_n || !waiting[i] || running[i]) hold_age_q[i] <= '0;
+      else if (hold_age_q[i] != '1) hold_age_q[i] <= hold_age_q[i] + 1'b1;
     end
   end
 
@@ -263,29 +281,22 @@ module eyd_trk_chk
   a_pending_shrinks :
   assert property (@(posedge clk) disable iff (!rst_n) !mask_grew);
 
-  // nothing lost or freed twice
-  logic retire_run;
-  logic retire_fill;
+  // Nothing lost or freed twice. An op at P updates its running tracker,
+  // and a fill op (poisoned, merged or for a fenced requester) the tracker
+  // that waits for that fill, so an update names a tracker in one of the
+  // two states. The slice checker matches the state to the op kind.
+  logic upd_fill;
 
-  assign retire_run  = upd_q_valid && (upd_q_action == TRK_RETIRE) && !upd_q_fill;
-  assign retire_fill = upd_q_valid && (upd_q_action == TRK_RETIRE) && upd_q_fill;
+  assign upd_fill = valid_q[upd_q_id] && (state_q[upd_q_id] == TsWaitFil);
 
-  // A request op retires its running tracker. A fill op (poisoned, merged or
-  // for a fenced requester) retires the tracker that waits for that fill.
-  a_retire_live :
+  a_update_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retire_run |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsRun));
-  a_retire_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    retire_fill |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsWaitFil));
+    upd_q_valid && (upd_q_action != TRK_NONE)
+    |-> valid_q[upd_q_id] && (state_q[upd_q_id] inside {TsRun, TsWaitFil}));
   // A fill op whose own way became unreadable restarts its tracker instead.
   a_fill_retires_or_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
-    upd_q_valid && upd_q_fill |-> upd_q_action inside {TRK_RETIRE, TRK_RESTART});
-  a_restart_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    upd_q_valid && upd_q_fill && (upd_q_action == TRK_RESTART)
-    |-> valid_q[upd_q_id] && (state_q[upd_q_id] == TsWaitFil));
+    upd_q_valid && upd_fill |-> upd_q_action inside {TRK_RETIRE, TRK_RESTART});
   a_retire_is_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_q_valid && (upd_q_action == TRK_RETIRE) |-> !pred_valid_q[upd_q_id]);
@@ -297,10 +308,6 @@ module eyd_trk_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_q_valid && (upd_q_action == TRK_RETIRE) && fill_q_valid |-> upd_q_id != fill_q_id);
 
-  a_update_running :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    upd_q_valid && (upd_q_action != TRK_NONE) && !upd_q_fill |-> valid_q[upd_q_id]
-                                                 && (state_q[upd_q_id] == TsRun));
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !occupied[alloc_id]);
   a_victim_free :
@@ -327,11 +334,15 @@ module eyd_trk_chk
     a_queue_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
       queued[i] |-> passed_q[i] <= PassW'(QueueTakes));
-    // the first waiting cycle holds the loaded timer, which is never zero
+    // the first running cycle holds the loaded timer, which is never zero
     a_rsp_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-      was_waiting[i] && valid_q[i] && (state_q[i] == TsWaitRsp)
-      |-> rsp_age_q[i] < rsp_limit_q[i] - 1'b1);
+      was_running[i] && running[i] |-> rsp_age_q[i] < rsp_limit_q[i] - 1'b1);
+    // a tracker whose forward is still in the slice neither completes nor
+    // times out
+    a_held_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      waiting[i] && !started_q[i] |=> waiting[i] && !tmo_fire_q[i]);
 
     a_tmo_record_free :
     assert property (@(posedge clk) disable iff (!rst_n) tmo_fire_q[i] |-> !was_tmo_err[i]);
@@ -344,6 +355,17 @@ module eyd_trk_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[i] && recall[i] |-> !pred_valid_q[i] && !succ_valid_q[i]);
   end
+
+  // Every forward, Inv or Inv-Set leaving the slice names a tracker that
+  // waits for it, exactly once per wait.
+  a_sent_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sent_q_valid |-> waiting[sent_q_id] && !started_q[sent_q_id]);
+
+  // a forward held in the slice for longer than the timeout
+  c_sent_after_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sent_q_valid && (hold_age_q[sent_q_id] > fwd_timeout));
 
   // a macro read of the word being written is undefined
   a_lb_read_not_written :
@@ -387,6 +409,8 @@ bind eyd_trk_file eyd_trk_chk u_trk_chk (
     .line            (line),
     .pending_q       (pending_q),
     .timer_q         (u_state.timer_q),
+    .started_q       (u_state.started_q),
+    .fwd_timeout     (cfg.fwd_timeout),
     .tmo_fire_q      (tmo_fire_q),
     .tmo_err_q       (tmo_err_q),
     .requester       (requester),
@@ -397,9 +421,10 @@ bind eyd_trk_file eyd_trk_chk u_trk_chk (
     .upd_q_valid     (upd_q_valid),
     .upd_q_id        (upd_q_id),
     .upd_q_action    (upd_q_action),
-    .upd_q_fill      (upd_q_fill),
     .fill_q_valid    (fill_q_valid),
     .fill_q_id       (fill_q_id),
+    .sent_q_valid    (sent_q_valid),
+    .sent_q_id       (sent_q_id),
     .vic_q_valid     (vic_q_valid),
     .vic_link        (vic_link),
     .vic_q_id        (vic_q_id),

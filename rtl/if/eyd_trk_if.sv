@@ -41,7 +41,6 @@ interface eyd_trk_if
   logic        [    AgentW-1:0] upd_owner;
   logic        [      SetW-1:0] upd_set;
   logic        [      WayW-1:0] upd_way;
-  logic                         upd_fill;  // update comes from a fill op
 
   // victim tracker taken in stage P, placed at the head of its line
   logic                         vic_avail;
@@ -88,6 +87,10 @@ interface eyd_trk_if
   logic                         fill_done_valid;
   logic        [      TrkW-1:0] fill_done_id;
 
+  // forward, Inv or Inv-Set leaving the slice
+  logic                         fwd_sent_valid;
+  logic        [      TrkW-1:0] fwd_sent_trk;
+
   // resources returned
   logic                         read_free;
   logic                         wb_free;
@@ -128,7 +131,6 @@ interface eyd_trk_if
       input  upd_owner,
       input  upd_set,
       input  upd_way,
-      input  upd_fill,
       output vic_avail,
       output vic_id,
       input  vic_valid,
@@ -160,6 +162,8 @@ interface eyd_trk_if
       output set_data_poison,
       input  fill_done_valid,
       input  fill_done_id,
+      input  fwd_sent_valid,
+      input  fwd_sent_trk,
       input  read_free,
       input  wb_free,
       input  fence,
@@ -218,7 +222,6 @@ interface eyd_trk_if
       output upd_owner,
       output upd_set,
       output upd_way,
-      output upd_fill,
       input  vic_avail,
       input  vic_id,
       output vic_valid,

@@ -79,9 +79,6 @@ module eyd_trk_file
   logic        [     AgentW-1:0]                upd_q_owner;
   logic        [       SetW-1:0]                upd_q_set;
   logic        [       WayW-1:0]                upd_q_way;
-  /* verilator lint_off UNUSEDSIGNAL */  // the bound checker tells fill retires apart with it
-  logic                                         upd_q_fill;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                         vic_q_valid;
   logic        [       TrkW-1:0]                vic_q_id;
@@ -95,40 +92,67 @@ module eyd_trk_file
   logic                                         fill_q_valid;
   logic        [       TrkW-1:0]                fill_q_id;
 
+  // A forward that left the slice is registered before it starts a timer,
+  // which keeps the slice output handshake away from the timer array.
+  logic                                         sent_q_valid;
+  logic        [       TrkW-1:0]                sent_q_id;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       upd_q_valid  <= 1'b0;
       vic_q_valid  <= 1'b0;
       fill_q_valid <= 1'b0;
+      sent_q_valid <= 1'b0;
     end else begin
       upd_q_valid  <= trk.upd_valid;
       vic_q_valid  <= trk.vic_valid;
       fill_q_valid <= trk.fill_done_valid;
+      sent_q_valid <= trk.fwd_sent_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (trk.upd_valid) begin
-      upd_q_id          <= trk.upd_id;
-      upd_q_action      <= trk.upd_action;
-      upd_q_resource    <= trk.upd_resource;
-      upd_q_pending     <= trk.upd_pending;
-      upd_q_owner_valid <= trk.upd_owner_valid;
-      upd_q_owner       <= trk.upd_owner;
-      upd_q_set         <= trk.upd_set;
-      upd_q_way         <= trk.upd_way;
-      upd_q_fill        <= trk.upd_fill;
+    if (!rst_n) begin
+      upd_q_id          <= '0;
+      upd_q_action      <= TRK_NONE;
+      upd_q_resource    <= RES_VICTIM_TRK;
+      upd_q_pending     <= '0;
+      upd_q_owner_valid <= 1'b0;
+      upd_q_owner       <= '0;
+      upd_q_set         <= '0;
+      upd_q_way         <= '0;
+      vic_q_id          <= '0;
+      vic_q_op          <= '0;
+      vic_q_pending     <= '0;
+      vic_q_owner_valid <= 1'b0;
+      vic_q_owner       <= '0;
+      vic_q_set         <= '0;
+      vic_q_way         <= '0;
+      fill_q_id         <= '0;
+      sent_q_id         <= '0;
+    end else begin
+      if (trk.upd_valid) begin
+        upd_q_id          <= trk.upd_id;
+        upd_q_action      <= trk.upd_action;
+        upd_q_resource    <= trk.upd_resource;
+        upd_q_pending     <= trk.upd_pending;
+        upd_q_owner_valid <= trk.upd_owner_valid;
+        upd_q_owner       <= trk.upd_owner;
+        upd_q_set         <= trk.upd_set;
+        upd_q_way         <= trk.upd_way;
+      end
+      if (trk.vic_valid) begin
+        vic_q_id          <= trk.vic_id;
+        vic_q_op          <= trk.vic_op;
+        vic_q_pending     <= trk.vic_pending;
+        vic_q_owner_valid <= trk.vic_owner_valid;
+        vic_q_owner       <= trk.vic_owner;
+        vic_q_set         <= trk.vic_set;
+        vic_q_way         <= trk.vic_way;
+      end
+      if (trk.fill_done_valid) fill_q_id <= trk.fill_done_id;
+      if (trk.fwd_sent_valid) sent_q_id <= trk.fwd_sent_trk;
     end
-    if (trk.vic_valid) begin
-      vic_q_id          <= trk.vic_id;
-      vic_q_op          <= trk.vic_op;
-      vic_q_pending     <= trk.vic_pending;
-      vic_q_owner_valid <= trk.vic_owner_valid;
-      vic_q_owner       <= trk.vic_owner;
-      vic_q_set         <= trk.vic_set;
-      vic_q_way         <= trk.vic_way;
-    end
-    if (trk.fill_done_valid) fill_q_id <= trk.fill_done_id;
   end
 
   // ==========================================================================
@@ -436,6 +460,8 @@ module eyd_trk_file
       .fill_valid      (fill_q_valid),
       .fill_id         (fill_q_id),
       .freeing         (freeing),
+      .sent_valid      (sent_q_valid),
+      .sent_id         (sent_q_id),
       .rsp_accept      (rsp_accept),
       .rsp_id          (rsp_id),
       .rsp_agent       (rsp_agent),

@@ -118,7 +118,7 @@ model.
 | Duplicate requests (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Fence release, also of an agent reset in the middle of a message (`doc/interface.rst`, Fences) | built | `release_queued_response`, `release_request_behind_full_slice`, `release_reset_mid_request`, `dr04_fence_release_first_access`, `fence_release_keeps_other_fenced`, `top_llc_fence`, assertion `a_release_idle` |
-| Timeouts, fences with their answer window, and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `owner_data_before_fence`, `fence_answer_*`, `fence_release_random`, `egress_*`, `dr18` to `dr22` |
+| Timeouts, fences with their answer window, and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `owner_data_before_fence`, `fence_answer_*`, `fence_release_random`, `egress_*`, `dr18` to `dr22`, `timer_start_rsp_stall`, `timer_start_fwd_hold` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
 | Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
 | Mixed traffic beside range maintenance, partition mask changes, a fence and release under DMA writes, patrol scrub with injected errors, stalls on every output, and all of these at once | built | the `mix` group (`mix_maint_range_traffic`, `mix_part_masks_traffic`, `mix_fence_release_dma`, `mix_scrub_inject_traffic`, `mix_backpressure_all`, `mix_all_at_once`) |
@@ -171,6 +171,7 @@ of `dv/known_failures.txt`.
 - `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their block netlists have changed since, so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
 - `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL has changed since.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), and pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s. In the random block tests the life checker holds every life to the bound at the longest waits the run has shown (15,092 to 142,728 cycles in the runs made, below the 150,000-cycle watchdog but close to it in `dr17_full_load_no_timeout`), because the waits derived from the testbench models give a bound of 2.7 x 10^8 cycles or more. A wait that grows within its derived value raises that bound with it and is caught only past its derived value (`dv/formal/README.rst`, Completion Bound at Each Size).
+- `formal` and `formal_sva` fail: their tracker harness (`dv/formal/eyd_trk_formal.sv`) still drives the fill flag of the tracker update and the resource name `RES_OUTPUT`, both gone from the tracker interface and the package, and it does not drive the forward departure (`fwd_sent_valid`, `fwd_sent_trk`) that now starts the tracker timer, so none of its proofs builds. The wake, FIFO and protocol proofs pass. The waits of the harness and of `eyd_trk_life_chk` have no term yet for the time a forward spends in the slice before its timer starts (*S* in `doc/interface.rst`, Tracker Progress).
 - A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is not split, at 704 lines.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
 - A fill op on a readable way of a set with an unreadable way does not write its outcome to memory, unlike a completion (`doc/interface.rst`, Set Recall). The set keeps the entry of the miss, and the set recall writes that way from the data array with the entry's poison bit. A clean merged DMA write reaches memory this way (`slice_fill_tag_double_peer`), but the poison of a fill merged over a line that memory returned poisoned is lost: memory ends with zeros and `wuser` = 0, and a read after LOSS_CLEAR returns them unpoisoned (`slice_fill_tag_double_peer_poison`, known failure). The fix belongs to the protocol engine and the recall.
@@ -180,7 +181,7 @@ of `dv/known_failures.txt`.
 - The random tests hold every request of a conforming agent to 4,000 cycles from the handshake of its header to the last beat of its answer. DMA bursts and the requests of fenced or rogue agents are not held to a time limit.
 - The tracker same-line order proof in CI is a 20-step BMC, and the unbounded order proof runs outside CI (`make formal-unbounded`).
 - The life proof at 4 trackers rests on the unbounded pdr proof `trk_life_parts`, whose wall time on the loaded machine ranged from 173 s to 594 s, so `make test TEST=formal JOBS=2` took 490 s and 604 s in its two runs of 599cb88 and 956f30b.
-- The tracker proofs issue `TRK_RESTART` only on the output resource, and a restart that parks on its set is not driven.
+- The tracker proofs issue `TRK_RESTART` only with `RES_NONE` (the case of a full recall queue, which replays at once), and a restart that parks on its set is not driven.
 - The reference model keeps at most 8,192 orders per line and 4,096 states per closure, and a run that reaches either fails with "model limit". A closure for the answer to a request keeps only the states in which that request still waits.
 - The testbench holds the model's events for 25 cycles before each FENCE_SET write and hands the fence to the model ahead of the port events of the second edge after the write. A test must not call the model from another thread while such a write is on its way.
 - Inside the fence window the model gives Data and Inv-Ack answers both outcomes, but takes an Inv-Set answer as used.
