@@ -26,6 +26,7 @@ module eyd_proto_cpl
   logic                       victim_op;
   logic                       get_s;
   logic                       get_m;
+  logic                       fill_op;
 
   assign op        = in_i.op;
   assign entry     = in_i.entry;
@@ -35,6 +36,7 @@ module eyd_proto_cpl
   assign req_bit   = is_dma ? '0 : agent_bit(req);
   assign get_s     = !is_dma && (op.opcode == OP_GETS);
   assign get_m     = !is_dma && (op.opcode == OP_GETM);
+  assign fill_op   = (op.kind == OPK_FILL_ERR) || (op.kind == OPK_FILL_MRG);
 
   // ==========================================================================
   // Collected answers
@@ -67,9 +69,15 @@ module eyd_proto_cpl
   function automatic data_src_e cpl_wb_src(logic merge_pending, logic array_write,
                                            data_src_e array_dsrc);
     if (merge_pending) return DSRC_MERGE;
-    if (array_write && (array_dsrc == DSRC_LBUF)) return DSRC_LBUF;
+    if (array_write && (array_dsrc inside {DSRC_LBUF, DSRC_FILL, DSRC_FMRG})) return array_dsrc;
     return DSRC_ARRAY;
   endfunction
+
+  // completions and fills on a readable way of a set with an unreadable one
+  logic lost_set_way;
+
+  assign lost_set_way = in_i.hit && in_i.set_double_error &&
+                        (fill_op || ((op.kind == OPK_COMPLETE) && !victim_op));
 
   // ==========================================================================
   // Decision
@@ -225,24 +233,6 @@ module eyd_proto_cpl
         end else begin
           out = with_error(out, op.source, op.trk_valid, ERR_UNEXPECTED);
         end
-
-        // A readable way in a set with an unreadable one completes, but the
-        // set keeps its old copy, and the recall passes over a way left in a
-        // transient state. A dirty outcome therefore goes to memory here with
-        // its new poison bit, so a lost copy is written poisoned. The line is
-        // the one written to the data array, the merge of a DMA write (the
-        // same line that its merge write stores) or the array copy.
-        if (!victim_op && in_i.hit && in_i.set_double_error) begin
-          out.set_recall = in_i.recall_ready;
-          if (out.dir_write && out.dir_entry.dirty) begin
-            if (!in_i.wb_avail) begin
-              out = with_park(idle_out(in_i.hit_way, in_i.entry), TRK_PARK_RES, RES_WB_ENTRY);
-            end else begin
-              wb_src = cpl_wb_src(out.merge_pending, out.array_write, out.array_dsrc);
-              out = with_wb(out, 1'b0, wb_src, out.dir_entry.poison);
-            end
-          end
-        end
       end
 
       // ----------------------------------------------------------------------
@@ -309,6 +299,34 @@ module eyd_proto_cpl
       // requests, DMA lines and maintenance go to the other tables
       default: ;
     endcase
+
+    // ------------------------------------------------------------------------
+    // Readable way in a set with an unreadable one
+    // ------------------------------------------------------------------------
+    // A completion or fill on such a way finishes, but the set keeps its old
+    // copy. The recall passes over a way left in a transient state or clean,
+    // so a dirty outcome goes to memory here with its new poison bit, and a
+    // lost copy or poisoned fill is written poisoned. The line is the one
+    // written to the data array, the merge of a DMA write (the same line that
+    // its merge write stores) or the array copy. Without a free writeback
+    // entry a completion waits for one, and a fill is dropped and its request
+    // runs again after the recall, because the fill buffer cannot hold it.
+    if (lost_set_way) begin
+      out.set_recall = in_i.recall_ready;
+      if (out.dir_write && out.dir_entry.dirty) begin
+        if (in_i.wb_avail) begin
+          wb_src = cpl_wb_src(out.merge_pending, out.array_write, out.array_dsrc);
+          out = with_wb(out, 1'b0, wb_src, out.dir_entry.poison);
+        end else if (fill_op) begin
+          out = idle_out(in_i.hit_way, in_i.entry);
+          out.set_recall = in_i.recall_ready;
+          out.trk_action = TRK_RESTART;
+          if (!in_i.recall_ready) out.trk_resource = RES_NONE;
+        end else begin
+          out = with_park(idle_out(in_i.hit_way, in_i.entry), TRK_PARK_RES, RES_WB_ENTRY);
+        end
+      end
+    end
 
     out_o = out;
   end

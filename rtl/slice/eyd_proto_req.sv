@@ -98,13 +98,15 @@ module eyd_proto_req
   // victim way cannot be read for the writeback and written in the same slot.
   assign need_read = !full_write || vic_copy;
 
+  // A DMA write that reads memory stays clean until its fill merges, so that
+  // a set recall never writes the unmerged array copy over the fill's write.
   always_comb begin
     fresh         = '0;
     fresh.tag     = TagW'(op.line >> SetIdxW);
     fresh.state   = is_dma ? DIR_V : (get_s ? DIR_E : DIR_M);
     fresh.owner   = is_dma ? '0 : req;
     fresh.sharers = '0;
-    fresh.dirty   = is_dma && op.dma_write;
+    fresh.dirty   = is_dma && op.dma_write && !need_read;
     fresh.poison  = 1'b0;
   end
 
