@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-38 are cases found after the review. The
+model found. Rows DR-27 to DR-39 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -473,6 +473,22 @@ The following table lists the findings.
      - ``timer_start_rsp_stall`` (failed before the fix),
        ``timer_start_fwd_hold``, ``trk_unit``, all added after the CI run
        of d818370
+   * - DR-39
+     - A byte-masked DMA write missed, memory returned its line with
+       ``ruser`` set, and another way of the set became unreadable before
+       the fill. The fill merged in its readable way, but the set kept the
+       entry of the miss (V, d = 1, p = 0), so the recall wrote the zeros of
+       the poisoned array line to memory with ``wuser`` = 0, and a read after
+       LOSS_CLEAR returned them unpoisoned.
+     - high
+     - A fill on a readable way of such a set writes its dirty outcome to
+       memory with its poison bit, as a completion does, and is dropped for
+       a rerun after the recall when no writeback entry is free. The entry
+       of a DMA write that reads memory stays clean until its fill, so the
+       recall never writes the unmerged copy (``doc/interface.rst``, Set
+       Recall).
+     - ``slice_fill_tag_double_peer_poison`` and its ``_macro`` build (both
+       failed before the fix), ``slice_fill_tag_double_peer``
 
 Loss Flag Test
 ==============

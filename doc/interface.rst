@@ -1388,8 +1388,13 @@ completion writes into the data array from owner Data or DMA bytes, or else
 the LLC copy. A lost copy (`Poison and Dirty Rules`_) is written in this way
 with ``wuser`` = 1, so every later read of the line returns it poisoned, also
 after a LOSS_CLEAR. A completion that finds no writeback entry free waits for
-one. Before its broadcast the recall writes back every readable way in a
-stable state that is dirty, with ``wuser`` = p, or that is E or M with a
+one. A fill that takes a pipeline slot on a readable way writes its dirty
+outcome, the fill line or its merge under the DMA bytes, in the same way, and
+without a free writeback entry it is dropped and its request runs again after
+the recall. The entry of a DMA write that reads memory stays clean (d = 0)
+until its fill, so the recall never writes the unmerged copy. Before its
+broadcast the recall writes back every readable way in a stable state that is
+dirty, with ``wuser`` = p, or that is E or M with a
 fenced owner, as a lost copy with ``wuser`` = 1. It never writes a way left
 in a transient state, so no older copy of the line is written over the
 completion's write.

@@ -87,12 +87,14 @@ module eyd_proto_cpl
     dir_entry_t next;
     proto_out_t out;
     logic       poison;
+    logic       dirty_out;
     data_src_e  wb_src;
 
-    out    = idle_out(in_i.hit_way, in_i.entry);
-    next   = entry;
-    poison = 1'b0;
-    wb_src = DSRC_NONE;
+    out       = idle_out(in_i.hit_way, in_i.entry);
+    next      = entry;
+    poison    = 1'b0;
+    dirty_out = 1'b0;
+    wb_src    = DSRC_NONE;
 
     case (op.kind)
 
@@ -277,6 +279,7 @@ module eyd_proto_cpl
                             DSRC_FILL);
           end
           if (next != entry) out = with_dir(out, in_i.hit_way, next);
+          dirty_out = next.dirty;
           out = with_retire(out, op.trk_valid);
         end
       end
@@ -311,9 +314,10 @@ module eyd_proto_cpl
     // its merge write stores) or the array copy. Without a free writeback
     // entry a completion waits for one, and a fill is dropped and its request
     // runs again after the recall, because the fill buffer cannot hold it.
+    if (!fill_op) dirty_out = out.dir_write && out.dir_entry.dirty;
     if (lost_set_way) begin
       out.set_recall = in_i.recall_ready;
-      if (out.dir_write && out.dir_entry.dirty) begin
+      if (dirty_out) begin
         if (in_i.wb_avail) begin
           wb_src = cpl_wb_src(out.merge_pending, out.array_write, out.array_dsrc);
           out = with_wb(out, 1'b0, wb_src, out.dir_entry.poison);
