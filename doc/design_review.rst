@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-35 are cases found after the review. The
+model found. Rows DR-27 to DR-36 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -421,6 +421,18 @@ The following table lists the findings.
      - low
      - It is reset to the register file's reset values.
      - ``slice_cfg_reset`` (failed before the fix)
+   * - DR-36
+     - A conforming agent answers a set recall with an Inv-Set ack whose
+       address bits 5:0 are not zero. The ack names no line and unused fields
+       are ignored, yet the ingress dropped it as a misaligned address
+       (ERR_FORMAT), so the recall timed out and fenced the agent.
+     - high
+     - The alignment check applies only to agent messages that name a line.
+       The ingress passes the part, poison, dirty and grant fields on as zero
+       where the opcode does not use them.
+     - ``inv_set_ack_unaligned_addr`` (failed before the fix: 12 ERR_FORMAT,
+       12 forward timeouts, every agent fenced), ``unused_fields_random``,
+       ``top_ingress``
 
 Loss Flag Test
 ==============

@@ -209,10 +209,11 @@ Value      Opcode            Plane      Beats  Fields used
 ========== ================= ========== ====== ================================
 
 The address of every coherence message (request, forward, Inv-Ack, Data,
-Inv-Set data, responses) is the line address with bits 5:0 zero. A DMA
-header holds the byte address of the first byte. DMA read data carries the
-line address, and the DMA write ack and DMA error carry the address of the
-burst header.
+Inv-Set data, responses) is the line address with bits 5:0 zero. The
+Inv-Set ack names no line, so its address field is ignored like any other
+unused field. A DMA header holds the byte address of the first byte. DMA
+read data carries the line address, and the DMA write ack and DMA error
+carry the address of the burst header.
 
 Tracker IDs
 -----------

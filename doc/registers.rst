@@ -569,7 +569,8 @@ Code  Class                Mask  Syndrome
 The format reason codes are 1 (opcode not defined on this plane), 2 (message
 length does not match the opcode, or ``last`` misplaced), 3 (reserved header
 bit set), 4 (DMA length 0 or above 4,096, or a burst past the top of the
-address space) and 5 (address bits 5:0 not zero on a coherence message).
+address space) and 5 (address bits 5:0 not zero on an agent message that
+names a line, which is every agent message except the Inv-Set ack).
 Inv-Set data outside the recalled set is ERR_UNEXPECTED. For ERR_SET_LOSS
 and ERR_TAG_DOUBLE the address holds the set index at bits 16:6 and zero
 elsewhere. For ERR_DATA_CORRECTED and

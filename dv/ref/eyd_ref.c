@@ -1608,7 +1608,8 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
 
   switch (plane) {
   case EYD_PLANE_RSP_IN:
-    if (reserved_set(hdr) || (addr & 63)) return 0;
+    /* an Inv-Set ack carries no address */
+    if (reserved_set(hdr) || ((addr & 63) && opcode != EYD_OP_INV_SET_ACK)) return 0;
     if (opcode == EYD_OP_INV_SET_DATA || opcode == EYD_OP_INV_SET_ACK) {
       if (source != port || ((g_fence >> port) & 1)) return 0;
       return inv_set_answer(port, opcode, o.tid, addr, o.poison, line);

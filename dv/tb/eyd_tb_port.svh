@@ -14,6 +14,7 @@ class eyd_tb_tx;
   mailbox #(eyd_tb_msg) box;
   int                   gap_pct;  // chance of an idle cycle before a message
   int                   corrupt_pct;  // rogue: chance of flipping one parity bit
+  bit                   fill_unused;  // random values in the header fields the opcode does not use
   int                   pending;
 
   function new(virtual eyd_beat_if vif, string name);
@@ -22,7 +23,37 @@ class eyd_tb_tx;
     box = new();
     gap_pct = 0;
     corrupt_pct = 0;
+    fill_unused = 0;
     pending = 0;
+  endfunction
+
+  // Every header field that the opcode does not use gets a random value, and
+  // an Inv-Set ack gets an address with bits 5:0 not zero. The home must
+  // ignore all of them.
+  function automatic bit [255:0] scramble_unused(bit [255:0] beat);
+    hdr_t h;
+    bit   uses_part;
+    bit   uses_poison;
+    bit   uses_dirty;
+    bit   dma;
+    h           = hdr_t'(beat);
+    dma         = h.opcode inside {OP_DMA_READ, OP_DMA_WRITE};
+    uses_part   = h.opcode inside {OP_GETS, OP_GETM, OP_DMA_READ, OP_DMA_WRITE};
+    uses_poison = h.opcode inside {OP_PUTM, OP_DATA, OP_INV_SET_DATA};
+    uses_dirty  = h.opcode == OP_DATA;
+    if (!uses_part) h.part = PartW'($urandom);
+    if (!uses_poison) h.poison = 1'($urandom);
+    if (!uses_dirty) h.dirty = 1'($urandom);
+    h.grant     = 2'($urandom);
+    h.inv_slice = SliceW'($urandom);
+    h.inv_set   = SetW'($urandom);
+    if (!dma) begin
+      h.length   = DmaLenW'($urandom);
+      h.stream   = StreamW'($urandom);
+      h.dma_mode = 1'($urandom);
+    end
+    if (h.opcode == OP_INV_SET_ACK) h.addr = AddrW'({$urandom, $urandom}) | AddrW'(1);
+    return h;
   endfunction
 
   function void send(eyd_tb_msg m);
@@ -56,6 +87,7 @@ class eyd_tb_tx;
       end
       for (int k = 0; k < m.beats(); k++) begin
         b = m.beat(k);
+        if (k == 0 && fill_unused) b = scramble_unused(b);
         @(negedge vif.clk);
         vif.valid  = vif.rst_n;
         vif.data   = b;

@@ -212,6 +212,7 @@ class eyd_tb_tests;
         if (!found) run_fence(found);
         if (!found) run_release(found);
         if (!found) run_mix(found);
+        if (!found) run_review(found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1843,4 +1844,5 @@ class eyd_tb_tests;
   `include "eyd_tb_tests_fence.svh"
   `include "eyd_tb_tests_release.svh"
   `include "eyd_tb_tests_mix.svh"
+  `include "eyd_tb_tests_review.svh"
 endclass

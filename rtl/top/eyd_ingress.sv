@@ -94,6 +94,11 @@ module eyd_ingress
     return op inside {OP_GETS, OP_GETM, OP_DMA_READ, OP_DMA_WRITE};
   endfunction
 
+  // an agent message names a line, except the Inv-Set ack, which names none
+  function automatic logic opcode_uses_line(logic [OpcodeW-1:0] op);
+    return (Plane != PLANE_DMA) && (op != OP_INV_SET_ACK);
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
   // the check reads only the reserved fields of the header
   function automatic logic reserved_clear(hdr_t h);
@@ -194,7 +199,7 @@ module eyd_ingress
     end else if (length_bad) begin
       hdr_cls  = ERR_FORMAT;
       hdr_synd = {FmtLength, hdr_in.opcode};
-    end else if (Plane != PLANE_DMA && hdr_in.addr[LineOffW-1:0] != '0) begin
+    end else if (opcode_uses_line(hdr_in.opcode) && hdr_in.addr[LineOffW-1:0] != '0) begin
       hdr_cls  = ERR_FORMAT;
       hdr_synd = {FmtAlign, hdr_in.opcode};
     end else if (hdr_in.source != PortSource) begin
@@ -464,15 +469,16 @@ module eyd_ingress
       end
     end
 
+    // Header fields that the opcode does not use are passed on as zero, so
+    // that no slice can act on them. No inbound opcode uses grant.
     always_comb begin
       entry          = '0;
       entry.opcode   = hdr_cur.opcode;
       entry.source   = hdr_cur.source;
       entry.tid      = hdr_cur.tid;
-      entry.part     = hdr_cur.part;
-      entry.poison   = hdr_cur.poison;
-      entry.dirty    = hdr_cur.dirty;
-      entry.grant    = hdr_cur.grant;
+      entry.part     = opcode_uses_part(hdr_cur.opcode) ? hdr_cur.part : '0;
+      entry.poison   = opcode_has_data(hdr_cur.opcode) && hdr_cur.poison;
+      entry.dirty    = (hdr_cur.opcode == OP_DATA) && hdr_cur.dirty;
       entry.addr     = hdr_cur.addr;
       entry.has_data = !first;
       entry.data     = first ? '0 : {in_data, beat1_data_q};

@@ -244,6 +244,16 @@ module tb_top_ingress;
     got_msg[d].delete();
   endtask
 
+  // a message whose opcode uses neither poison, dirty nor grant carries them as zero
+  task automatic check_unused_cleared(input string name);
+    for (int d = 0; d < 2; d++) begin
+      if (got_msg[d].size() != 0 && (got_msg[d][0].poison || got_msg[d][0].dirty ||
+                                     got_msg[d][0].grant != '0))
+        fail($sformatf("%s: poison %0b dirty %0b grant %0d passed on", name, got_msg[d][0].poison,
+                       got_msg[d][0].dirty, got_msg[d][0].grant));
+    end
+  endtask
+
   // ==========================================================================
   // Agent plane cases
   // ==========================================================================
@@ -269,7 +279,7 @@ module tb_top_ingress;
     add_beat(line[511:256], 1'b1);
     send(DReq);
     settle();
-    expect_msg(DReq, OP_PUTM, tid, 3'd1, addr, 1'b1, line, "good PutM");
+    expect_msg(DReq, OP_PUTM, tid, 3'd0, addr, 1'b1, line, "good PutM");
     expect_quiet("good PutM");
 
     add_beat(tb_hdr(OP_DATA, AgentPort, 8'h85, 3'd0, addr), 1'b0);
@@ -356,6 +366,25 @@ module tb_top_ingress;
       settle();
       expect_msg(DRsp, OP_INV_ACK, tid, 3'd5, addr, 1'b0, '0, "unused fields");
       expect_quiet("unused fields");
+
+      // an Inv-Set ack uses no address, so its low address bits are not checked
+      add_beat(tb_hdr(OP_INV_SET_ACK, AgentPort, 8'h47, 3'd6, addr | 40'h2B, 13'd9, 2'd1, 1'b1,
+                      1'b1, 1'b1, 2'd3), 1'b1);
+      send(DRsp);
+      settle();
+      check_unused_cleared("Inv-Set ack unused fields");
+      expect_msg(DRsp, OP_INV_SET_ACK, 8'h47, 3'd0, addr | 40'h2B, 1'b0, '0,
+                 "Inv-Set ack unaligned address");
+      expect_quiet("Inv-Set ack unaligned address");
+
+      // unused fields of a request reach the crossbar as zero
+      add_beat(tb_hdr(OP_PUTS, AgentPort, tid, 3'd7, addr, 13'd5, 2'd2, 1'b1, 1'b1, 1'b1, 2'd1),
+               1'b1);
+      send(DReq);
+      settle();
+      check_unused_cleared("PutS unused fields");
+      expect_msg(DReq, OP_PUTS, tid, 3'd0, addr, 1'b0, '0, "PutS unused fields");
+      expect_quiet("PutS unused fields");
     end
 
     // unaligned coherence address
