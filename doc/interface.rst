@@ -869,7 +869,7 @@ or resource.
        waits behind another transaction on the line when the fence is in
        force has its turn later. In the same way a PutS or PutM that leaves
        only the fenced agent in Sh leaves the line in S before the fence and
-       in V after it. A fence is in force in every slice from the second clock
+       in V after it. A fence is in force in every slice from the third clock
        edge after it is set (`Fences`_). The ports show a turn only by its
        forward, which the fenced agent's egress may discard, so both outcomes
        are correct for a request whose header was taken before the fence was
@@ -1121,10 +1121,12 @@ is defined after the list:
 
 The fence is set at the clock edge after which ``FENCE.FENCED`` reads 1 for
 the agent, which for a ``FENCE_SET`` write is the edge that ends its access
-phase. It is in force at the agent's ingress and in every slice from the
-second clock edge after that one. A message whose last beat is taken on
-``req`` or ``rsp_in`` at that edge or later is handled at the ingress as from
-a fenced agent. The same holds for a fence set by a forward or egress timeout.
+phase. It is in force at the agent's ingress from the second clock edge after
+that one, and in every slice from the third, because the slices take the
+configuration through one more register. A message whose last beat is taken
+on ``req`` or ``rsp_in`` at the second edge or later is handled at the ingress
+as from a fenced agent. The same holds for a fence set by a forward or egress
+timeout.
 
 An answer of the agent can still be on its way to its tracker when the
 tracker completes from the fence. An answer on ``rsp_in`` whose last beat is

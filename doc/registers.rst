@@ -311,9 +311,9 @@ Bits    Field      Type Reset      Description
 11:0    FENCE      W1S  0          writing 1 fences agent a, reads as FENCED
 ======= ========== ==== ========== ============================================
 
-The fence is set at the edge that ends the access phase of the write, and it
-is in force at the agent's ingress and in the slices from the second edge
-after it, as the interface specification (Fences) states.
+The fence is set at the edge that ends the access phase of the write. It is
+in force at the agent's ingress from the second edge after it and in the
+slices from the third, as the interface specification (Fences) states.
 
 A 1 written for an agent whose release sweep is running has no effect,
 because the agent is still fenced, and the fence clears when the sweep ends.
