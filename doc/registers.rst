@@ -17,13 +17,16 @@ with the prefix ``EYD_``.
 Timing
 ------
 
-Every transfer completes with zero wait states. ``pready`` is registered. It
-is low while ``rst_n`` is low and in the first cycle after ``rst_n`` is
-sampled high, and high in every later cycle. A transfer whose setup phase is
-in the first cycle after reset therefore completes in the next cycle without
-a wait state, and only an access phase in that first cycle is held for one
-cycle. Every register can be read and written from then on, including while
-the tag sweep (Reset and Tag Sweep) runs.
+Every transfer completes with zero wait states. ``pready`` is the AND of the
+``rst_n`` input and a flop, which reset clears and the second rising edge with
+``rst_n`` sampled high sets. The path from ``rst_n`` to ``pready`` is
+combinational, so ``pready`` is low in every cycle in which ``rst_n`` is low,
+from the start of that cycle. It is also low in the first cycle after
+``rst_n`` is sampled high, and high in every later cycle. A transfer whose
+setup phase is in the first cycle after reset therefore completes in the next
+cycle without a wait state, and only an access phase in that first cycle is
+held for one cycle. Every register can be read and written from then on,
+including while the tag sweep (Reset and Tag Sweep) runs.
 
 A read returns the register value of the access-phase cycle. Reads never have
 a side effect. A write takes effect at the clock edge that ends the access
