@@ -536,12 +536,17 @@ Victim Choice and RRIP
 
 Each way has a 2-bit RRIP value. A fill or allocation sets it to 2, and a
 hit by a GetS, GetM or DMA line sets it to 0. A miss chooses its victim among
-the ways that its partition mask (``PART_WAYS``) allows and that are neither
-transient nor held by a live transaction. Invalid ways come first, then ways
-in V, then ways in S, E or M. Within the first class that is not empty the
-way with the highest RRIP value is taken, the lowest way index on a tie. If
-the value taken is below 3, every way of the set is then raised by 3 minus
-that value, saturating at 3. A miss that finds no eligible way waits on its
+the eligible ways, which are the ways that its partition mask (``PART_WAYS``)
+allows and that are neither transient nor held by a live transaction. If an
+eligible way is invalid, the invalid eligible way with the lowest index is
+taken, and the RRIP value of no other way changes. Otherwise the victim is
+taken from the eligible ways in V, or from every eligible way when none is in
+V. Among those the way with the highest RRIP value is taken, the lowest way
+index on a tie. If that value is below 3, every other way that the partition
+mask allows, eligible or not, is raised by 3 minus that value, and a value
+saturates at 3. Ways outside the mask keep their values, so a partition never
+ages the lines of ways that it cannot use. The new values are written when
+the victim's way is allocated. A miss that finds no eligible way waits on its
 set and is retried when a way of the set frees.
 
 Poison and Dirty Rules
