@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-36 are cases found after the review. The
+model found. Rows DR-27 to DR-37 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -433,6 +433,26 @@ The following table lists the findings.
      - ``inv_set_ack_unaligned_addr`` (failed before the fix: 12 ERR_FORMAT,
        12 forward timeouts, every agent fenced), ``unused_fields_random``,
        ``top_ingress``
+   * - DR-37
+     - A pointer fault in one of 144 of the 160 FIFO instances of
+       ``eyd_llc`` (ingress, egress, DMA port, slice outputs, AXI master,
+       writeback buffer) reorders, loses or repeats entries without any
+       assertion firing, because only the 16 slice boundary queues had an
+       order and level check. It showed only where a test reached its effect
+       at the ports.
+     - medium
+     - ``eyd_fifo_chk`` and ``eyd_fifo_peek_chk`` are bound to every
+       instance of ``eyd_fifo`` and ``eyd_fifo_peek`` in every simulation
+       build that has one. The peek checker learns the slot of each entry
+       from ``slot_valid`` and applies the set bits itself. The response
+       ingress checks that its ready depends only on reset, the port hold,
+       the cut of a release and its own queue level, and the crossbar that a
+       response waits at most 11 cycles.
+     - ``top_ingress``, ``top_egress``, ``top_dma``, ``top_xbar``,
+       ``top_llc``, the ``mem_*`` and ``slice_*`` tests and every top-level
+       test. Faults planted by hand in copies of the two FIFOs, of the
+       ingress and of the crossbar were caught by these checkers (not a CI
+       run)
 
 Loss Flag Test
 ==============

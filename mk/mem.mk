@@ -35,7 +35,8 @@ MEM_CHK     := rtl/check/eyd_data_array_chk.sv \
                rtl/check/eyd_wb_buf_chk.sv \
                rtl/check/eyd_axi_master_chk.sv \
                rtl/check/eyd_lost_lines_chk.sv \
-               rtl/check/eyd_fill_out_chk.sv
+               rtl/check/eyd_fill_out_chk.sv \
+               rtl/check/eyd_fifo_chk.sv
 
 MEM_MACROS  := dv/unit/mem/fakeram7_2048x39.sv \
                dv/unit/mem/fakeregfile_128x64.sv

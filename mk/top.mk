@@ -14,7 +14,9 @@ TOP_BASE := rtl/pkg/eyd_pkg.sv \
   rtl/common/eyd_fifo_peek.sv \
   rtl/common/eyd_ram_1r1w.sv \
   rtl/common/eyd_ram_1r1w_mask.sv \
-  rtl/top/eyd_rr_arb.sv
+  rtl/top/eyd_rr_arb.sv \
+  rtl/check/eyd_fifo_chk.sv \
+  rtl/check/eyd_fifo_peek_chk.sv
 
 TOP_SRC_ingress := rtl/top/eyd_ingress.sv rtl/check/eyd_ingress_chk.sv \
   rtl/check/eyd_ingress_drop_chk.sv
@@ -23,7 +25,7 @@ TOP_SRC_egress  := rtl/top/eyd_fwd_fanout.sv rtl/top/eyd_egress.sv \
 TOP_SRC_dma     := rtl/top/eyd_dma_port.sv rtl/check/eyd_dma_port_chk.sv
 TOP_SRC_regs    := rtl/top/eyd_err_agg.sv rtl/top/eyd_regs.sv \
   rtl/check/eyd_err_agg_chk.sv rtl/check/eyd_regs_chk.sv
-TOP_SRC_xbar    := rtl/top/eyd_xbar.sv rtl/check/eyd_xbar_chk.sv
+TOP_SRC_xbar    := rtl/top/eyd_xbar.sv rtl/check/eyd_xbar_chk.sv rtl/check/eyd_xbar_rsp_chk.sv
 
 # testbenches assign their models blocking and leave some DUT outputs open
 TOP_WAIVE := -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS)

@@ -7,33 +7,36 @@
 module eyd_ingress_chk
   import eyd_pkg::*;
 #(
-    parameter int unsigned DmaW  = 8,
-    parameter int unsigned ErspW = 8
+    parameter  int unsigned DmaW      = 8,
+    parameter  int unsigned ErspW     = 8,
+    parameter  int unsigned PlaneKind = 0,
+    parameter  int unsigned Depth     = 2,
+    localparam int unsigned CountW    = $clog2(Depth + 1)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   in_ready,
-    input logic                   hold,
-    input logic                   cut,
-    input logic                   first,
-    input logic                   req_held,
-    input logic                   msg_valid,
-    input logic                   msg_ready,
-    input msg_t                   msg,
-    input logic                   msg_dup,
-    input logic                   dma_valid,
-    input logic                   dma_ready,
-    input logic       [ DmaW-1:0] dma,
-    input logic                   ersp_valid,
-    input logic                   ersp_ready,
-    input logic       [ErspW-1:0] ersp,
-    input logic                   err_valid,
-    input logic                   err_ready,
-    input err_event_t             err_ev,
-    input logic                   push,
-    input logic                   push_ready,
-    input logic                   ersp_push,
-    input logic       [      1:0] queue_count
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    in_ready,
+    input logic                    hold,
+    input logic                    cut,
+    input logic                    first,
+    input logic                    req_held,
+    input logic                    msg_valid,
+    input logic                    msg_ready,
+    input msg_t                    msg,
+    input logic                    msg_dup,
+    input logic                    dma_valid,
+    input logic                    dma_ready,
+    input logic       [  DmaW-1:0] dma,
+    input logic                    ersp_valid,
+    input logic                    ersp_ready,
+    input logic       [ ErspW-1:0] ersp,
+    input logic                    err_valid,
+    input logic                    err_ready,
+    input err_event_t              err_ev,
+    input logic                    push,
+    input logic                    push_ready,
+    input logic                    ersp_push,
+    input logic       [CountW-1:0] queue_count
 );
 
   // no beat is taken in reset or during a tag sweep
@@ -92,11 +95,26 @@ module eyd_ingress_chk
   a_ersp_room :
   assert property (@(posedge clk) disable iff (!rst_n) ersp_push |-> !ersp_valid);
 
+  // The response plane is ready whenever its queue has room, outside reset,
+  // a tag sweep and the cut of a release. Nothing of the request plane or of
+  // an output enters, and the crossbar drains the queue (eyd_xbar_rsp_chk).
+  localparam int unsigned KindRsp = 1;
+
+  if (PlaneKind == KindRsp) begin : g_rsp
+    a_rsp_ready :
+    assert property (@(posedge clk)
+                     in_ready == (rst_n && !hold && !cut && queue_count != CountW'(Depth)));
+    a_rsp_no_ersp :
+    assert property (@(posedge clk) disable iff (!rst_n) !ersp_valid);
+  end
+
 endmodule
 
 bind eyd_ingress eyd_ingress_chk #(
-    .DmaW ($bits(dma)),
-    .ErspW($bits(ersp))
+    .DmaW     ($bits(dma)),
+    .ErspW    ($bits(ersp)),
+    .PlaneKind(int'(Plane)),
+    .Depth    (QueueDepth)
 ) u_ingress_chk (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -113,8 +113,10 @@ module eyd_outbound_chk
     // verilator lint_on UNUSEDSIGNAL
 
     eyd_fifo_chk #(
-        .Width(FwdW),
-        .Depth(Depth)
+        .Width   (FwdW),
+        .Depth   (Depth),
+        .InHold  (1'b1),
+        .HasCount(1'b0)
     ) u_fwd_queue_chk (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -124,13 +126,16 @@ module eyd_outbound_chk
         .out_valid  (queued_fwd_valid[s]),
         .out_ready  (queued_fwd_ready[s]),
         .out_data   (queued_fwd_msg[s]),
+        .count      ('0),
         .model_valid(fwd_model_valid),
         .model_data (fwd_model_data)
     );
 
     eyd_fifo_chk #(
-        .Width(RspW),
-        .Depth(Depth)
+        .Width   (RspW),
+        .Depth   (Depth),
+        .InHold  (1'b1),
+        .HasCount(1'b0)
     ) u_rsp_queue_chk (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -140,13 +145,16 @@ module eyd_outbound_chk
         .out_valid  (queued_rsp_valid[s]),
         .out_ready  (queued_rsp_ready[s]),
         .out_data   (queued_rsp_msg[s]),
+        .count      ('0),
         .model_valid(rsp_model_valid),
         .model_data (rsp_model_data)
     );
 
     eyd_fifo_chk #(
-        .Width($bits(dma_line_rsp_t)),
-        .Depth(Depth)
+        .Width   ($bits(dma_line_rsp_t)),
+        .Depth   (Depth),
+        .InHold  (1'b1),
+        .HasCount(1'b0)
     ) u_dma_rsp_queue_chk (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -156,13 +164,16 @@ module eyd_outbound_chk
         .out_valid  (queued_dma_rsp_valid[s]),
         .out_ready  (queued_dma_rsp_ready[s]),
         .out_data   (queued_dma_rsp_msg[s]),
+        .count      ('0),
         .model_valid(dma_model_valid),
         .model_data (dma_model_data)
     );
 
     eyd_fifo_chk #(
-        .Width($bits(err_event_t)),
-        .Depth(Depth)
+        .Width   ($bits(err_event_t)),
+        .Depth   (Depth),
+        .InHold  (1'b1),
+        .HasCount(1'b0)
     ) u_err_queue_chk (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -172,6 +183,7 @@ module eyd_outbound_chk
         .out_valid  (queued_err_valid[s]),
         .out_ready  (queued_err_ready[s]),
         .out_data   (queued_err_ev[s]),
+        .count      ('0),
         .model_valid(err_model_valid),
         .model_data (err_model_data)
     );
