@@ -22,7 +22,8 @@ module eyd_egress_chk
     input logic       [   BeatW-1:0] out_data,
     input logic       [BeatParW-1:0] out_parity,
     input logic                      out_last,
-    input logic       [         1:0] beat_q,
+    input logic                      at_header,
+    input logic                      at_last_data,
     input logic                      flush,
     input logic                      head_has_data,
     input logic       [  CountW-1:0] count,
@@ -48,15 +49,15 @@ module eyd_egress_chk
 
   // a started message is always finished
   a_atomic :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_q != 2'd0 |-> !flush && out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !at_header |-> !flush && out_valid);
 
   a_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid |-> out_last == (!head_has_data || beat_q == 2'd2));
+                   out_valid |-> out_last == (!head_has_data || at_last_data));
 
   a_header_parity :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && beat_q == 2'd0 |-> out_parity == beat_parity(
+                   out_valid && at_header |-> out_parity == beat_parity(
       out_data
   ));
 
@@ -109,7 +110,8 @@ bind eyd_egress eyd_egress_chk #(
     .out_data     (out_data),
     .out_parity   (out_parity),
     .out_last     (out_last),
-    .beat_q       (beat_q),
+    .at_header    (beat_q == BEAT_HDR),
+    .at_last_data (beat_q == BEAT_DATA1),
     .flush        (flush),
     .head_has_data(head.has_data),
     .count        (count),

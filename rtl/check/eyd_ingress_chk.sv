@@ -89,7 +89,7 @@ module eyd_ingress_chk
 
   // queue and error response register
   a_queue_level :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= CountW'(Depth));
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> push_ready);
   a_ersp_room :

@@ -37,6 +37,8 @@ module eyd_dma_port
   localparam int unsigned SlotW = DmaSlotW;
   localparam int unsigned HalfW = BeatW + BeatParW;
   localparam int unsigned RobW = LineW + LineParW;
+  localparam int unsigned RobIdxW = $clog2(RobSize);
+  localparam int unsigned RobCountW = $clog2(RobSize + 1);
   localparam int unsigned BeatOffW = $clog2(BeatW / 8);
   localparam int unsigned BlockW = AddrW - BeatOffW;
   localparam int unsigned NumCand = NumStreams + 1;
@@ -250,13 +252,13 @@ module eyd_dma_port
   logic [   RobSize-1:0][LineAddrW-1:0] rob_line_q;
   logic [   RobSize-1:0][   TagIdW-1:0] rob_tid_q;
   logic [   RobSize-1:0][  StreamW-1:0] rob_stream_q;
-  logic [     SlotW-1:0]                rob_head_q;
-  logic [     SlotW-1:0]                rob_tail_q;
-  logic [       SlotW:0]                rob_count_q;
-  logic [NumStreams-1:0][      SlotW:0] rob_in_stream_q;
+  logic [   RobIdxW-1:0]                rob_head_q;
+  logic [   RobIdxW-1:0]                rob_tail_q;
+  logic [ RobCountW-1:0]                rob_count_q;
+  logic [NumStreams-1:0][RobCountW-1:0] rob_in_stream_q;
 
   logic                                 rob_we;
-  logic [     SlotW-1:0]                rob_waddr;
+  logic [   RobIdxW-1:0]                rob_waddr;
   logic [      RobW-1:0]                rob_wdata;
   logic                                 rob_rd;
   logic [      RobW-1:0]                rob_rdata;
@@ -319,7 +321,7 @@ module eyd_dma_port
   logic [NumStreams-1:0]             skip_go;
 
   always_comb begin
-    cand[0] = cur_active_q && !cur_write_q && (rob_count_q != (SlotW + 1)'(RobSize)) &&
+    cand[0] = cur_active_q && !cur_write_q && (rob_count_q != RobCountW'(RobSize)) &&
         wq_empty[cur_stream_q] && !w_busy_q[cur_stream_q] && !cpl_valid_q[cur_stream_q] &&
         !line_live(cur_line_q);
     for (int unsigned s = 0; s < NumStreams; s++) begin
@@ -639,11 +641,11 @@ module eyd_dma_port
         rob_valid_q[rob_head_q] <= 1'b0;
         rob_head_q              <= rob_head_q + 1'b1;
       end
-      rob_count_q <= rob_count_q + (SlotW + 1)'(read_go) - (SlotW + 1)'(drain_go);
+      rob_count_q <= rob_count_q + RobCountW'(read_go) - RobCountW'(drain_go);
       for (int unsigned s = 0; s < NumStreams; s++) begin
         rob_in_stream_q[s] <= rob_in_stream_q[s] +
-            (SlotW + 1)'(read_go && cur_stream_q == StreamW'(s)) -
-            (SlotW + 1)'(drain_go && rob_stream_q[rob_head_q] == StreamW'(s));
+            RobCountW'(read_go && cur_stream_q == StreamW'(s)) -
+            RobCountW'(drain_go && rob_stream_q[rob_head_q] == StreamW'(s));
       end
     end
   end

@@ -26,9 +26,8 @@ module eyd_egress
     output logic [BeatParW-1:0] out_parity,
     output logic                out_last,
 
-    // closing messages held and taken, for the duplicate check
+    // closing messages held, for the duplicate check
     output close_t [EgressDepth-1:0] held_close,
-    output close_t                   taken_close,
 
     // a message still waits, for the release of a fence
     output logic queued,
@@ -52,6 +51,12 @@ module eyd_egress
   localparam int unsigned CountW = $clog2(QueueDepth + 1);
   localparam int unsigned DrainW = TimeoutW + 1;
   localparam int unsigned DrainStep = 16;
+
+  typedef enum logic [1:0] {
+    BEAT_HDR   = 2'd0,
+    BEAT_DATA0 = 2'd1,
+    BEAT_DATA1 = 2'd2
+  } beat_e;
 
   // ==========================================================================
   // Input arbitration
@@ -150,35 +155,34 @@ module eyd_egress
     for (int i = 0; i < QueueDepth; i++) begin
       held_close[i] = close_of(slot_valid[i], slot_msg[i]);
     end
-    taken_close = close_of((in_valid & in_ready) != '0, push_msg);
   end
 
   // ==========================================================================
   // Beat split
   // ==========================================================================
 
-  logic [      1:0] beat_q;
-  logic             offered_q;
-  logic             beat_taken;
-  logic             flush;
-  logic [BeatW-1:0] hdr_beat;
+  beat_e             beat_q;
+  logic              offered_q;
+  logic              beat_taken;
+  logic              flush;
+  logic  [BeatW-1:0] hdr_beat;
 
   // Queued messages are dropped unless already offered. A header on the
   // port stays until taken, so a fence or release never withdraws it.
-  assign flush      = discard && head_valid && (beat_q == 2'd0) && !offered_q;
+  assign flush      = discard && head_valid && (beat_q == BEAT_HDR) && !offered_q;
   assign hdr_beat   = BeatW'(hdr_of(head));
   assign out_valid  = head_valid && !flush;
-  assign out_last   = !head.has_data || (beat_q == 2'd2);
+  assign out_last   = !head.has_data || (beat_q == BEAT_DATA1);
   assign beat_taken = out_valid && out_ready;
   assign head_pop   = flush || (beat_taken && out_last);
 
   always_comb begin
     case (beat_q)
-      2'd1: begin
+      BEAT_DATA0: begin
         out_data   = head.data[0+:BeatW];
         out_parity = head.parity[0+:BeatParW];
       end
-      2'd2: begin
+      BEAT_DATA1: begin
         out_data   = head.data[BeatW+:BeatW];
         out_parity = head.parity[BeatParW+:BeatParW];
       end
@@ -191,10 +195,14 @@ module eyd_egress
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_q    <= '0;
+      beat_q    <= BEAT_HDR;
       offered_q <= 1'b0;
     end else begin
-      if (beat_taken) beat_q <= out_last ? 2'd0 : beat_q + 2'd1;
+      if (beat_taken) begin
+        if (out_last) beat_q <= BEAT_HDR;
+        else if (beat_q == BEAT_HDR) beat_q <= BEAT_DATA0;
+        else beat_q <= BEAT_DATA1;
+      end
       offered_q <= out_valid && !out_ready;
     end
   end

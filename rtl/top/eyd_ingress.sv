@@ -145,7 +145,7 @@ module eyd_ingress
       expect_beats = (hdr_in.opcode == OP_DMA_WRITE) ?
           dma_data_beats(hdr_in.addr, hdr_in.length) + 1'b1 : BeatIdxW'(1);
     end else begin
-      expect_beats = opcode_has_data(hdr_in.opcode) ? BeatIdxW'(3) : BeatIdxW'(1);
+      expect_beats = opcode_has_data(hdr_in.opcode) ? BeatIdxW'(1 + BeatsPerLine) : BeatIdxW'(1);
     end
   end
 

@@ -310,11 +310,6 @@ module eyd_outbound
     logic                       rsp_queued;
     close_t   [EgressDepth-1:0] fwd_held;
     close_t   [EgressDepth-1:0] rsp_held;
-    // verilator lint_off UNUSEDSIGNAL
-    // a closing message counts as taken when it leaves its slice
-    close_t                     fwd_taken;
-    close_t                     rsp_taken;
-    // verilator lint_on UNUSEDSIGNAL
 
     assign held_close[a] = {queue_close, fwd_held, rsp_held};
     always_comb begin
@@ -358,7 +353,6 @@ module eyd_outbound
         .out_parity (fwd_parity[a]),
         .out_last   (fwd_last[a]),
         .held_close (fwd_held),
-        .taken_close(fwd_taken),
         .queued     (fwd_queued),
         .timeout    (cfg.egress_timeout),
         .fenced     (cfg.fence[a]),
@@ -388,7 +382,6 @@ module eyd_outbound
         .out_parity (rsp_out_parity[a]),
         .out_last   (rsp_out_last[a]),
         .held_close (rsp_held),
-        .taken_close(rsp_taken),
         .queued     (rsp_queued),
         .timeout    (cfg.egress_timeout),
         .fenced     (cfg.fence[a]),
@@ -416,14 +409,13 @@ module eyd_outbound
   // ==========================================================================
 
   for (genvar p = 0; p < NumDmaPorts; p++) begin : g_dma_out
-    out_msg_t                     in_msg             [1];
+    out_msg_t                     in_msg            [1];
     logic                         unused_drain;
     logic                         unused_err_valid;
     err_event_t                   unused_err_ev;
     logic                         unused_err_fire;
     logic                         unused_err_lost;
     close_t     [EgressDepth-1:0] unused_held_close;
-    close_t                       unused_taken_close;
     logic                         unused_queued;
 
     assign in_msg[0] = dma_out_msg[p];
@@ -445,7 +437,6 @@ module eyd_outbound
         .out_parity (dma_rsp_parity[p]),
         .out_last   (dma_rsp_last[p]),
         .held_close (unused_held_close),
-        .taken_close(unused_taken_close),
         .queued     (unused_queued),
         .timeout    (cfg.egress_timeout),
         .fenced     (1'b0),
