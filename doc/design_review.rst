@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-37 are cases found after the review. The
+model found. Rows DR-27 to DR-38 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -293,8 +293,8 @@ The following table lists the findings.
        the pipeline and then proceeds.
      - pipeline model (``make model``), ``trk_unit`` (lookup on a retiring
        victim), ``model_victim_stale_park``, assertion
-       ``a_park_head_linked``; ``slice_victim_stale_park`` no longer reaches
-       the case since replays age in the wake queue and is a known failure
+       ``a_park_head_linked``, ``slice_victim_stale_park`` and its macro
+       build (fix removal r03)
    * - DR-26
      - Found by the protocol model. Agent 1 is fenced while its Data(E)
        waits at the head of its rsp_out queue, or while one of its requests
@@ -386,8 +386,11 @@ The following table lists the findings.
        limit, the waits of the pipeline and memory and ``FWD_TIMEOUT``
        (Tracker Progress). Its tracker-file parts are proved.
      - ``wake_prove`` (unbounded), ``trk_bound`` (24-step BMC, two agents),
-       ``formal_sva`` (whole bound, 64 trackers), ``eyd_trk_life_chk`` in
-       the random block tests. The whole bound is not proved at any size.
+       ``trk_life_parts`` and ``trk_life`` (whole bound, unbounded, 4
+       trackers with two requests live, added to ``formal`` after the CI run
+       named above), ``formal_sva`` (whole bound, 64 trackers),
+       ``eyd_trk_life_chk`` in the random block tests. The whole bound is
+       not proved at a larger size.
    * - DR-32
      - Owner Data for a GetS is written whole into the line buffer, and one
        bit of its row flips before the completion reads it. The parity check
@@ -405,7 +408,7 @@ The following table lists the findings.
      - Beat parity is stored beside the fill buffer and checked when the fill
        is dispatched. A failing fill becomes an error op that poisons the
        line and logs ERR_BUF_PARITY. The second read of a fill op by the
-       pipeline is not checked.
+       pipeline was left unchecked (DR-36).
      - ``mem_fb_parity`` (failed before the fix)
    * - DR-34
      - A 17th Inv-Set data line of one recall is dropped in the cycle in
@@ -422,6 +425,22 @@ The following table lists the findings.
      - It is reset to the register file's reset values.
      - ``slice_cfg_reset`` (failed before the fix)
    * - DR-36
+     - A masked DMA write misses, its clean fill passes the parity check at
+       dispatch and goes to the pipeline as a merge op, and a fill buffer bit
+       flips before stage P reads the line again. That read was not checked,
+       so the merged line reached the data array and its DMA ack unpoisoned,
+       a later read and the dirty eviction returned it unpoisoned, and
+       nothing was logged.
+     - medium
+     - The pipeline read takes the same parity check as dispatch. A failing
+       line poisons the directory entry written in W, the op's response, DMA
+       ack and writeback, and logs ERR_BUF_PARITY as dispatch does. The data
+       array write itself keeps the data as read, to keep the parity tree off
+       its path.
+     - ``mem_fb_late_parity``, ``slice_fb_late_parity`` and its ``_macro``
+       build (all failed before the fix), run with ``make test TEST=<test>``
+       and not yet in a run of ``bash .ci/run``
+   * - DR-37
      - A conforming agent answers a set recall with an Inv-Set ack whose
        address bits 5:0 are not zero. The ack names no line and unused fields
        are ignored, yet the ingress dropped it as a misaligned address
@@ -433,7 +452,7 @@ The following table lists the findings.
      - ``inv_set_ack_unaligned_addr`` (failed before the fix: 12 ERR_FORMAT,
        12 forward timeouts, every agent fenced), ``unused_fields_random``,
        ``top_ingress``
-   * - DR-37
+   * - DR-38
      - A pointer fault in one of 144 of the 160 FIFO instances of
        ``eyd_llc`` (ingress, egress, DMA port, slice outputs, AXI master,
        writeback buffer) reorders, loses or repeats entries without any
