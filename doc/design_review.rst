@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-39 are cases found after the review. The
+model found. Rows DR-27 to DR-41 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -459,6 +459,38 @@ The following table lists the findings.
        held in the wake queue on a copy of the RTL fails ``mesi_random``
        through ``a_life_bound`` (Fault Runs of ``dv/formal/README.rst``)
    * - DR-38
+     - A conforming agent answers a set recall with an Inv-Set ack whose
+       address bits 5:0 are not zero. The ack names no line and unused fields
+       are ignored, yet the ingress dropped it as a misaligned address
+       (ERR_FORMAT), so the recall timed out and fenced the agent.
+     - high
+     - The alignment check applies only to agent messages that name a line.
+       The ingress passes the part, poison, dirty and grant fields on as zero
+       where the opcode does not use them.
+     - ``inv_set_ack_unaligned_addr`` (failed before the fix: 12 ERR_FORMAT,
+       12 forward timeouts, every agent fenced), ``unused_fields_random``,
+       ``top_ingress``
+   * - DR-39
+     - A pointer fault in one of 144 of the 160 FIFO instances of
+       ``eyd_llc`` (ingress, egress, DMA port, slice outputs, AXI master,
+       writeback buffer) reorders, loses or repeats entries without any
+       assertion firing, because only the 16 slice boundary queues had an
+       order and level check. It showed only where a test reached its effect
+       at the ports.
+     - medium
+     - ``eyd_fifo_chk`` and ``eyd_fifo_peek_chk`` are bound to every
+       instance of ``eyd_fifo`` and ``eyd_fifo_peek`` in every simulation
+       build that has one. The peek checker learns the slot of each entry
+       from ``slot_valid`` and applies the set bits itself. The response
+       ingress checks that its ready depends only on reset, the port hold,
+       the cut of a release and its own queue level, and the crossbar that a
+       response waits at most 11 cycles.
+     - ``top_ingress``, ``top_egress``, ``top_dma``, ``top_xbar``,
+       ``top_llc``, the ``mem_*`` and ``slice_*`` tests and every top-level
+       test. Faults planted by hand in copies of the two FIFOs, of the
+       ingress and of the crossbar were caught by these checkers (not a CI
+       run)
+   * - DR-40
      - The forward timer started when the op left stage P. Agent 10 took one
        rsp_out beat in 100 cycles, so the full response queues of the slice
        held a Fwd-GetM to agent 1 in stage D2 for 300 cycles with
@@ -473,7 +505,7 @@ The following table lists the findings.
      - ``timer_start_rsp_stall`` (failed before the fix),
        ``timer_start_fwd_hold``, ``trk_unit``, all added after the CI run
        of d818370
-   * - DR-39
+   * - DR-41
      - A byte-masked DMA write missed, memory returned its line with
        ``ruser`` set, and another way of the set became unreadable before
        the fill. The fill merged in its readable way, but the set kept the

@@ -209,10 +209,11 @@ Value      Opcode            Plane      Beats  Fields used
 ========== ================= ========== ====== ================================
 
 The address of every coherence message (request, forward, Inv-Ack, Data,
-Inv-Set data, responses) is the line address with bits 5:0 zero. A DMA
-header holds the byte address of the first byte. DMA read data carries the
-line address, and the DMA write ack and DMA error carry the address of the
-burst header.
+Inv-Set data, responses) is the line address with bits 5:0 zero. The
+Inv-Set ack names no line, so its address field is ignored like any other
+unused field. A DMA header holds the byte address of the first byte. DMA
+read data carries the line address, and the DMA write ack and DMA error
+carry the address of the burst header.
 
 Tracker IDs
 -----------
@@ -536,12 +537,17 @@ Victim Choice and RRIP
 
 Each way has a 2-bit RRIP value. A fill or allocation sets it to 2, and a
 hit by a GetS, GetM or DMA line sets it to 0. A miss chooses its victim among
-the ways that its partition mask (``PART_WAYS``) allows and that are neither
-transient nor held by a live transaction. Invalid ways come first, then ways
-in V, then ways in S, E or M. Within the first class that is not empty the
-way with the highest RRIP value is taken, the lowest way index on a tie. If
-the value taken is below 3, every way of the set is then raised by 3 minus
-that value, saturating at 3. A miss that finds no eligible way waits on its
+the eligible ways, which are the ways that its partition mask (``PART_WAYS``)
+allows and that are neither transient nor held by a live transaction. If an
+eligible way is invalid, the invalid eligible way with the lowest index is
+taken, and the RRIP value of no other way changes. Otherwise the victim is
+taken from the eligible ways in V, or from every eligible way when none is in
+V. Among those the way with the highest RRIP value is taken, the lowest way
+index on a tie. If that value is below 3, every other way that the partition
+mask allows, eligible or not, is raised by 3 minus that value, and a value
+saturates at 3. Ways outside the mask keep their values, so a partition never
+ages the lines of ways that it cannot use. The new values are written when
+the victim's way is allocated. A miss that finds no eligible way waits on its
 set and is retried when a way of the set frees.
 
 Poison and Dirty Rules
@@ -869,7 +875,7 @@ or resource.
        waits behind another transaction on the line when the fence is in
        force has its turn later. In the same way a PutS or PutM that leaves
        only the fenced agent in Sh leaves the line in S before the fence and
-       in V after it. A fence is in force in every slice from the second clock
+       in V after it. A fence is in force in every slice from the third clock
        edge after it is set (`Fences`_). The ports show a turn only by its
        forward, which the fenced agent's egress may discard, so both outcomes
        are correct for a request whose header was taken before the fence was
@@ -1157,10 +1163,12 @@ is defined after the list:
 
 The fence is set at the clock edge after which ``FENCE.FENCED`` reads 1 for
 the agent, which for a ``FENCE_SET`` write is the edge that ends its access
-phase. It is in force at the agent's ingress and in every slice from the
-second clock edge after that one. A message whose last beat is taken on
-``req`` or ``rsp_in`` at that edge or later is handled at the ingress as from
-a fenced agent. The same holds for a fence set by a forward or egress timeout.
+phase. It is in force at the agent's ingress from the second clock edge after
+that one, and in every slice from the third, because the slices take the
+configuration through one more register. A message whose last beat is taken
+on ``req`` or ``rsp_in`` at the second edge or later is handled at the ingress
+as from a fenced agent. The same holds for a fence set by a forward or egress
+timeout.
 
 An answer of the agent can still be on its way to its tracker when the
 tracker completes from the fence. An answer on ``rsp_in`` whose last beat is
