@@ -405,7 +405,7 @@ task automatic run_table();
   check("dma_read_miss", in, o);
 
   in = dma_in(1'b1, 1'b1, 1'b0, invalid_entry());
-  o = e_dir(blank(), VicWay, ent(DIR_V, '0, '0, 1'b1, 1'b0));
+  o = e_dir(blank(), VicWay, ent(DIR_V, '0, '0, 1'b0, 1'b0));
   o.mem_read   = 1'b1;
   o.fill_merge = 1'b1;
   o.rrip_touch = 1'b1;
@@ -422,7 +422,7 @@ task automatic run_table();
 
   in = dma_in(1'b1, 1'b1, 1'b1, invalid_entry());
   in.victim = ent(DIR_V, '0, '0, 1'b1, 1'b0, LineB);
-  o = e_dir(blank(), VicWay, ent(DIR_V, '0, '0, 1'b1, 1'b0));
+  o = e_dir(blank(), VicWay, ent(DIR_V, '0, '0, 1'b0, 1'b0));
   o = e_wb(o, 1'b1, DSRC_ARRAY, 1'b0);
   o.mem_read   = 1'b1;
   o.fill_merge = 1'b1;
@@ -954,6 +954,43 @@ task automatic run_table();
   o.set_recall = 1'b1;
   o.trk_action = TRK_RETIRE;
   check("sd_data_clean_tag_double_peer", in, o);
+
+  // a fill merged under DMA bytes goes to memory with the poison of the fill
+  in = base_in(OPK_FILL_ERR, OP_DATA_RSP, DmaSrc);
+  in.op.dma_write     = 1'b1;
+  in.hit              = 1'b1;
+  in.entry            = ent(DIR_V, '0, '0, 1'b0, 1'b0);
+  in.set_double_error = 1'b1;
+  o = e_dir(blank(), HitWay, ent(DIR_V, '0, '0, 1'b1, 1'b1));
+  o = e_awrite(o, DSRC_FMRG);
+  o = e_dma(o, 1'b1, DSRC_NONE);
+  o = e_wb(o, 1'b0, DSRC_FMRG, 1'b1);
+  o.set_recall = 1'b1;
+  o.trk_action = TRK_RETIRE;
+  check("fill_err_dma_write_tag_double_peer", in, o);
+
+  // without a writeback entry the fill is dropped and its request runs again
+  in.wb_avail = 1'b0;
+  o = e_trk(blank(), TRK_RESTART);
+  o.set_recall = 1'b1;
+  check("fill_err_dma_write_tag_double_peer_no_wb", in, o);
+
+  in.recall_ready = 1'b0;
+  check("fill_err_dma_write_tag_double_peer_no_wb_queue_full", in,
+        e_trk(blank(), TRK_RESTART, RES_NONE));
+
+  // a clean fill of a read leaves memory as it is
+  in = base_in(OPK_FILL_ERR, OP_DATA_RSP, SourceW'(Req));
+  in.hit              = 1'b1;
+  in.entry            = ent(DIR_E, Req, '0, 1'b0, 1'b0);
+  in.set_double_error = 1'b1;
+  in.wb_avail         = 1'b0;
+  o = e_dir(blank(), HitWay, ent(DIR_E, Req, '0, 1'b0, 1'b1));
+  o = e_awrite(o, DSRC_FILL);
+  o = e_data(o, Req, GRANT_E, 1'b1, DSRC_FILL);
+  o.set_recall = 1'b1;
+  o.trk_action = TRK_RETIRE;
+  check("fill_err_gets_tag_double_peer", in, o);
 
   // a flush step without a writeback entry cannot leave its line to the recall
   in = maint_in(OPK_COMPLETE, MNT_FLUSH, ent(DIR_MID, Other, '0, 1'b0, 1'b0), 1'b1);

@@ -174,7 +174,7 @@ of `dv/known_failures.txt`.
 - `formal` and `formal_sva` fail: their tracker harness (`dv/formal/eyd_trk_formal.sv`) still drives the fill flag of the tracker update and the resource name `RES_OUTPUT`, both gone from the tracker interface and the package, and it does not drive the forward departure (`fwd_sent_valid`, `fwd_sent_trk`) that now starts the tracker timer, so none of its proofs builds. The wake, FIFO and protocol proofs pass. The waits of the harness and of `eyd_trk_life_chk` have no term yet for the time a forward spends in the slice before its timer starts (*S* in `doc/interface.rst`, Tracker Progress).
 - A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is not split, at 704 lines.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
-- A fill on a readable way of a set with an unreadable way that finds no writeback entry free is dropped and its request runs again after the recall (`doc/interface.rst`, Set Recall). No test drives that branch: `slice_fill_tag_double_peer` and `slice_fill_tag_double_peer_poison` take the branch that writes the line to memory, and no test holds every writeback entry while such a fill arrives.
+- A fill on a readable way of a set with an unreadable way that finds no writeback entry free is dropped and its request runs again after the recall (`doc/interface.rst`, Set Recall). Only the `proto_table` cells of the protocol engine drive that branch. In the slice tests (`slice_fill_tag_double_peer`, `slice_fill_tag_double_peer_poison`) a writeback entry is free and the line is written to memory, and no slice or top-level test holds every writeback entry while such a fill arrives.
 
 ### Limits of the checks
 
