@@ -11,7 +11,8 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_fill_tag_double_dma slice_lost_tag_double_peer slice_cpl_park_recall \
                slice_cpl_park_wb slice_fill_restart_recall \
                slice_arb_aged_full slice_arb_maint_full \
-               slice_lb_owner_parity slice_lb_victim_parity slice_cfg_reset slice_fb_late_parity
+               slice_lb_owner_parity slice_lb_victim_parity slice_cfg_reset slice_fb_late_parity \
+               slice_buf_parity_patch slice_fb_late_patch
 
 # tests that flip bits in the line buffer model, which the macro build lacks
 SLICE_LB_ERR_TESTS := slice_lb_owner_parity slice_lb_victim_parity
@@ -147,6 +148,16 @@ $(call slice_both,slice_lb_victim_parity,)
 # a masked DMA write miss whose fill buffer row has one bit inverted after
 # dispatch checked it and before stage P reads it again
 $(call slice_both,slice_fb_late_parity,)
+
+# full-line DMA writes with a line buffer group that fails parity, each with a
+# GetS miss on another line of the set entering A from 2 cycles before to 5
+# cycles after it, so that in one round the GetS in P takes the poison found
+# in W into its set write
+$(call slice_both,slice_buf_parity_patch,)
+
+# the same with masked DMA writes whose fill buffer row flips a bit after
+# dispatch, and a GetS miss sent 0 to 5 cycles after the dispatch
+$(call slice_both,slice_fb_late_patch,)
 
 # one reset edge while the configuration input holds other values
 $(call slice_both,slice_cfg_reset,)

@@ -10,6 +10,7 @@
       "slice_buf_parity_port3":  run_buf_parity_poison(3);
       "slice_lb_owner_parity":   run_lb_owner_parity();
       "slice_lb_victim_parity":  run_lb_victim_parity();
+      "slice_buf_parity_patch":  run_buf_parity_patch();
       default:                   found = 0;
     endcase
   endtask
@@ -162,4 +163,111 @@
     idle(20);
     check_written_poisoned("lb_victim", lb_flip_line);
     check_lb_flip("lb_victim");
+  endtask
+
+  // ==========================================================================
+  // Poison found in W while an op of the same set is in P
+  // ==========================================================================
+
+  // Cycles in which W finds a line buffer or fill buffer error on a set
+  // write while an op of the same set leaves P with a set write of its own
+  // that keeps the poisoned way.
+  bit          patch_watch;
+  int unsigned patch_meets;
+
+  always @(posedge clk) begin
+    if (rst_n && patch_watch && u_dut.p_valid && u_dut.pipe_adv && u_dut.u_pipe_p.w_patch &&
+        u_dut.u_pipe_p.tag_write && !u_dut.u_pipe_p.pout.set_invalidate &&
+        !(u_dut.u_pipe_p.pout.dir_write &&
+          (u_dut.u_pipe_p.pout.dir_way == u_dut.u_pipe_p.w_ctl.way))) begin
+      patch_meets++;
+      $display("[%0d] W poisons way %0d of set %0d while op %h of line %h leaves P", cycle,
+               u_dut.u_pipe_p.w_ctl.way, u_dut.p_set, u_dut.p_op.opcode, u_dut.p_op.line);
+    end
+  end
+
+  localparam int unsigned PatchRounds = 8;
+  localparam int PatchFirstOffset = -2;
+
+  function automatic logic [AddrW-1:0] patch_line(int unsigned tag, int unsigned round);
+    return AddrW'({26'(tag), 8'(120 + round), 6'd0});
+  endfunction
+
+  // A full-line DMA write from port 1 misses into way 0 of partition 1, with
+  // one group failing parity in the line buffer, and a GetS of agent 1 to
+  // another line of the set enters A offset cycles after it (before it if
+  // negative). The write ack must carry poison, a GetS of agent 0 must get
+  // the line poisoned, and its eviction must write it to memory poisoned.
+  task automatic patch_round(input int unsigned round, input int offset, output int unsigned meets);
+    logic            [    AddrW-1:0] dma_addr;
+    logic            [    AddrW-1:0] peer_addr;
+    logic            [    AddrW-1:0] evict_addr;
+    logic            [   TagIdW-1:0] tid;
+    dma_line_t                       msg;
+    longint unsigned                 accepted;
+    longint unsigned                 seen;
+    int unsigned                     latency;
+    int unsigned                     meets_before;
+    int unsigned                     events_before;
+    string                           name;
+
+    dma_addr      = patch_line(60, round);
+    peer_addr     = patch_line(61, round);
+    evict_addr    = patch_line(62, round);
+    name          = $sformatf("buf_parity_patch[%0d] offset %0d", round, offset);
+    meets_before  = patch_meets;
+    events_before = buf_err_events;
+
+    buf_err_line  = line_of(dma_addr);
+    msg           = dma_line(1'b1, 1, 20 + round, 3'd1, line_of(dma_addr), '1,
+                             agent_line(line_of(dma_addr), 60 + round));
+    msg.parity[5] = !msg.parity[5];
+
+    fork
+      begin
+        if (offset < 0) idle(-offset);
+        dma_send(msg);
+      end
+      begin
+        if (offset > 0) idle(offset);
+        request(OP_GETS, 1, '0, peer_addr, tid, accepted);
+      end
+    join
+
+    check_dma_rsp({name, " ack"}, 1'b1, 1'b1, 1, 20 + round);
+    take_data({name, " peer"}, 1, tid, peer_addr, GRANT_E, seen);
+    idle(agent_turn);
+    meets = patch_meets - meets_before;
+
+    get({name, " read"}, 0, OP_GETS, 3'd1, dma_addr, GRANT_E, latency, 1);
+    put_s({name, " puts"}, 0, dma_addr);
+    get({name, " evict"}, 2, OP_GETS, 3'd1, evict_addr, GRANT_E, latency);
+    wait_mem_write(line_of(dma_addr));
+    check_written_poisoned({name, " evict"}, line_of(dma_addr));
+
+    idle(10);
+    if (buf_err_events != events_before + 1)
+      fail($sformatf("%s: %0d ERR_BUF_PARITY events, expected 1", name,
+                     buf_err_events - events_before));
+    $display("[%0d] %s: %0d cycles with the poison patched into P", cycle, name, meets);
+  endtask
+
+  task automatic run_buf_parity_patch();
+    int unsigned meets;
+    int unsigned rounds_met;
+    dma_rsp_on      = 1;
+    buf_err_on      = 1;
+    buf_err_port_on = 1;
+    buf_err_port    = 1;
+    auto_copy       = 1;
+    patch_watch     = 1;
+    patch_meets     = 0;
+    rounds_met      = 0;
+    for (int unsigned round = 0; round < PatchRounds; round++) begin
+      patch_round(round, PatchFirstOffset + int'(round), meets);
+      if (meets != 0) rounds_met++;
+    end
+    $display("buf_parity_patch: %0d of %0d rounds patched the set copy in P", rounds_met,
+             PatchRounds);
+    if (patch_meets == 0) fail("buf_parity_patch: no set write in P took poison found in W");
   endtask
