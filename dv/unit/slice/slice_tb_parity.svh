@@ -186,8 +186,8 @@
     end
   end
 
-  localparam int unsigned PatchRounds = 8;
-  localparam int PatchFirstOffset = -2;
+  localparam int unsigned PatchRounds      = 8;
+  localparam int          PatchFirstOffset = -2;
 
   function automatic logic [AddrW-1:0] patch_line(int unsigned tag, int unsigned round);
     return AddrW'({26'(tag), 8'(120 + round), 6'd0});
