@@ -17,13 +17,16 @@ with the prefix ``EYD_``.
 Timing
 ------
 
-Every transfer completes with zero wait states. ``pready`` is registered. It
-is low while ``rst_n`` is low and in the first cycle after ``rst_n`` is
-sampled high, and high in every later cycle. A transfer whose setup phase is
-in the first cycle after reset therefore completes in the next cycle without
-a wait state, and only an access phase in that first cycle is held for one
-cycle. Every register can be read and written from then on, including while
-the tag sweep (Reset and Tag Sweep) runs.
+Every transfer completes with zero wait states. ``pready`` is the AND of the
+``rst_n`` input and a flop, which reset clears and the second rising edge with
+``rst_n`` sampled high sets. The path from ``rst_n`` to ``pready`` is
+combinational, so ``pready`` is low in every cycle in which ``rst_n`` is low,
+from the start of that cycle. It is also low in the first cycle after
+``rst_n`` is sampled high, and high in every later cycle. A transfer whose
+setup phase is in the first cycle after reset therefore completes in the next
+cycle without a wait state, and only an access phase in that first cycle is
+held for one cycle. Every register can be read and written from then on,
+including while the tag sweep (Reset and Tag Sweep) runs.
 
 A read returns the register value of the access-phase cycle. Reads never have
 a side effect. A write takes effect at the clock edge that ends the access
@@ -311,9 +314,9 @@ Bits    Field      Type Reset      Description
 11:0    FENCE      W1S  0          writing 1 fences agent a, reads as FENCED
 ======= ========== ==== ========== ============================================
 
-The fence is set at the edge that ends the access phase of the write, and it
-is in force at the agent's ingress and in the slices from the second edge
-after it, as the interface specification (Fences) states.
+The fence is set at the edge that ends the access phase of the write. It is
+in force at the agent's ingress from the second edge after it and in the
+slices from the third, as the interface specification (Fences) states.
 
 A 1 written for an agent whose release sweep is running has no effect,
 because the agent is still fenced, and the fence clears when the sweep ends.
@@ -569,7 +572,8 @@ Code  Class                Mask  Syndrome
 The format reason codes are 1 (opcode not defined on this plane), 2 (message
 length does not match the opcode, or ``last`` misplaced), 3 (reserved header
 bit set), 4 (DMA length 0 or above 4,096, or a burst past the top of the
-address space) and 5 (address bits 5:0 not zero on a coherence message).
+address space) and 5 (address bits 5:0 not zero on an agent message that
+names a line, which is every agent message except the Inv-Set ack).
 Inv-Set data outside the recalled set is ERR_UNEXPECTED. For ERR_SET_LOSS
 and ERR_TAG_DOUBLE the address holds the set index at bits 16:6 and zero
 elsewhere. For ERR_DATA_CORRECTED and
