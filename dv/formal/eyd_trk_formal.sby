@@ -50,15 +50,15 @@ life: smtbmc yices
 order: read_slang -D FORMAL --top eyd_trk_formal -G Slots=2 -G Timeout=2 -G Visits=2 -G PipeMax=3 -G FenceHold=0 -G Budget=2 -G Victims=0 -G Check=1 -F trk_small_files.f
 order_deep: read_slang -D FORMAL --top eyd_trk_formal -G Slots=3 -G Timeout=1 -G Budget=3 -G Check=1 -F trk_small_files.f
 order_cover: read_slang -D FORMAL --top eyd_trk_formal -G Slots=3 -G Timeout=1 -G Budget=3 -G Check=0 -G MetCover=1 -F trk_small_files.f
-bound: read_slang -D FORMAL --top eyd_trk_formal -G Slots=3 -G Timeout=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=3 -G Check=12 -F trk_small_files.f
+bound: read_slang -D FORMAL --top eyd_trk_formal -G Slots=3 -G Timeout=1 -G SendMax=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=3 -G Check=12 -F trk_small_files.f
 order_vic: read_slang -D FORMAL --top eyd_trk_formal -G FenceHold=0 -G Budget=2 -G Victims=1 -G Check=1 -F trk_files.f
 name: read_slang -D FORMAL --top eyd_trk_formal -G FenceHold=0 -G Budget=2 -G Victims=0 -G Check=2 -F trk_files.f
 wake: read_slang -D FORMAL --top eyd_trk_formal -G Budget=2 -G Victims=0 -G Check=4 -F trk_files.f
 rsp: read_slang -D FORMAL --top eyd_trk_formal -G Budget=2 -G Victims=0 -G Check=8 -F trk_files.f
 bmc: read_slang -D FORMAL --top eyd_trk_formal -G Budget=0 -G Check=15 -F trk_files.f
 cover: read_slang -D FORMAL --top eyd_trk_formal -G Budget=3 -G Check=0 -F trk_files.f
-life_parts: read_slang -D FORMAL --top eyd_trk_formal -G Slots=2 -G Timeout=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=0 -G Check=15 -F trk_tiny_files.f
-life: read_slang -D FORMAL --top eyd_trk_formal -G Slots=2 -G Timeout=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=0 -G Check=48 -G Assume=15 -F trk_tiny_files.f
+life_parts: read_slang -D FORMAL --top eyd_trk_formal -G Slots=2 -G Timeout=1 -G SendMax=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=0 -G Check=15 -F trk_tiny_files.f
+life: read_slang -D FORMAL --top eyd_trk_formal -G Slots=2 -G Timeout=1 -G SendMax=1 -G PipeMax=2 -G FillMax=1 -G ResMax=1 -G Visits=2 -G ReadyGap=0 -G Stray=0 -G Stalls=0 -G Budget=0 -G Check=48 -G Assume=15 -F trk_tiny_files.f
 prep -top eyd_trk_formal
 
 [files]

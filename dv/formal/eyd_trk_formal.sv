@@ -17,6 +17,7 @@ module eyd_trk_formal
     parameter int unsigned              ResMax    = 4,
     parameter int unsigned              Visits    = 3,
     parameter int unsigned              Timeout   = 4,
+    parameter int unsigned              SendMax   = 2,
     parameter int unsigned              Budget    = 0,
     parameter bit                       Stray     = 1'b1,
     parameter bit                       Stalls    = 1'b1,
@@ -64,6 +65,10 @@ module eyd_trk_formal
     input logic [TrkW-1:0] rsp_stray_id,
     input logic            rsp_stray_line,
 
+    // forward departure choice
+    input logic       sent_go,
+    input logic [2:0] sent_pick,
+
     // resources, fences and arbiter
     input logic       read_free,
     input logic       wb_free,
@@ -81,15 +86,17 @@ module eyd_trk_formal
   // no more trackers are live at once.
   localparam int unsigned PipeTo = Stalls ? PipeMax : PipeMin;
   localparam int unsigned TimeoutTo = (Timeout == 0) ? 1 : Timeout;
+  localparam int unsigned SendTo = SendMax + 1;
+  localparam int unsigned TimerTo = TimeoutTo + SendTo;
   localparam int unsigned QueueOps = Slots * (AgeLimit + 1) - 1;
   localparam int unsigned Queue = (QueueOps + 2) * (ReadyGap + 1) - 1;
   localparam int unsigned ToP = PipeTo + Slots - 1;
   localparam int unsigned FillTo = FillMax + Slots;
-  localparam int unsigned BackTo = (TimeoutTo > ResMax ? TimeoutTo : ResMax) + 2 > FillTo + 2
-                                   ? (TimeoutTo > ResMax ? TimeoutTo : ResMax) + 2 : FillTo + 2;
+  localparam int unsigned BackTo = (TimerTo > ResMax ? TimerTo : ResMax) + 2 > FillTo + 2
+                                   ? (TimerTo > ResMax ? TimerTo : ResMax) + 2 : FillTo + 2;
   localparam int unsigned Visit = BackTo + Queue + 1 + ToP;
   localparam int unsigned ReqTurn = Queue + ToP + (Visits - 1) * Visit + FillTo + 3;
-  localparam int unsigned VicTurn = TimeoutTo + 2 * Queue + 2 * ToP + (Visits - 1) * Visit + 6;
+  localparam int unsigned VicTurn = TimerTo + 2 * Queue + 2 * ToP + (Visits - 1) * Visit + 6;
   localparam int unsigned LifeBound = Slots * (ReqTurn + VicTurn);
   localparam int unsigned Bound = Queue + 3;
   localparam int unsigned ParkBound = ResMax + Queue + 2;
@@ -98,8 +105,8 @@ module eyd_trk_formal
   // at most WakeMax cycles since its last update, a visit from one update
   // to the next takes fewer than VisitMax cycles, and a turn of at most three
   // visits (one of them a fill restart) fewer than TurnMax.
-  localparam int unsigned WakeMax = (Timeout + Bound + 1 > ParkBound - 1)
-                                    ? Timeout + Bound + 1 : ParkBound - 1;
+  localparam int unsigned WakeMax = (Timeout + SendTo + Bound + 1 > ParkBound - 1)
+                                    ? Timeout + SendTo + Bound + 1 : ParkBound - 1;
   localparam int unsigned VisitMax = WakeMax + ToP + 2;
   localparam int unsigned TurnMax = 3 * VisitMax;
 
@@ -107,7 +114,8 @@ module eyd_trk_formal
   localparam int unsigned WaitW = $clog2(Bound + ParkBound + 2);
   localparam int unsigned LifeW = $clog2(LifeBound + 2);
   localparam int unsigned EnvW = $clog2(PipeMax + FillMax + ResMax + Slots + 2);
-  localparam int unsigned RspW = $clog2(Timeout + Bound + 4);
+  localparam int unsigned RspW = $clog2(Timeout + SendTo + Bound + 4);
+  localparam int unsigned HoldW = $clog2(SendMax + 2);
 
   localparam logic [LineAddrW-1:0] LineA = LineAddrW'(34'h0_1234_5678);
   localparam logic [LineAddrW-1:0] LineB = LineAddrW'(34'h0_1234_5679);
@@ -177,6 +185,8 @@ module eyd_trk_formal
   logic        [Slots-1:0][Slots-1:0] older_q;
   logic        [Slots-1:0][WaitW-1:0] wait_q;
   logic        [Slots-1:0][ RspW-1:0] rsp_age_q;
+  logic        [Slots-1:0]            sent_q;
+  logic        [Slots-1:0][HoldW-1:0] hold_q;
   logic        [Slots-1:0][      1:0] visits_q;
   logic        [Slots-1:0][LifeW-1:0] life_q;
   logic        [Slots-1:0][LifeW-1:0] turn_q;
@@ -321,11 +331,11 @@ module eyd_trk_formal
     trk.upd_pending     = '0;
     trk.upd_owner_valid = 1'b0;
     trk.upd_owner       = '0;
-    // A restart here always found the recall queue full, so it names the
-    // output resource and runs again at once.
+    // A restart here always found the recall queue full, so it names no
+    // resource and runs again at once.
     if (!p_due) begin
       trk.upd_action   = TRK_RESTART;
-      trk.upd_resource = RES_OUTPUT;
+      trk.upd_resource = RES_NONE;
     end else if (upd_head) begin
       trk.upd_action = TRK_PARK_HEAD;
     end else if (upd_last) begin
@@ -333,7 +343,7 @@ module eyd_trk_formal
     end else if (complete_q[upd_slot]) begin
       if (Restart && (upd_choice == 2'd2) && !victim_q[upd_slot]) begin
         trk.upd_action   = TRK_RESTART;
-        trk.upd_resource = RES_OUTPUT;
+        trk.upd_resource = RES_NONE;
       end else begin
         trk.upd_action = upd_choice[0] ? TRK_PARK_RES : TRK_RETIRE;
       end
@@ -355,7 +365,6 @@ module eyd_trk_formal
 
   assign trk.upd_set     = SetW'(line_of(line_q[upd_slot]));
   assign trk.upd_way     = WayW'(upd_slot);
-  assign trk.upd_fill    = !p_due;
   assign trk.busy_set    = '0;
   assign trk.lb_rd_valid = 1'b0;
   assign trk.lb_rd_id    = '0;
@@ -366,7 +375,9 @@ module eyd_trk_formal
 
   // A miss in P on one line may evict the other. The evicted line holds no
   // way of a live tracker, and it is not evicted again before a request
-  // of its own has filled it.
+  // of its own has filled it. A P op sends one forward at most, so the
+  // victim comes with a wait for the fill and never with a wait for
+  // answers.
   logic       vic_line;
   logic       vic_busy;
   logic       vic_fire;
@@ -384,7 +395,7 @@ module eyd_trk_formal
   end
 
   assign vic_fire = Victims && p_due && trk.upd_valid && !upd_head && !complete_q[upd_slot]
-                    && ((trk.upd_action == TRK_WAIT_FILL) || (trk.upd_action == TRK_WAIT_RSP))
+                    && (trk.upd_action == TRK_WAIT_FILL)
                     && vic_go && !vic_busy && trk.vic_avail && free_two && budget_ok
                     && (vic_pend != '0);
 
@@ -453,6 +464,42 @@ module eyd_trk_formal
   end
 
   // ==========================================================================
+  // Forward departure
+  // ==========================================================================
+
+  // The forward, Inv or Inv-Set of a wait for answers leaves the slice from
+  // the cycle after its update or victim on, and at the latest SendMax
+  // cycles later, one per cycle, the longest held first.
+  logic [Slots-1:0] held;
+  logic [Slots-1:0] must_send;
+  logic [SlotW-1:0] send_slot;
+  logic             send_due;
+  logic             send_fire;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      held[s]      = used_q[s] && (state_q[s] == SL_RSP) && !sent_q[s];
+      must_send[s] = held[s] && (hold_q[s] >= HoldW'(SendMax));
+    end
+    send_slot = '0;
+    send_due  = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      if (must_send[s] && (!send_due || (hold_q[s] > hold_q[send_slot]))) begin
+        send_slot = SlotW'(s);
+        send_due  = 1'b1;
+      end
+    end
+    if (!send_due && sent_go && (sent_pick < 3'(Slots)) && held[SlotW'(sent_pick)]) begin
+      send_slot = SlotW'(sent_pick);
+      send_due  = 1'b1;
+    end
+  end
+
+  assign send_fire          = rst_n && send_due;
+  assign trk.fwd_sent_valid = send_fire;
+  assign trk.fwd_sent_trk   = id_q[send_slot];
+
+  // ==========================================================================
   // Fences
   // ==========================================================================
 
@@ -460,7 +507,7 @@ module eyd_trk_formal
   // no update on its way into one, names the agent. Without FenceHold the
   // fences are free every cycle, which the ordering proofs allow, but the
   // shadow then clears a pending agent that the file still waits for.
-  assign fence_now = !Fences ? 2'b00 : (FenceHold ? fence_q : fence_in);
+  assign fence_now          = !Fences ? 2'b00 : (FenceHold ? fence_q : fence_in);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -525,7 +572,7 @@ module eyd_trk_formal
       at_head[s]     = (older_q[s] & used_q) == '0;
       wake_hit[s]    = wake_fire && used_q[s] && (id_q[s] == trk.wake_op.trk);
       chain_ready[s] = used_q[s] && (state_q[s] == SL_CHAIN) && ((older_q[s] & used_q) == '0);
-      cmpl_ready[s]  = used_q[s] && (state_q[s] == SL_RSP) && (pend_q[s] == '0);
+      cmpl_ready[s]  = used_q[s] && (state_q[s] == SL_RSP) && sent_q[s] && (pend_q[s] == '0);
       park_ready[s]  = used_q[s] && (state_q[s] == SL_PARK);
       live_now[s]    = used_q[s] && !retiring[s];
     end
@@ -553,6 +600,8 @@ module eyd_trk_formal
         if (used_q[s] && (state_q[s] == SL_RSP) && (rsp_age_q[s] != '1)) begin
           rsp_age_q[s] <= rsp_age_q[s] + 1'b1;
         end
+        if (held[s] && (hold_q[s] != '1)) hold_q[s] <= hold_q[s] + 1'b1;
+        if (send_fire && (send_slot == SlotW'(s))) sent_q[s] <= 1'b1;
 
         wait_q[s] <= (chain_ready[s] || cmpl_ready[s] || park_ready[s]) ? wait_q[s] + 1'b1 : '0;
 
@@ -577,6 +626,8 @@ module eyd_trk_formal
               owner_valid_q[s] <= trk.upd_owner_valid;
               owner_q[s]       <= upd_owner;
               rsp_age_q[s]     <= '0;
+              sent_q[s]        <= 1'b0;
+              hold_q[s]        <= '0;
             end
             TRK_WAIT_FILL: begin
               state_q[s] <= SL_FILL;
@@ -619,6 +670,8 @@ module eyd_trk_formal
         turn_q[free_slot]     <= '0;
         since_q[free_slot]    <= '0;
         rsp_age_q[free_slot]  <= '0;
+        sent_q[free_slot]     <= 1'b0;
+        hold_q[free_slot]     <= '0;
         for (int s = 0; s < Slots; s++) begin
           older_q[free_slot][s] <= live_now[s] && (line_q[s] == new_line);
         end
@@ -645,6 +698,8 @@ module eyd_trk_formal
         turn_q[vic_slot]        <= '0;
         since_q[vic_slot]       <= '0;
         rsp_age_q[vic_slot]     <= '0;
+        sent_q[vic_slot]        <= 1'b0;
+        hold_q[vic_slot]        <= '0;
       end
     end
   end
@@ -687,8 +742,8 @@ module eyd_trk_formal
       if (wake_hit[s] && trk.wake_op.trk_valid && (state_q[s] == SL_PARK)
           && (trk.wake_op.kind == (complete_q[s] ? OPK_COMPLETE : OPK_REPLAY)))
         wake_known = 1'b1;
-      if (wake_hit[s] && trk.wake_op.trk_valid
-          && (state_q[s] == SL_RSP) && (trk.wake_op.kind == OPK_COMPLETE))
+      if (wake_hit[s] && trk.wake_op.trk_valid && (state_q[s] == SL_RSP) && sent_q[s]
+          && (trk.wake_op.kind == OPK_COMPLETE))
         wake_known = 1'b1;
     end
   end
@@ -828,8 +883,9 @@ module eyd_trk_formal
       if (chain_ready[s] && (wait_q[s] >= WaitW'(Bound))) wake_ok = 1'b0;
       if (cmpl_ready[s] && (wait_q[s] >= WaitW'(Bound))) wake_ok = 1'b0;
       if (park_ready[s] && (wait_q[s] >= WaitW'(ParkBound))) wake_ok = 1'b0;
-      if (tmo_wake[s] && (rsp_age_q[s] < RspW'(Timeout))) rsp_ok = 1'b0;
-      if (used_q[s] && (state_q[s] == SL_RSP) && (rsp_age_q[s] >= RspW'(Timeout + Bound + 2))) begin
+      if (tmo_wake[s] && (rsp_age_q[s] < RspW'(Timeout) + RspW'(hold_q[s]))) rsp_ok = 1'b0;
+      if (used_q[s] && (state_q[s] == SL_RSP)
+          && (rsp_age_q[s] >= RspW'(Timeout + SendTo + Bound + 2))) begin
         rsp_ok = 1'b0;
       end
       if (used_q[s] && (life_q[s] >= LifeW'(LifeBound))) life_ok = 1'b0;
@@ -892,13 +948,13 @@ module eyd_trk_formal
 
     tmo_early :
     assert property (@(posedge clk) disable iff (!rst_n) tmo_wake[s] |-> $past(
-        used_q[s] && (state_q[s] == SL_RSP), Timeout
+        used_q[s] && (state_q[s] == SL_RSP) && sent_q[s], Timeout
     ));
 
     rsp_bound :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         used_q[s] && (state_q[s] == SL_RSP)
-    ) |-> ##[1:Timeout+Bound+2] !(used_q[s] && (state_q[s] == SL_RSP)));
+    ) |-> ##[1:Timeout+SendTo+Bound+2] !(used_q[s] && (state_q[s] == SL_RSP)));
 
     life_bound :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(

@@ -32,6 +32,8 @@ module tb_eyd_trk_formal
   logic [     2:0] rsp_pick;
   logic [TrkW-1:0] rsp_stray_id;
   logic            rsp_stray_line;
+  logic            sent_go;
+  logic [     2:0] sent_pick;
   logic            read_free;
   logic            wb_free;
   logic [     1:0] fence_in;
@@ -49,6 +51,7 @@ module tb_eyd_trk_formal
       .ResMax  (1),
       .Visits  (2),
       .Timeout (1),
+      .SendMax (1),
       .Stray   (1'b0),
       .Stalls  (1'b0),
       .Check   (6'h3f)
@@ -107,6 +110,8 @@ module tb_eyd_trk_formal
     rsp_pick         <= 3'($urandom);
     rsp_stray_id     <= TrkW'($urandom);
     rsp_stray_line   <= chance(50);
+    sent_go          <= chance(50);
+    sent_pick        <= 3'($urandom);
     read_free        <= chance(15);
     wb_free          <= chance(15);
     fence_in         <= {chance(1), chance(1)};

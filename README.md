@@ -152,7 +152,7 @@ model runs.
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
 | Tracker wake queue order and waits (6-tracker package copy) | proved | unbounded (abc pdr) proof `wake_prove` passes | `make formal` | 3da96af |
 | Tracker waits of the completion bound, two agents (6-tracker package copy) | proved | 24-step BMC `trk_bound` passes | `make formal` | 3da96af |
-| Tracker life bound, two agents, two live requests (4-tracker package copy, 140 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 599cb88 |
+| Tracker life bound, two agents, two live requests (4-tracker package copy, 144 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 599cb88 |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
 | Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01, r02, r04 and r05 killed | `make test TEST=mutants` | decc4ff |
@@ -171,7 +171,7 @@ of `dv/known_failures.txt`.
 - `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their block netlists have changed since, so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
 - `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL has changed since.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s, and the life checker of the random block tests uses testbench allowances for the environment waits, so its bound (about 2.45 million cycles) lies above the 150,000-cycle watchdog and cannot fire.
-- `formal` and `formal_sva` fail: their tracker harness (`dv/formal/eyd_trk_formal.sv`) still drives the fill flag of the tracker update and the resource name `RES_OUTPUT`, both gone from the tracker interface and the package, and it does not drive the forward departure (`fwd_sent_valid`, `fwd_sent_trk`) that now starts the tracker timer, so none of its proofs builds. The wake, FIFO and protocol proofs pass. The waits of the harness and of `eyd_trk_life_chk` have no term yet for the time a forward spends in the slice before its timer starts (*S* in `doc/interface.rst`, Tracker Progress).
+- The waits of `eyd_trk_life_chk` have no term yet for the time a forward spends in the slice before its timer starts (*S* in `doc/interface.rst`, Tracker Progress). The formal tracker harness has it (`SendMax`, `dv/formal/README.rst`).
 - A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is not split, at 704 lines.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
 
