@@ -152,7 +152,7 @@ model runs.
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
 | Tracker wake queue order and waits (6-tracker package copy) | proved | unbounded (abc pdr) proof `wake_prove` passes | `make formal` | 3da96af |
 | Tracker waits of the completion bound, two agents (6-tracker package copy) | proved | 24-step BMC `trk_bound` passes | `make formal` | 3da96af |
-| Tracker life bound, two agents, two live requests (4-tracker package copy, 144 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 599cb88 |
+| Tracker life bound, two agents, two live requests (4-tracker package copy, 144 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 48fc6dd |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
 | Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01, r02, r04 and r05 killed | `make test TEST=mutants` | decc4ff |
