@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-39 are cases found after the review. The
+model found. Rows DR-27 to DR-40 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -490,6 +490,20 @@ The following table lists the findings.
        test. Faults planted by hand in copies of the two FIFOs, of the
        ingress and of the crossbar were caught by these checkers (not a CI
        run)
+   * - DR-40
+     - The forward timer started when the op left stage P. Agent 10 took one
+       rsp_out beat in 100 cycles, so the full response queues of the slice
+       held a Fwd-GetM to agent 1 in stage D2 for 300 cycles with
+       ``FWD_TIMEOUT`` at 200. The tracker timed out before the forward was
+       offered, fenced agent 1, and the GetM got poisoned data.
+     - high
+     - The timer starts when the forward leaves the slice, and a tracker
+       completes only after that. A forward can still wait at the top
+       behind a copy for a stuck agent until its egress timeout, so
+       ``FWD_TIMEOUT`` must exceed ``EGRESS_TIMEOUT`` by 256 cycles and the
+       answer time of the agents (``doc/interface.rst``, Forward Timeout).
+     - ``timer_start_rsp_stall`` (failed before the fix),
+       ``timer_start_fwd_hold``, ``trk_unit``
 
 Loss Flag Test
 ==============

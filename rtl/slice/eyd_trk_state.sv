@@ -56,6 +56,10 @@ module eyd_trk_state
     input logic        [       TrkW-1:0] fill_id,
     input logic        [NumTrackers-1:0] freeing,
 
+    // forward, Inv or Inv-Set of a tracker that left the slice
+    input logic            sent_valid,
+    input logic [TrkW-1:0] sent_id,
+
     // accepted responses
     input logic                 rsp_accept,
     input logic [     TrkW-1:0] rsp_id,
@@ -127,6 +131,7 @@ module eyd_trk_state
   logic       [NumTrackers-1:0]                   succ_valid_q;
   logic       [NumTrackers-1:0][        TrkW-1:0] succ_q;
   logic       [NumTrackers-1:0][    TimeoutW-1:0] timer_q;
+  logic       [NumTrackers-1:0]                   started_q;
   logic       [NumTrackers-1:0]                   completed_q;
   resource_e  [NumTrackers-1:0]                   park_res_q;
   logic       [NumTrackers-1:0]                   seen_set_q;
@@ -142,6 +147,7 @@ module eyd_trk_state
   logic       [NumTrackers-1:0][   NumAgents-1:0] pending_d;
   logic       [NumTrackers-1:0][   NumAgents-1:0] missing_d;
   logic       [NumTrackers-1:0][    TimeoutW-1:0] timer_d;
+  logic       [NumTrackers-1:0]                   started_d;
   logic       [NumTrackers-1:0]                   seen_set_d;
   logic       [NumTrackers-1:0][NumResources-1:0] seen_res_d;
   logic       [NumTrackers-1:0]                   tmo_err_d;
@@ -164,6 +170,7 @@ module eyd_trk_state
   logic       [NumTrackers-1:0]                   vic_sel;
   logic       [NumTrackers-1:0]                   upd_sel;
   logic       [NumTrackers-1:0]                   take_sel;
+  logic       [NumTrackers-1:0]                   sent_sel;
   logic       [NumTrackers-1:0]                   rsp_hit;
   logic       [NumTrackers-1:0]                   tail_hit;
   logic       [NumTrackers-1:0]                   head_hit;
@@ -176,6 +183,7 @@ module eyd_trk_state
       vic_sel[i]   = vic_valid && (vic_id == TrkW'(i));
       upd_sel[i]   = upd_valid && (upd_id == TrkW'(i));
       take_sel[i]  = take && (take_id == TrkW'(i));
+      sent_sel[i]  = sent_valid && (sent_id == TrkW'(i));
       rsp_hit[i]   = (rsp_id == TrkW'(i));
       tail_hit[i]  = (tail_id == TrkW'(i));
       head_hit[i]  = (head_id == TrkW'(i));
@@ -231,11 +239,11 @@ module eyd_trk_state
   assign alloc_set_event = (freed_set_a_valid && (freed_set_a == alloc_set))
                            || (freed_set_b_valid && (freed_set_b == alloc_set));
 
-  // indexed by resource_e, an output stall is simply retried
+  // indexed by resource_e
   assign res_event[RES_VICTIM_TRK] = |freeing[NumTrackers-1:NumReqTrk];
   assign res_event[RES_READ] = read_free;
   assign res_event[RES_WB_ENTRY] = wb_free;
-  assign res_event[RES_OUTPUT] = 1'b1;
+  assign res_event[RES_NONE] = 1'b1;
 
   // ==========================================================================
   // Next state
@@ -252,6 +260,7 @@ module eyd_trk_state
     pending_d    = pending_q;
     missing_d    = missing_q;
     timer_d      = timer_q;
+    started_d    = started_q;
     seen_set_d   = seen_set_q;
     seen_res_d   = seen_res_q;
     tmo_err_d    = tmo_err_q;
@@ -296,23 +305,33 @@ module eyd_trk_state
         seen_res_d[i] = seen_res_q[i] | res_event;
       end
 
-      // responses, fences and timeout
+      // Responses, fences and timeout. The timer is loaded in the cycle
+      // after the forward left the slice, and the tracker completes only
+      // once it runs, so a forward still in the slice never meets a later
+      // use of its tracker.
       if (waiting[i]) begin
         clear = (rsp_accept && rsp_hit[i]) ? rsp_agent : '0;
         still = pending_q[i] & ~clear & ~fence;
         missing_d[i] = missing_q[i] | (pending_q[i] & fence);
         pending_d[i] = still;
-        timer_d[i] = timer_q[i] - 1'b1;
-        if (still == '0) begin
-          state_d[i] = TS_CMPL_Q;
-        end else if (timer_q[i] == TimeoutW'(1)) begin
-          missing_d[i]    = missing_d[i] | still;
-          pending_d[i]    = '0;
-          tmo_err_d[i]    = 1'b1;
-          tmo_fire_d[i]   = 1'b1;
-          tmo_agents_d[i] = still;
-          fence_req_d     = fence_req_d | still;
-          state_d[i]      = TS_CMPL_Q;
+        if (!started_q[i]) begin
+          if (sent_sel[i]) begin
+            timer_d[i]   = timeout_load;
+            started_d[i] = 1'b1;
+          end
+        end else begin
+          timer_d[i] = timer_q[i] - 1'b1;
+          if (still == '0) begin
+            state_d[i] = TS_CMPL_Q;
+          end else if (timer_q[i] == TimeoutW'(1)) begin
+            missing_d[i]    = missing_d[i] | still;
+            pending_d[i]    = '0;
+            tmo_err_d[i]    = 1'b1;
+            tmo_fire_d[i]   = 1'b1;
+            tmo_agents_d[i] = still;
+            fence_req_d     = fence_req_d | still;
+            state_d[i]      = TS_CMPL_Q;
+          end
         end
       end
 
@@ -330,7 +349,7 @@ module eyd_trk_state
             state_d[i]   = TS_WAIT_RSP;
             pending_d[i] = upd_pending;
             missing_d[i] = '0;
-            timer_d[i]   = timeout_load;
+            started_d[i] = 1'b0;
           end
           TRK_WAIT_FILL: state_d[i] = TS_WAIT_FIL;
           TRK_PARK_SET: begin
@@ -341,10 +360,10 @@ module eyd_trk_state
                          ? TS_REPLAY_Q : TS_PARK_RES;
           end
           TRK_PARK_HEAD: state_d[i] = pred_valid_d[i] ? TS_CHAIN : TS_REPLAY_Q;
-          // A restart that found the recall queue full names the output
-          // resource and runs again at once, so its request asks again.
+          // A restart that found the recall queue full names no resource
+          // and runs again at once, so that it asks for the recall again.
           TRK_RESTART: begin
-            state_d[i]   = (seen_set_q[i] || set_event || (upd_resource == RES_OUTPUT))
+            state_d[i]   = (seen_set_q[i] || set_event || (upd_resource == RES_NONE))
                            ? TS_REPLAY_Q : TS_PARK_SET;
             missing_d[i] = '0;
           end
@@ -369,7 +388,7 @@ module eyd_trk_state
         tail_d[i]       = !succ_valid_d[i];
         pending_d[i]    = vic_pending;
         missing_d[i]    = '0;
-        timer_d[i]      = timeout_load;
+        started_d[i]    = 1'b0;
         tmo_err_d[i]    = 1'b0;
         tmo_reuse[i]    = 1'b1;
       end
@@ -415,6 +434,7 @@ module eyd_trk_state
       succ_valid_q <= '0;
       pending_q    <= '0;
       missing_q    <= '0;
+      started_q    <= '0;
       way_valid_q  <= '0;
       victim_q     <= '0;
       completed_q  <= '0;
@@ -431,6 +451,7 @@ module eyd_trk_state
       succ_valid_q <= succ_valid_d;
       pending_q    <= pending_d;
       missing_q    <= missing_d;
+      started_q    <= started_d;
       seen_set_q   <= seen_set_d;
       seen_res_q   <= seen_res_d;
       tmo_err_q    <= tmo_err_d;
@@ -459,53 +480,81 @@ module eyd_trk_state
     end
   end
 
-  // pointers, stored request fields and collected data flags
+  // Links, timers, flags and collected data flags. The line, source, owner,
+  // set and way fields below them are read only while their valid bits
+  // say so, and stay without reset.
   always_ff @(posedge clk) begin
-    pred_q       <= pred_d;
-    succ_q       <= succ_d;
-    timer_q      <= timer_d;
-    tmo_agents_q <= tmo_agents_d;
+    if (!rst_n) begin
+      pred_q        <= '0;
+      succ_q        <= '0;
+      timer_q       <= '0;
+      tmo_agents_q  <= '0;
+      recall_q      <= '0;
+      masked_q      <= '0;
+      owner_valid_q <= '0;
+      data_valid_q  <= '0;
+      data_dirty_q  <= '0;
+      data_poison_q <= '0;
+      park_res_q    <= '{default: RES_VICTIM_TRK};
+    end else begin
+      pred_q       <= pred_d;
+      succ_q       <= succ_d;
+      timer_q      <= timer_d;
+      tmo_agents_q <= tmo_agents_d;
 
-    for (int i = 0; i < NumTrackers; i++) begin
-      if (alloc_sel[i]) begin
-        line_q[i]        <= alloc_op.line;
-        source_q[i]      <= alloc_op.source;
-        recall_q[i]      <= alloc_recall;
-        way_q[i]         <= alloc_op.way;
-        masked_q[i]      <= (alloc_op.kind == OPK_DMA) && alloc_op.dma_write;
-        owner_valid_q[i] <= 1'b0;
-      end
-      if (vic_sel[i]) begin
-        line_q[i]        <= vic_op.line;
-        source_q[i]      <= vic_op.source;
-        recall_q[i]      <= vic_recall;
-        masked_q[i]      <= 1'b0;
-        owner_valid_q[i] <= vic_owner_valid;
-        owner_q[i]       <= vic_owner;
-        set_q[i]         <= vic_set;
-        way_q[i]         <= vic_way;
-        data_valid_q[i]  <= 1'b0;
-        data_dirty_q[i]  <= 1'b0;
-        data_poison_q[i] <= 1'b0;
-      end
-      if (upd_sel[i]) begin
-        if (upd_action == TRK_WAIT_RSP) begin
-          owner_valid_q[i] <= upd_owner_valid;
-          owner_q[i]       <= upd_owner;
+      for (int i = 0; i < NumTrackers; i++) begin
+        if (alloc_sel[i]) begin
+          recall_q[i]      <= alloc_recall;
+          masked_q[i]      <= (alloc_op.kind == OPK_DMA) && alloc_op.dma_write;
+          owner_valid_q[i] <= 1'b0;
+        end
+        if (vic_sel[i]) begin
+          recall_q[i]      <= vic_recall;
+          masked_q[i]      <= 1'b0;
+          owner_valid_q[i] <= vic_owner_valid;
           data_valid_q[i]  <= 1'b0;
           data_dirty_q[i]  <= 1'b0;
           data_poison_q[i] <= 1'b0;
         end
+        if (upd_sel[i]) begin
+          if (upd_action == TRK_WAIT_RSP) begin
+            owner_valid_q[i] <= upd_owner_valid;
+            data_valid_q[i]  <= 1'b0;
+            data_dirty_q[i]  <= 1'b0;
+            data_poison_q[i] <= 1'b0;
+          end
+          if (upd_action == TRK_PARK_RES) park_res_q[i] <= upd_resource;
+        end
+        if (rsp_data && rsp_hit[i]) begin
+          data_valid_q[i]  <= 1'b1;
+          data_dirty_q[i]  <= rsp_dirty;
+          data_poison_q[i] <= rsp_poison;
+        end
+      end
+    end
+  end
+
+  // stored request fields
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NumTrackers; i++) begin
+      if (alloc_sel[i]) begin
+        line_q[i]   <= alloc_op.line;
+        source_q[i] <= alloc_op.source;
+        way_q[i]    <= alloc_op.way;
+      end
+      if (vic_sel[i]) begin
+        line_q[i]   <= vic_op.line;
+        source_q[i] <= vic_op.source;
+        owner_q[i]  <= vic_owner;
+        set_q[i]    <= vic_set;
+        way_q[i]    <= vic_way;
+      end
+      if (upd_sel[i]) begin
+        if (upd_action == TRK_WAIT_RSP) owner_q[i] <= upd_owner;
         if ((upd_action == TRK_WAIT_RSP) || (upd_action == TRK_WAIT_FILL)) begin
           set_q[i] <= upd_set;
           way_q[i] <= upd_way;
         end
-        if (upd_action == TRK_PARK_RES) park_res_q[i] <= upd_resource;
-      end
-      if (rsp_data && rsp_hit[i]) begin
-        data_valid_q[i]  <= 1'b1;
-        data_dirty_q[i]  <= rsp_dirty;
-        data_poison_q[i] <= rsp_poison;
       end
     end
   end

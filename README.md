@@ -118,7 +118,7 @@ model.
 | Duplicate requests (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Fence release, also of an agent reset in the middle of a message (`doc/interface.rst`, Fences) | built | `release_queued_response`, `release_request_behind_full_slice`, `release_reset_mid_request`, `dr04_fence_release_first_access`, `fence_release_keeps_other_fenced`, `top_llc_fence`, assertion `a_release_idle` |
-| Timeouts, fences with their answer window, and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `owner_data_before_fence`, `fence_answer_*`, `fence_release_random`, `egress_*`, `dr18` to `dr22` |
+| Timeouts, fences with their answer window, and egress drain at the top level | built | `fwd_timeout_silent_owner`, `inv_timeout_silent_sharer`, `fenced_agent_messages`, `owner_data_before_fence`, `fence_answer_*`, `fence_release_random`, `egress_*`, `dr18` to `dr22`, `timer_start_rsp_stall`, `timer_start_fwd_hold` |
 | Array errors through the ports (tag and data RAM models flipped by the testbench) | built | `ecc_*`, `dr23_tag_error_dirty_reread` |
 | Maintenance, directory read, partitions, quotas, registers and reset at the top level | built | `maint_*`, `dir_read_compare`, `part_way_masks`, `src_quota_parts`, `regs_reset_access`, `err_log_irq`, `reset_all_traffic` |
 | Mixed traffic beside range maintenance, partition mask changes, a fence and release under DMA writes, patrol scrub with injected errors, stalls on every output, and all of these at once | built | the `mix` group (`mix_maint_range_traffic`, `mix_part_masks_traffic`, `mix_fence_release_dma`, `mix_scrub_inject_traffic`, `mix_backpressure_all`, `mix_all_at_once`) |
@@ -152,7 +152,7 @@ model runs.
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
 | Tracker wake queue order and waits (6-tracker package copy) | proved | unbounded (abc pdr) proof `wake_prove` passes | `make formal` | 3da96af |
 | Tracker waits of the completion bound, two agents (6-tracker package copy) | proved | 24-step BMC `trk_bound` passes | `make formal` | 3da96af |
-| Tracker life bound, two agents, two live requests (4-tracker package copy, 140 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 599cb88 |
+| Tracker life bound, two agents, two live requests (4-tracker package copy, 144 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 48fc6dd |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
 | Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01, r02, r04 and r05 killed | `make test TEST=mutants` | decc4ff |
@@ -171,6 +171,7 @@ of `dv/known_failures.txt`.
 - `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their block netlists have changed since, so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
 - `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL has changed since.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), and pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s. In the random block tests the life checker holds every life to the bound at the longest waits the run has shown (15,092 to 142,728 cycles in the runs made, below the 150,000-cycle watchdog but close to it in `dr17_full_load_no_timeout`), because the waits derived from the testbench models give a bound of 2.7 x 10^8 cycles or more. A wait that grows within its derived value raises that bound with it and is caught only past its derived value (`dv/formal/README.rst`, Completion Bound at Each Size).
+- The waits of `eyd_trk_life_chk` have no term yet for the time a forward spends in the slice before its timer starts (*S* in `doc/interface.rst`, Tracker Progress). The formal tracker harness has it (`SendMax`, `dv/formal/README.rst`).
 - A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is not split, at 704 lines.
 - `make test` on 2 cores has not been measured since the suite grew past 163 tests.
 
@@ -179,7 +180,7 @@ of `dv/known_failures.txt`.
 - The random tests hold every request of a conforming agent to 4,000 cycles from the handshake of its header to the last beat of its answer. DMA bursts and the requests of fenced or rogue agents are not held to a time limit.
 - The tracker same-line order proof in CI is a 20-step BMC, and the unbounded order proof runs outside CI (`make formal-unbounded`).
 - The life proof at 4 trackers rests on the unbounded pdr proof `trk_life_parts`, whose wall time on the loaded machine ranged from 173 s to 594 s, so `make test TEST=formal JOBS=2` took 490 s and 604 s in its two runs of 599cb88 and 956f30b.
-- The tracker proofs issue `TRK_RESTART` only on the output resource, and a restart that parks on its set is not driven.
+- The tracker proofs issue `TRK_RESTART` only with `RES_NONE` (the case of a full recall queue, which replays at once), and a restart that parks on its set is not driven.
 - The reference model keeps at most 8,192 orders per line and 4,096 states per closure, and a run that reaches either fails with "model limit". A closure for the answer to a request keeps only the states in which that request still waits.
 - The testbench holds the model's events for 25 cycles before each FENCE_SET write and hands the fence to the model ahead of the port events of the second edge after the write. A test must not call the model from another thread while such a write is on its way.
 - Inside the fence window the model gives Data and Inv-Ack answers both outcomes, but takes an Inv-Set answer as used.
