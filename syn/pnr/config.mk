@@ -51,7 +51,12 @@ export GDS_ALLOW_EMPTY    = fake.*
 # die edge, about 165 um from the nearest free site, and the cts step left
 # those pins 760 ps behind the flip-flops at BC. The data macros are
 # mirrored so that their clock pins face the channel between the two macro
-# rows, where the clock buffers are placed.
+# rows, where the clock buffers are placed. The same hook then moves each
+# data macro in x, by less than 0.7 um, so that the M5 track nearest its pin
+# edge runs just outside the macro and no M5 power stripe comes within
+# 0.5 um of that edge. The second detailed route found no path to the pins
+# of a column whose M5 track crossed the pins inside the macro outline
+# (DRT-0255), and a stripe beside the edge shorted the pin vias.
 export POST_MACRO_PLACE_TCL = $(if $(filter data_array,$(PNR_UNIT)),$(abspath $(dir $(DESIGN_CONFIG)))/macro_clock_side.tcl)
 
 # ----------------------------------------------------------------------------
