@@ -146,7 +146,7 @@ model runs.
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +219.2 ps, 0 failing ends, 414,360 std cells, 509 macros | `make synth-2048` | 4b5af79 |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +177.7 ps, 0 failing ends of 49,373, 377,107 std cells, 91 macros | `make synth-256` | a29485e |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +127.3 ps, 0 failing ends, 801,965 std cells, 76 macros | `make synth-top` | a29485e |
-| Layout of one Sets=256 slice, eight blocks, WC and BC | every net routed, no DRC violation, no negative slack | `out_err` and `arb_maint` pass (0 DRC, setup +964.5 and +555.1 ps at WC, hold +24.8 and +38.1 ps at BC), six blocks have no verdict (`syn/README.rst`, Layout) | `make pnr-out_err`, `make pnr-arb_maint`, `make pnr-status` | b95df35 |
+| Layout of one Sets=256 slice, eight blocks, WC and BC | every net routed, no DRC violation, no negative slack | no block has a valid verdict; `wb_buf` passes on the netlist of the earlier carving (32,032 cells, 0 DRC, setup +971.9 ps WC, hold +38.1 ps BC, 11.5 GB, 156 min), `data_array` fails in detailed routing (`DRT-0255`) | `make pnr-wb_buf`, `make pnr-data_array`, `make pnr-status` | 7fa0760 |
 | Netlist of `make synth-256` from X in Icarus | known outputs from reset, test passes | passes | `make gls` | a29485e |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
@@ -155,11 +155,11 @@ model runs.
 | Tracker life bound, two agents, two live requests (4-tracker package copy, 144 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 48fc6dd |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
-| Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01, r02, r04 and r05 killed | `make test TEST=mutants` | decc4ff |
+| Mutants | 30, at most 2 waived | 33 killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed | `make test TEST=mutants` | 50c2dbc |
 | RTL line and branch points, with the exclusions | 90 % | 99.4 % lines (812/817), 98.8 % branches (1,274/1,290) | `make test` (test `coverage`) | decc4ff |
 | Cover points of `rtl/check` hit | all | 35 of 35 | `make test` (test `coverage`) | decc4ff |
 | `make test`, clean clone, empty HOME, 7 job slots | about 30 minutes | 1,031 s wall, 7,248 CPU-s, 229 passed, 0 failed, 2 known failures | `bash .ci/run` | decc4ff |
-| `make test`, clean clone, 2 cores | within the 120-minute CI limit | 4,482 s wall, 163 passed, 0 failed | `bash .ci/run` | 5113da9 |
+| `make test`, clean clone, 2 cores | within the 120-minute CI limit | 2,144 s wall, 4,107 CPU-s, 229 passed, 0 failed, 2 known failures | `bash .ci/run` (`taskset -c 6,7`, `JOBS=2`) | 7fa0760 |
 
 ## Known issues
 
@@ -167,19 +167,17 @@ Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`.
 
-- `mutants` fails: row m36 (`eyd_pipe_p.sv:238`), drawn after three rows of `eyd_regs` lost their lines, survives `slice_smoke`. It drops the poison bit that W finds in the line buffer from the set copy of the operation in P on the same set, and no test fails a line buffer check in W while an operation of that set waits in P. Every other row is killed or waived (`dv/mutants/README.rst`, Results).
-- `make pnr` does not pass. `out_err` and `arb_maint` passed at b95df35, and their block netlists have changed since, so no block has a verdict for its current RTL (`make pnr-status`). The detailed route of `data_array` stops on 43 unroutable pins in one 4 um gap between two macros (`DRT-0255`).
-- `make synth-2048` has not been run on this commit's RTL (its last run is of 4b5af79). `make synth-256` and `make synth-top` of a29485e have no failing end, and the RTL has changed since.
-- The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only: 4 trackers, two agents, two live requests and no victim, forward timeout 1 and environment waits of one or two cycles (`trk_life_parts` and `trk_life`, `dv/formal/README.rst`). Its parts are proved at larger sizes (`wake_prove`, `trk_bound`), and pdr gave no verdict on the 6-tracker copy within 900 s and 2,100 s. In the random block tests the life checker holds every life to the bound at the longest waits the run has shown (15,092 to 142,728 cycles in the runs made, below the 150,000-cycle watchdog but close to it in `dr17_full_load_no_timeout`), because the waits derived from the testbench models give a bound of 2.7 x 10^8 cycles or more. A wait that grows within its derived value raises that bound with it and is caught only past its derived value (`dv/formal/README.rst`, Completion Bound at Each Size).
-- The waits of `eyd_trk_life_chk` have no term yet for the time a forward spends in the slice before its timer starts (*S* in `doc/interface.rst`, Tracker Progress). The formal tracker harness has it (`SendMax`, `dv/formal/README.rst`).
-- A style finding of the last read of the RTL is not applied: `eyd_llc.sv` is not split, at 704 lines.
-- `make test` on 2 cores has not been measured since the suite grew past 163 tests.
+- `make pnr` does not pass, and no block has a valid verdict (`make pnr-status`). `wb_buf` passed at 7fa0760 on the block netlist of the carving before it was made deterministic, which no later build reproduces. The second detailed route of `data_array` (7fa0760, 10 um pin channels) again found no path to the pins of one macro column (`DRT-0255`) and was ended by the kernel at 20.8 GB; the macro shift of `syn/pnr/macro_clock_side.tcl` that answers it has not had a layout run. The other six blocks have not been laid out on the current RTL.
+- `make synth-256`, `make synth-2048` and `make gls` have not been run on the current RTL (last runs at a29485e, 4b5af79 and a29485e).
+- The syndrome of ERR_AXI_WRITE_LOST never sets bit 4 (the lost-line table was full and the line merged), because the event is raised before the table insert knows whether it merged (`eyd_wb_buf`).
+- The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
+- Style findings of the last read of the RTL not applied: `eyd_llc.sv` at 704 lines, literal syndrome and parity group widths, struct fields that are written and never read, unreset row selects of the RAM wrappers, and a lint waiver of the interface clock and reset ports whose reason no longer holds.
 
 ### Limits of the checks
 
 - The random tests hold every request of a conforming agent to 4,000 cycles from the handshake of its header to the last beat of its answer. DMA bursts and the requests of fenced or rogue agents are not held to a time limit.
 - The tracker same-line order proof in CI is a 20-step BMC, and the unbounded order proof runs outside CI (`make formal-unbounded`).
-- The life proof at 4 trackers rests on the unbounded pdr proof `trk_life_parts`, whose wall time on the loaded machine ranged from 173 s to 594 s, so `make test TEST=formal JOBS=2` took 490 s and 604 s in its two runs of 599cb88 and 956f30b.
+- The life proof at 4 trackers rests on the unbounded pdr proof `trk_life_parts`, whose wall time has ranged from 165 s to 594 s on a loaded machine.
 - The tracker proofs issue `TRK_RESTART` only with `RES_NONE` (the case of a full recall queue, which replays at once), and a restart that parks on its set is not driven.
 - The reference model keeps at most 8,192 orders per line and 4,096 states per closure, and a run that reaches either fails with "model limit". A closure for the answer to a request keeps only the states in which that request still waits.
 - The testbench holds the model's events for 25 cycles before each FENCE_SET write and hands the fence to the model ahead of the port events of the second edge after the write. A test must not call the model from another thread while such a write is on its way.
@@ -189,4 +187,4 @@ of `dv/known_failures.txt`.
 - The protocol model never runs fence release together with DMA, a third request or a set recall (`doc/protocol_model.rst`).
 - The slice tests that flip line buffer bits have no macro build, and the Sets=2048 data array in macro form has run only in a testbench built by hand.
 - The carved synthesis netlist is compared with the flat elaboration structurally, without a formal equivalence check.
-- Each layout block is timed alone against port budgets, and the assembled slice has no timing run. A layout verdict counts as valid while the block's RTL files are unchanged; `make pnr-status` does not look at `syn/pnr/config.mk`, the SDC, `carve.py` or the wiring of `eyd_slice.sv`.
+- Each layout block is timed alone against port budgets, and the assembled slice has no timing run. A layout verdict is keyed to its block netlist and flow settings, not to the flow installation or the report scripts.
