@@ -503,8 +503,7 @@ The following table lists the findings.
        ``FWD_TIMEOUT`` must exceed ``EGRESS_TIMEOUT`` by 256 cycles and the
        answer time of the agents (``doc/interface.rst``, Forward Timeout).
      - ``timer_start_rsp_stall`` (failed before the fix),
-       ``timer_start_fwd_hold``, ``trk_unit``, all added after the CI run
-       of d818370
+       ``timer_start_fwd_hold``, ``trk_unit``
    * - DR-41
      - A byte-masked DMA write missed, memory returned its line with
        ``ruser`` set, and another way of the set became unreadable before
