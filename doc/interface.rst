@@ -209,10 +209,11 @@ Value      Opcode            Plane      Beats  Fields used
 ========== ================= ========== ====== ================================
 
 The address of every coherence message (request, forward, Inv-Ack, Data,
-Inv-Set data, responses) is the line address with bits 5:0 zero. A DMA
-header holds the byte address of the first byte. DMA read data carries the
-line address, and the DMA write ack and DMA error carry the address of the
-burst header.
+Inv-Set data, responses) is the line address with bits 5:0 zero. The
+Inv-Set ack names no line, so its address field is ignored like any other
+unused field. A DMA header holds the byte address of the first byte. DMA
+read data carries the line address, and the DMA write ack and DMA error
+carry the address of the burst header.
 
 Tracker IDs
 -----------
@@ -535,12 +536,17 @@ Victim Choice and RRIP
 
 Each way has a 2-bit RRIP value. A fill or allocation sets it to 2, and a
 hit by a GetS, GetM or DMA line sets it to 0. A miss chooses its victim among
-the ways that its partition mask (``PART_WAYS``) allows and that are neither
-transient nor held by a live transaction. Invalid ways come first, then ways
-in V, then ways in S, E or M. Within the first class that is not empty the
-way with the highest RRIP value is taken, the lowest way index on a tie. If
-the value taken is below 3, every way of the set is then raised by 3 minus
-that value, saturating at 3. A miss that finds no eligible way waits on its
+the eligible ways, which are the ways that its partition mask (``PART_WAYS``)
+allows and that are neither transient nor held by a live transaction. If an
+eligible way is invalid, the invalid eligible way with the lowest index is
+taken, and the RRIP value of no other way changes. Otherwise the victim is
+taken from the eligible ways in V, or from every eligible way when none is in
+V. Among those the way with the highest RRIP value is taken, the lowest way
+index on a tie. If that value is below 3, every other way that the partition
+mask allows, eligible or not, is raised by 3 minus that value, and a value
+saturates at 3. Ways outside the mask keep their values, so a partition never
+ages the lines of ways that it cannot use. The new values are written when
+the victim's way is allocated. A miss that finds no eligible way waits on its
 set and is retried when a way of the set frees.
 
 Poison and Dirty Rules
@@ -868,7 +874,7 @@ or resource.
        waits behind another transaction on the line when the fence is in
        force has its turn later. In the same way a PutS or PutM that leaves
        only the fenced agent in Sh leaves the line in S before the fence and
-       in V after it. A fence is in force in every slice from the second clock
+       in V after it. A fence is in force in every slice from the third clock
        edge after it is set (`Fences`_). The ports show a turn only by its
        forward, which the fenced agent's egress may discard, so both outcomes
        are correct for a request whose header was taken before the fence was
@@ -957,6 +963,7 @@ or not an agent answers.
 Symbol Wait
 ====== ===================================================================
 *L*    trackers live at once (64 in a slice)
+*N*    requests live on one line at once (at most *L*)
 *K*    ageing limit of the wake queue, 2
 *G*    longest run of cycles in which an offered wake operation is not taken
 *P*    longest time from the handshake of a wake operation, or from an
@@ -964,7 +971,8 @@ Symbol Wait
 *T*    ``FWD_TIMEOUT`` (1 when it is 0)
 *S*    longest time from the update of an operation at stage P to the
        departure of its forward, Inv or Inv-Set from the slice
-*R*    longest time from a park on a resource to the release of that resource
+*R*    longest time from a park on a resource or on the set to the release of
+       that resource or of a way of the set
 *F*    longest time from a wait for a fill to the fill
 *V*    visits at stage P that a transaction needs, a restart included
 ====== ===================================================================
@@ -990,27 +998,30 @@ The parts of a life are built from these waits as the following table gives.
      - *T* + *S* + 2 *Q* + 2 *P* + (*V* - 1) *C* + 6
 
 A request waits on its line for at most *L* - 1 older requests and *L*
-victims, because after a victim its line takes no other victim until a
-request of the line has been filled, and it makes progress only while no
-older tracker of its line is live. Every tracker therefore retires within
-*L* (*Tr* + *Tv*) cycles of its allocation. The bound is the sum of worst
-cases that cannot all occur at once, so it is far above the lives seen in
-simulation.
+victims, because after a victim its line takes no other victim until a request
+of the line has been filled, and it makes progress only while no older tracker
+of its line is live. Every tracker therefore retires within *L* (*Tr* + *Tv*)
+cycles of its allocation. Where fewer requests can be live on one line, for
+example because each agent keeps one request per line and a DMA burst touches
+a line once, the same argument gives *N* - 1 older requests, *N* victims and a
+bound of *N* (*Tr* + *Tv*). The bound is the sum of worst cases that cannot
+all occur at once, so it is far above the lives seen in simulation.
 
 The parts that the tracker file decides are the order and waits of the wake
 queue, a wait for answers of at most *T* cycles after the forward left the
 slice and the replay of a chained tracker in the cycle after its older
 tracker retires. The other waits come from the pipeline, memory and
-resources around the tracker file. The wake
-queue is proved for any pattern of completions and replays by ``make formal``
+resources around the tracker file. A park on the set ends when another
+tracker of the set frees its way, so it can last as long as that tracker's
+wait for answers or the fill and its completion. The wake queue is proved for any pattern of completions and replays by ``make formal``
 (``wake_prove``), the waits of a tracker with two agents on the 6-tracker copy
-of the proofs (``trk_bound``), and the whole bound is checked with 64
-trackers by ``make test TEST=formal_sva`` (``dv/formal/README.rst``). The
-tracker checker asserts the wake queue order and waits and the wait for
-answers in every simulation that binds it. In the random tests of the block
-testbench a life checker (``eyd_trk_life_chk``) asserts the whole bound, with
-the environment waits *G*, *P*, *R*, *F* and *V* set to allowances of the
-testbench's models, not to derived worst cases.
+of the proofs (``trk_bound``), and the whole bound is checked with 64 trackers
+by ``make test TEST=formal_sva`` (``dv/formal/README.rst``). The tracker
+checker asserts the wake queue order and waits and the wait for answers in
+every simulation that binds it. In the random tests of the block testbench a
+life checker (``eyd_trk_life_chk``) measures *G*, *P*, *R*, *F*, *V*, *L* and
+*N*, holds each to the value that the test derives from its models, and
+asserts the whole bound with the longest waits measured so far.
 
 DMA
 ===
@@ -1150,10 +1161,12 @@ is defined after the list:
 
 The fence is set at the clock edge after which ``FENCE.FENCED`` reads 1 for
 the agent, which for a ``FENCE_SET`` write is the edge that ends its access
-phase. It is in force at the agent's ingress and in every slice from the
-second clock edge after that one. A message whose last beat is taken on
-``req`` or ``rsp_in`` at that edge or later is handled at the ingress as from
-a fenced agent. The same holds for a fence set by a forward or egress timeout.
+phase. It is in force at the agent's ingress from the second clock edge after
+that one, and in every slice from the third, because the slices take the
+configuration through one more register. A message whose last beat is taken
+on ``req`` or ``rsp_in`` at the second edge or later is handled at the ingress
+as from a fenced agent. The same holds for a fence set by a forward or egress
+timeout.
 
 An answer of the agent can still be on its way to its tracker when the
 tracker completes from the fence. An answer on ``rsp_in`` whose last beat is
@@ -1509,6 +1522,7 @@ reported by the make targets and are not restated here.
      - at least 0.4 lines per cycle per slice
      - ``make test TEST=perf_stream_dirty``
    * - Two agents corrupting 5% of their messages
-     - no data mismatch for conforming agents, each of their requests done
-       within 4,000 cycles, every injected fault class in the error log
+     - no data mismatch for conforming agents, the last beat of the answer
+       to each of their requests taken within 4,000 cycles of the handshake
+       of its header, every injected fault class in the error log
      - ``make test TEST=rogue_agents``
