@@ -1013,10 +1013,13 @@ slice and the replay of a chained tracker in the cycle after its older
 tracker retires. The other waits come from the pipeline, memory and
 resources around the tracker file. A park on the set ends when another
 tracker of the set frees its way, so it can last as long as that tracker's
-wait for answers or the fill and its completion. The wake queue is proved for any pattern of completions and replays by ``make formal``
+wait for answers or the fill and its completion. The wake
+queue is proved for any pattern of completions and replays by ``make formal``
 (``wake_prove``), the waits of a tracker with two agents on the 6-tracker copy
-of the proofs (``trk_bound``), and the whole bound is checked with 64 trackers
-by ``make test TEST=formal_sva`` (``dv/formal/README.rst``). The tracker
+of the proofs (``trk_bound``), the whole bound with two live requests on a
+4-tracker copy (``trk_life_parts`` and ``trk_life``), and the whole bound is
+checked with 64 trackers by ``make test TEST=formal_sva``
+(``dv/formal/README.rst``). The tracker
 checker asserts the wake queue order and waits and the wait for answers in
 every simulation that binds it. In the random tests of the block testbench a
 life checker (``eyd_trk_life_chk``) measures *G*, *P*, *R*, *F*, *V*, *L* and
