@@ -165,7 +165,9 @@ model runs.
 
 Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
-of `dv/known_failures.txt`.
+of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
+has no valid pass and `make synth-256`, `make synth-2048` and `make gls`
+have not run on its RTL.
 
 - `make pnr` does not pass, and no block has a valid verdict (`make pnr-status`). `wb_buf` passed at 7fa0760 on the block netlist of the carving before it was made deterministic, which no later build reproduces. The second detailed route of `data_array` (7fa0760, 10 um pin channels) again found no path to the pins of one macro column (`DRT-0255`) and was ended by the kernel at 20.8 GB; the macro shift of `syn/pnr/macro_clock_side.tcl` that answers it has not had a layout run. The other six blocks have not been laid out on the current RTL.
 - `make synth-256`, `make synth-2048` and `make gls` have not been run on the current RTL (last runs at a29485e, 4b5af79 and a29485e).
@@ -177,6 +179,7 @@ of `dv/known_failures.txt`.
 ### Limits of the checks
 
 - The random tests hold every request of a conforming agent to 4,000 cycles from the handshake of its header to the last beat of its answer. DMA bursts and the requests of fenced or rogue agents are not held to a time limit.
+- The offer bounds of a forward that waits at the top behind a copy for another agent (96 cycles, or `EGRESS_TIMEOUT` + 128 cycles, `doc/interface.rst`, Forward Timeout) are reasoned, and `timer_start_fwd_hold` measures one case.
 - The tracker same-line order proof in CI is a 20-step BMC, and the unbounded order proof runs outside CI (`make formal-unbounded`).
 - The life proof at 4 trackers rests on the unbounded pdr proof `trk_life_parts`, whose wall time has ranged from 165 s to 594 s on a loaded machine.
 - The tracker proofs issue `TRK_RESTART` only with `RES_NONE` (the case of a full recall queue, which replays at once), and a restart that parks on its set is not driven.
