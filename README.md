@@ -145,7 +145,7 @@ model runs.
 | Two rogue agents, longest conforming request, header handshake to last beat of the answer | 4,000 cycles | 1,140 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | 16ab2ff |
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +219.2 ps, 0 failing ends, 414,360 std cells, 509 macros | `make synth-2048` | 4b5af79 |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +177.7 ps, 0 failing ends of 49,373, 377,107 std cells, 91 macros | `make synth-256` | a29485e |
-| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +127.3 ps, 0 failing ends, 801,965 std cells, 76 macros | `make synth-top` | a29485e |
+| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +144.1 ps, 0 failing ends, 794,188 std cells, 76 macros | `make synth-top` | 4fc85b6 |
 | Layout of one Sets=256 slice, eight blocks, WC and BC | every net routed, no DRC violation, no negative slack | no block has a valid verdict; `wb_buf` passes on the netlist of the earlier carving (32,032 cells, 0 DRC, setup +971.9 ps WC, hold +38.1 ps BC, 11.5 GB, 156 min), `data_array` fails in detailed routing (`DRT-0255`) | `make pnr-wb_buf`, `make pnr-data_array`, `make pnr-status` | 7fa0760 |
 | Netlist of `make synth-256` from X in Icarus | known outputs from reset, test passes | passes | `make gls` | a29485e |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
