@@ -87,7 +87,7 @@ bind eyd_axi_fill eyd_axi_fill_chk u_chk (
     .meta_re     (meta_re),
     .meta_raddr  (meta_raddr),
     .meta_we     (rd_take),
-    .meta_waddr  (mem.rd_trk),
+    .meta_waddr  (rd_trk),
     .fb_re       (fb_re),
     .fb_raddr    (fb_raddr),
     .fb_we       (r_valid),

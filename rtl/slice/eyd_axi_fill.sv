@@ -5,17 +5,41 @@
 module eyd_axi_fill
   import eyd_pkg::*;
 #(
-    parameter logic [SliceW-1:0] SliceId = '0
+    parameter  logic        [SliceW-1:0] SliceId  = '0,
+    localparam int unsigned              DmaPortW = $clog2(NumDmaPorts),
+    localparam int unsigned              GrantW   = $bits(grant_e)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // read accept at stage P, fill buffer reads of the pipeline, fill ops
-          eyd_mem_if.axi                 mem,
-    input logic                          rd_take,
-    input logic                          lost_valid,
-    input logic          [     TrkW-1:0] lost_trk,
-    input logic          [NumAgents-1:0] fence,
+    // read accept at stage P
+    input logic                 rd_take,
+    input logic [     TrkW-1:0] rd_trk,
+    input logic [LineAddrW-1:0] rd_line,
+    input logic [     SetW-1:0] rd_set,
+    input logic [     WayW-1:0] rd_way,
+    input logic                 rd_to_dma,
+    input logic [   AgentW-1:0] rd_dest,
+    input logic [   TagIdW-1:0] rd_tid,
+    input logic [   GrantW-1:0] rd_grant,
+    input logic [ DmaPortW-1:0] rd_dma_port,
+    input logic [ DmaSlotW-1:0] rd_dma_slot,
+    input logic                 rd_dma_full,
+    input logic                 rd_needs_op,
+    input logic                 rd_loss,
+    input logic                 lost_valid,
+    input logic [     TrkW-1:0] lost_trk,
+    input logic [NumAgents-1:0] fence,
+
+    // fill buffer reads of the pipeline and fill ops
+    input  logic             fb_rd_valid,
+    input  logic [ TrkW-1:0] fb_rd_trk,
+    output logic [LineW-1:0] fb_rd_data,
+    output logic             fb_rd_poison,
+    output logic             fb_rd_bad,
+    output logic             op_valid,
+    input  logic             op_ready,
+    output op_t              op,
 
     // R beats as registered at the port
     input logic                r_valid,
@@ -44,8 +68,6 @@ module eyd_axi_fill
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
   localparam int unsigned RSyndromeW = 3;
-  localparam int unsigned DmaPortW = $clog2(NumDmaPorts);
-  localparam int unsigned GrantW = $bits(grant_e);
   localparam int unsigned OpDepth = 2;
   localparam int unsigned RedoDepth = 2;
   localparam int unsigned FbW = AxiDataW + BeatParW;
@@ -89,17 +111,11 @@ module eyd_axi_fill
       trk_dest  <= '0;
       trk_agent <= '0;
     end else if (rd_take) begin
-      needs_op[mem.rd_trk]  <= mem.rd_needs_op;
-      trk_dest[mem.rd_trk]  <= mem.rd_rsp.dest;
-      trk_agent[mem.rd_trk] <= !mem.rd_to_dma;
+      needs_op[rd_trk]  <= rd_needs_op;
+      trk_dest[rd_trk]  <= rd_dest;
+      trk_agent[rd_trk] <= !rd_to_dma;
     end
   end
-
-  // The pipeline poisons the response template of a miss only for a set
-  // whose loss flag is set.
-  logic rd_loss;
-
-  assign rd_loss = mem.rd_to_dma ? mem.rd_dma_rsp.poison : mem.rd_rsp.poison;
 
   meta_t meta_in;
   meta_t meta_out;
@@ -108,16 +124,16 @@ module eyd_axi_fill
 
   always_comb begin
     meta_in          = '0;
-    meta_in.set      = mem.rd_set;
-    meta_in.way      = mem.rd_way;
-    meta_in.to_dma   = mem.rd_to_dma;
-    meta_in.dest     = mem.rd_rsp.dest;
-    meta_in.tid      = mem.rd_rsp.tid;
-    meta_in.grant    = mem.rd_rsp.grant;
-    meta_in.dma_port = mem.rd_dma_rsp.port;
-    meta_in.dma_slot = mem.rd_dma_rsp.slot;
-    meta_in.dma_full = mem.rd_dma_full;
-    meta_in.line     = mem.rd_line;
+    meta_in.set      = rd_set;
+    meta_in.way      = rd_way;
+    meta_in.to_dma   = rd_to_dma;
+    meta_in.dest     = rd_dest;
+    meta_in.tid      = rd_tid;
+    meta_in.grant    = rd_grant;
+    meta_in.dma_port = rd_dma_port;
+    meta_in.dma_slot = rd_dma_slot;
+    meta_in.dma_full = rd_dma_full;
+    meta_in.line     = rd_line;
   end
 
   eyd_ram_1r1w #(
@@ -129,7 +145,7 @@ module eyd_axi_fill
       .raddr(meta_raddr),
       .rdata(meta_out),
       .we   (rd_take),
-      .waddr(mem.rd_trk),
+      .waddr(rd_trk),
       .wdata(meta_in)
   );
 
@@ -219,10 +235,10 @@ module eyd_axi_fill
       fb_bad    <= '0;
     end else begin
       if (rd_take) begin
-        fb_poison[mem.rd_trk] <= 1'b0;
-        fb_lost[mem.rd_trk]   <= rd_loss;
-        fb_beat[mem.rd_trk]   <= 1'b0;
-        fb_bad[mem.rd_trk]    <= 1'b0;
+        fb_poison[rd_trk] <= 1'b0;
+        fb_lost[rd_trk]   <= rd_loss;
+        fb_beat[rd_trk]   <= 1'b0;
+        fb_bad[rd_trk]    <= 1'b0;
       end
       if (r_valid) begin
         fb_beat[r_trk] <= !r_beat;
@@ -317,7 +333,7 @@ module eyd_axi_fill
 
   assign head_valid = redo_valid || done_valid;
   assign head       = redo_valid ? redo_head : done_head;
-  assign f0_free    = !mem.fb_rd_valid && buf_ev_idle;
+  assign f0_free    = !fb_rd_valid && buf_ev_idle;
 
   assign f0_poison  = fb_poison[head] || fb_lost[head] || fb_bad[head];
   assign f0_fenced  = trk_agent[head] && fence_q[trk_dest[head]];
@@ -327,10 +343,10 @@ module eyd_axi_fill
   assign f0_go      = head_valid && f0_free && (f0_is_op ? op_room : slot_room);
   assign done_pop   = f0_go && !redo_valid;
 
-  assign fb_re      = f0_go || mem.fb_rd_valid;
-  assign fb_raddr   = mem.fb_rd_valid ? mem.fb_rd_trk : head;
-  assign meta_re    = f0_go || mem.fb_rd_valid;
-  assign meta_raddr = mem.fb_rd_valid ? mem.fb_rd_trk : head;
+  assign fb_re      = f0_go || fb_rd_valid;
+  assign fb_raddr   = fb_rd_valid ? fb_rd_trk : head;
+  assign meta_re    = f0_go || fb_rd_valid;
+  assign meta_raddr = fb_rd_valid ? fb_rd_trk : head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,11 +392,10 @@ module eyd_axi_fill
       pr_trk         <= '0;
       fb_rd_poison_q <= 1'b0;
     end else begin
-      pr_valid <= mem.fb_rd_valid;
-      if (mem.fb_rd_valid) begin
-        pr_trk <= mem.fb_rd_trk;
-        fb_rd_poison_q <= fb_poison[mem.fb_rd_trk] || fb_lost[mem.fb_rd_trk] ||
-                          fb_bad[mem.fb_rd_trk];
+      pr_valid <= fb_rd_valid;
+      if (fb_rd_valid) begin
+        pr_trk <= fb_rd_trk;
+        fb_rd_poison_q <= fb_poison[fb_rd_trk] || fb_lost[fb_rd_trk] || fb_bad[fb_rd_trk];
       end
     end
   end
@@ -394,18 +409,18 @@ module eyd_axi_fill
 
   // A redone fill, or the pipeline read of a line that failed at F1, fails
   // again, but its event was sent the first time.
-  assign f1_bad           = f1_valid && (fb_fails != '0);
-  assign f1_par_bad       = f1_bad && !fb_bad[f1_trk];
-  assign pr_bad           = pr_valid && (fb_fails != '0);
-  assign pr_par_bad       = pr_bad && !fb_bad[pr_trk];
-  assign buf_ev_push      = f1_par_bad || pr_par_bad;
+  assign f1_bad       = f1_valid && (fb_fails != '0);
+  assign f1_par_bad   = f1_bad && !fb_bad[f1_trk];
+  assign pr_bad       = pr_valid && (fb_fails != '0);
+  assign pr_par_bad   = pr_bad && !fb_bad[pr_trk];
+  assign buf_ev_push  = f1_par_bad || pr_par_bad;
 
   // The flag of the pipeline read poisons the directory entry and the
   // outputs of the op, but not its data array write, to keep the parity
   // tree off that path.
-  assign mem.fb_rd_data   = fb_data;
-  assign mem.fb_rd_poison = fb_rd_poison_q;
-  assign mem.fb_rd_bad    = pr_bad;
+  assign fb_rd_data   = fb_data;
+  assign fb_rd_poison = fb_rd_poison_q;
+  assign fb_rd_bad    = pr_bad;
 
   logic [SourceW-1:0] meta_source;
 
@@ -465,9 +480,9 @@ module eyd_axi_fill
       .in_valid (f1_valid && f1_is_op),
       .in_ready (),
       .in_data  (op_in),
-      .out_valid(mem.op_valid),
-      .out_ready(mem.op_ready),
-      .out_data (mem.op),
+      .out_valid(op_valid),
+      .out_ready(op_ready),
+      .out_data (op),
       .count    (opq_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */

@@ -134,6 +134,7 @@ module eyd_axi_master
   // ==========================================================================
 
   logic                       rd_take;
+  logic                       rd_loss;
   logic                       lost_valid;
   logic       [     TrkW-1:0] lost_trk;
   logic                       ev_push;
@@ -142,6 +143,10 @@ module eyd_axi_master
   logic                       buf_ev_push;
   err_event_t                 buf_ev_in;
   logic                       buf_ev_idle;
+
+  // The pipeline poisons the response template of a miss only for a set
+  // whose loss flag is set.
+  assign rd_loss = mem.rd_to_dma ? mem.rd_dma_rsp.poison : mem.rd_rsp.poison;
 
   eyd_axi_read u_read (
       .clk          (clk),
@@ -177,11 +182,31 @@ module eyd_axi_master
   ) u_fill (
       .clk            (clk),
       .rst_n          (rst_n),
-      .mem            (mem),
       .rd_take        (rd_take),
+      .rd_trk         (mem.rd_trk),
+      .rd_line        (mem.rd_line),
+      .rd_set         (mem.rd_set),
+      .rd_way         (mem.rd_way),
+      .rd_to_dma      (mem.rd_to_dma),
+      .rd_dest        (mem.rd_rsp.dest),
+      .rd_tid         (mem.rd_rsp.tid),
+      .rd_grant       (mem.rd_rsp.grant),
+      .rd_dma_port    (mem.rd_dma_rsp.port),
+      .rd_dma_slot    (mem.rd_dma_rsp.slot),
+      .rd_dma_full    (mem.rd_dma_full),
+      .rd_needs_op    (mem.rd_needs_op),
+      .rd_loss        (rd_loss),
       .lost_valid     (lost_valid),
       .lost_trk       (lost_trk),
       .fence          (fence),
+      .fb_rd_valid    (mem.fb_rd_valid),
+      .fb_rd_trk      (mem.fb_rd_trk),
+      .fb_rd_data     (mem.fb_rd_data),
+      .fb_rd_poison   (mem.fb_rd_poison),
+      .fb_rd_bad      (mem.fb_rd_bad),
+      .op_valid       (mem.op_valid),
+      .op_ready       (mem.op_ready),
+      .op             (mem.op),
       .r_valid        (r_valid_q),
       .r_trk          (r_id),
       .r_data         (r_data_q),
