@@ -13,7 +13,7 @@ concrete failing case, and the plan was changed as the Fix column states.
 Rows DR-18 to DR-23 record six further failing cases and the fixes taken
 for them, rows DR-24 and DR-25 two faults that the pipeline model found
 in the plan, and row DR-26 a fault of the release rule that the protocol
-model found. Rows DR-27 to DR-37 are cases found after the review. The
+model found. Rows DR-27 to DR-40 are cases found after the review. The
 specification that results is ``doc/interface.rst``, and the
 microarchitecture is ``doc/architecture.rst``.
 
@@ -458,6 +458,52 @@ The following table lists the findings.
        ``fence_release_random``, ``dr17_full_load_no_timeout``; a tracker
        held in the wake queue on a copy of the RTL fails ``mesi_random``
        through ``a_life_bound`` (Fault Runs of ``dv/formal/README.rst``)
+   * - DR-38
+     - A conforming agent answers a set recall with an Inv-Set ack whose
+       address bits 5:0 are not zero. The ack names no line and unused fields
+       are ignored, yet the ingress dropped it as a misaligned address
+       (ERR_FORMAT), so the recall timed out and fenced the agent.
+     - high
+     - The alignment check applies only to agent messages that name a line.
+       The ingress passes the part, poison, dirty and grant fields on as zero
+       where the opcode does not use them.
+     - ``inv_set_ack_unaligned_addr`` (failed before the fix: 12 ERR_FORMAT,
+       12 forward timeouts, every agent fenced), ``unused_fields_random``,
+       ``top_ingress``
+   * - DR-39
+     - A pointer fault in one of 144 of the 160 FIFO instances of
+       ``eyd_llc`` (ingress, egress, DMA port, slice outputs, AXI master,
+       writeback buffer) reorders, loses or repeats entries without any
+       assertion firing, because only the 16 slice boundary queues had an
+       order and level check. It showed only where a test reached its effect
+       at the ports.
+     - medium
+     - ``eyd_fifo_chk`` and ``eyd_fifo_peek_chk`` are bound to every
+       instance of ``eyd_fifo`` and ``eyd_fifo_peek`` in every simulation
+       build that has one. The peek checker learns the slot of each entry
+       from ``slot_valid`` and applies the set bits itself. The response
+       ingress checks that its ready depends only on reset, the port hold,
+       the cut of a release and its own queue level, and the crossbar that a
+       response waits at most 11 cycles.
+     - ``top_ingress``, ``top_egress``, ``top_dma``, ``top_xbar``,
+       ``top_llc``, the ``mem_*`` and ``slice_*`` tests and every top-level
+       test. Faults planted by hand in copies of the two FIFOs, of the
+       ingress and of the crossbar were caught by these checkers (not a CI
+       run)
+   * - DR-40
+     - The forward timer started when the op left stage P. Agent 10 took one
+       rsp_out beat in 100 cycles, so the full response queues of the slice
+       held a Fwd-GetM to agent 1 in stage D2 for 300 cycles with
+       ``FWD_TIMEOUT`` at 200. The tracker timed out before the forward was
+       offered, fenced agent 1, and the GetM got poisoned data.
+     - high
+     - The timer starts when the forward leaves the slice, and a tracker
+       completes only after that. A forward can still wait at the top
+       behind a copy for a stuck agent until its egress timeout, so
+       ``FWD_TIMEOUT`` must exceed ``EGRESS_TIMEOUT`` by 256 cycles and the
+       answer time of the agents (``doc/interface.rst``, Forward Timeout).
+     - ``timer_start_rsp_stall`` (failed before the fix),
+       ``timer_start_fwd_hold``, ``trk_unit``
 
 Loss Flag Test
 ==============

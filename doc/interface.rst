@@ -209,10 +209,11 @@ Value      Opcode            Plane      Beats  Fields used
 ========== ================= ========== ====== ================================
 
 The address of every coherence message (request, forward, Inv-Ack, Data,
-Inv-Set data, responses) is the line address with bits 5:0 zero. A DMA
-header holds the byte address of the first byte. DMA read data carries the
-line address, and the DMA write ack and DMA error carry the address of the
-burst header.
+Inv-Set data, responses) is the line address with bits 5:0 zero. The
+Inv-Set ack names no line, so its address field is ignored like any other
+unused field. A DMA header holds the byte address of the first byte. DMA
+read data carries the line address, and the DMA write ack and DMA error
+carry the address of the burst header.
 
 Tracker IDs
 -----------
@@ -536,12 +537,17 @@ Victim Choice and RRIP
 
 Each way has a 2-bit RRIP value. A fill or allocation sets it to 2, and a
 hit by a GetS, GetM or DMA line sets it to 0. A miss chooses its victim among
-the ways that its partition mask (``PART_WAYS``) allows and that are neither
-transient nor held by a live transaction. Invalid ways come first, then ways
-in V, then ways in S, E or M. Within the first class that is not empty the
-way with the highest RRIP value is taken, the lowest way index on a tie. If
-the value taken is below 3, every way of the set is then raised by 3 minus
-that value, saturating at 3. A miss that finds no eligible way waits on its
+the eligible ways, which are the ways that its partition mask (``PART_WAYS``)
+allows and that are neither transient nor held by a live transaction. If an
+eligible way is invalid, the invalid eligible way with the lowest index is
+taken, and the RRIP value of no other way changes. Otherwise the victim is
+taken from the eligible ways in V, or from every eligible way when none is in
+V. Among those the way with the highest RRIP value is taken, the lowest way
+index on a tie. If that value is below 3, every other way that the partition
+mask allows, eligible or not, is raised by 3 minus that value, and a value
+saturates at 3. Ways outside the mask keep their values, so a partition never
+ages the lines of ways that it cannot use. The new values are written when
+the victim's way is allocated. A miss that finds no eligible way waits on its
 set and is retried when a way of the set frees.
 
 Poison and Dirty Rules
@@ -869,7 +875,7 @@ or resource.
        waits behind another transaction on the line when the fence is in
        force has its turn later. In the same way a PutS or PutM that leaves
        only the fenced agent in Sh leaves the line in S before the fence and
-       in V after it. A fence is in force in every slice from the second clock
+       in V after it. A fence is in force in every slice from the third clock
        edge after it is set (`Fences`_). The ports show a turn only by its
        forward, which the fenced agent's egress may discard, so both outcomes
        are correct for a request whose header was taken before the fence was
@@ -935,8 +941,8 @@ Tracker Progress
 
 An operation that cannot go on at stage P parks in its tracker: behind an
 older operation on its line, on its set while every way is busy, on a
-resource (memory read slot, writeback entry, victim tracker, output slot) or
-after a restart on an unreadable directory way. A tracker whose answers are
+resource (memory read slot, writeback entry, victim tracker) or after a
+restart on an unreadable directory way. A tracker whose answers are
 all in, or whose forward timeout has expired, waits for its completion. Both
 wait in one wake queue per slice, from which the arbiter takes one operation
 at a time. Completions go first, because they free trackers and lines, and
@@ -951,7 +957,8 @@ rounded down, which is 191 and 95 for the 64 trackers of a slice.
 A tracker lives from its allocation in stage A to its retirement. Its life is
 bounded by the waits that the rest of the slice and the agents impose on it,
 which are listed in the following table. The forward timeout ends every wait
-for answers, so the bound holds whether or not an agent answers.
+for answers once the forward has left the slice, so the bound holds whether
+or not an agent answers.
 
 ====== ===================================================================
 Symbol Wait
@@ -963,6 +970,8 @@ Symbol Wait
 *P*    longest time from the handshake of a wake operation, or from an
        allocation, to the update of that operation from stage P
 *T*    ``FWD_TIMEOUT`` (1 when it is 0)
+*S*    longest time from the update of an operation at stage P to the
+       departure of its forward, Inv or Inv-Set from the slice
 *R*    longest time from a park on a resource or on the set to the release of
        that resource or of a way of the set
 *F*    longest time from a wait for a fill to the fill
@@ -980,14 +989,14 @@ The parts of a life are built from these waits as the following table gives.
    * - *Q*, from joining the wake queue to the handshake
      - (*L*\ (*K* + 1) + 1)(*G* + 1) - 1
    * - *B*, from an update to joining the wake queue again
-     - max(*T*, *R*, *F*) + 2
+     - max(*T* + *S*, *R*, *F*) + 2
    * - *C*, from one update of a tracker to its next
      - *B* + *Q* + 1 + *P*
    * - *Tr*, turn of a request, from its release to its retirement
      - *Q* + *P* + (*V* - 1) *C* + *F* + 3
    * - *Tv*, turn of a victim, from its choice to its retirement, with the
        replay of the request that it passed
-     - *T* + 2 *Q* + 2 *P* + (*V* - 1) *C* + 6
+     - *T* + *S* + 2 *Q* + 2 *P* + (*V* - 1) *C* + 6
 
 A request waits on its line for at most *L* - 1 older requests and *L*
 victims, because after a victim its line takes no other victim until a request
@@ -1000,15 +1009,18 @@ bound of *N* (*Tr* + *Tv*). The bound is the sum of worst cases that cannot
 all occur at once, so it is far above the lives seen in simulation.
 
 The parts that the tracker file decides are the order and waits of the wake
-queue, a wait for answers of at most *T* cycles and the replay of a chained
-tracker in the cycle after its older tracker retires. The other waits come
-from the pipeline, memory and resources around the tracker file. A park on the
-set ends when another tracker of the set frees its way, so it can last as long
-as that tracker's wait for answers or the fill and its completion. The wake
+queue, a wait for answers of at most *T* cycles after the forward left the
+slice and the replay of a chained tracker in the cycle after its older
+tracker retires. The other waits come from the pipeline, memory and
+resources around the tracker file. A park on the set ends when another
+tracker of the set frees its way, so it can last as long as that tracker's
+wait for answers or the fill and its completion. The wake
 queue is proved for any pattern of completions and replays by ``make formal``
 (``wake_prove``), the waits of a tracker with two agents on the 6-tracker copy
-of the proofs (``trk_bound``), and the whole bound is checked with 64 trackers
-by ``make test TEST=formal_sva`` (``dv/formal/README.rst``). The tracker
+of the proofs (``trk_bound``), the whole bound with two live requests on a
+4-tracker copy (``trk_life_parts`` and ``trk_life``), and the whole bound is
+checked with 64 trackers by ``make test TEST=formal_sva``
+(``dv/formal/README.rst``). The tracker
 checker asserts the wake queue order and waits and the wait for answers in
 every simulation that binds it. In the random tests of the block testbench a
 life checker (``eyd_trk_life_chk``) measures *G*, *P*, *R*, *F*, *V*, *L* and
@@ -1065,17 +1077,43 @@ Forward Timeout
 ---------------
 
 A tracker that waits for answers from agents starts its timer when its
-forward, Inv or Inv-Set leaves the slice. When ``FWD_TIMEOUT`` cycles have
-passed and answers are missing, every agent still pending is fenced, one
-ERR_FWD_TIMEOUT event is logged for each with the home tracker ID, and the
-tracker completes as `Responses and Transient States`_ states. An answer
-taken on ``rsp_in`` at most ``FWD_TIMEOUT`` - 128 cycles after the forward was
-first offered on ``fwd`` is always in time, provided the agent took every
-forward-plane beat when it was offered. An answer not taken within
-``FWD_TIMEOUT`` cycles of that offer is always late. Between the two either
-outcome is correct, and tests that check timeouts keep away from that window.
-The egress offers a forward within 64 cycles of its leaving the slice when
-the agent takes every beat offered.
+forward, Inv or Inv-Set leaves the slice, so the time that the message waits
+in the slice behind a full output queue does not count. The tracker completes
+only after its timer has started, even when every answer came earlier or
+every pending agent was fenced. When ``FWD_TIMEOUT`` cycles have passed and
+answers are missing, every agent still pending is fenced, one ERR_FWD_TIMEOUT
+event is logged for each with the home tracker ID, and the tracker completes
+as `Responses and Transient States`_ states.
+
+After the slice, a forward waits in the boundary queue of its slice until
+every destination of the forward ahead of it has taken its copy. The
+following table gives the longest time from its leaving the slice to its
+first offer on ``fwd``, and the answer time that is always in time, for an
+agent that takes every forward-plane beat when it is offered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Other agents
+     - Offered within (cycles)
+     - An answer taken on ``rsp_in`` this long after the offer is in time
+   * - each takes a forward-plane beat in every 16 cycles in which one is
+       offered to it
+     - 96
+     - ``FWD_TIMEOUT`` - 128
+   * - any
+     - ``EGRESS_TIMEOUT`` + 128
+     - ``FWD_TIMEOUT`` - ``EGRESS_TIMEOUT`` - 256
+
+In the second case the forward ahead waits until its agent takes its copy or
+the egress timeout fences that agent (`Egress Timeout`_). ``FWD_TIMEOUT``
+must therefore be programmed at least ``EGRESS_TIMEOUT`` + 256 cycles above
+the longest answer time of the agents, so that an agent that answers in time
+is never fenced because another agent stopped taking beats. The reset values
+leave 256 cycles. An answer not taken within ``FWD_TIMEOUT`` cycles of the
+offer is always late. Between these limits either outcome is correct, and
+tests that check timeouts keep away from that window.
 
 Egress Timeout
 --------------
@@ -1127,10 +1165,12 @@ is defined after the list:
 
 The fence is set at the clock edge after which ``FENCE.FENCED`` reads 1 for
 the agent, which for a ``FENCE_SET`` write is the edge that ends its access
-phase. It is in force at the agent's ingress and in every slice from the
-second clock edge after that one. A message whose last beat is taken on
-``req`` or ``rsp_in`` at that edge or later is handled at the ingress as from
-a fenced agent. The same holds for a fence set by a forward or egress timeout.
+phase. It is in force at the agent's ingress from the second clock edge after
+that one, and in every slice from the third, because the slices take the
+configuration through one more register. A message whose last beat is taken
+on ``req`` or ``rsp_in`` at the second edge or later is handled at the ingress
+as from a fenced agent. The same holds for a fence set by a forward or egress
+timeout.
 
 An answer of the agent can still be on its way to its tracker when the
 tracker completes from the fence. An answer on ``rsp_in`` whose last beat is

@@ -273,6 +273,8 @@ class eyd_tb_tests;
         if (!found) run_fence(found);
         if (!found) run_release(found);
         if (!found) run_mix(found);
+        if (!found) run_review(found);
+        if (!found) run_timer(found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1918,4 +1920,6 @@ class eyd_tb_tests;
   `include "eyd_tb_tests_fence.svh"
   `include "eyd_tb_tests_release.svh"
   `include "eyd_tb_tests_mix.svh"
+  `include "eyd_tb_tests_review.svh"
+  `include "eyd_tb_tests_timer.svh"
 endclass

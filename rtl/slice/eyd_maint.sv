@@ -455,8 +455,8 @@ module eyd_maint
 
   always_comb begin
     // A set recall writes back the readable dirty ways one by one, then
-    // broadcasts. Its line has an all-ones tag so that the recall tracker
-    // rarely chains behind a request.
+    // broadcasts. Only the set index of its line is used, and the tag is all
+    // ones. The tracker file never chains a recall tracker.
     recall_step          = '0;
     recall_step.kind     = OPK_MAINT;
     recall_step.opcode   = OpHome;
@@ -480,7 +480,8 @@ module eyd_maint
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE) begin
+    if (!rst_n) op_q <= '0;
+    else if (state == ST_IDLE) begin
       if (pick_recall) op_q <= recall_step;
       else if (pick_cmd) op_q <= cmd_step;
       else op_q <= scrub_step;

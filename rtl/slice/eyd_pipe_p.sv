@@ -76,12 +76,12 @@ module eyd_pipe_p
     output logic       [RripW-1:0] dir_rrip,
 
     // errors
-    output logic                       tag_err_valid,
-    output err_event_t                 tag_err_ev,
-    output logic                       proto_err_valid,
-    output err_event_t                 proto_err_ev,
-    output logic                       loss_err_valid,
-    output err_event_t                 loss_err_ev
+    output logic       tag_err_valid,
+    output err_event_t tag_err_ev,
+    output logic       proto_err_valid,
+    output err_event_t proto_err_ev,
+    output logic       loss_err_valid,
+    output err_event_t loss_err_ev
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
@@ -301,7 +301,6 @@ module eyd_pipe_p
   assign trk.upd_owner       = pout.trk_owner;
   assign trk.upd_set         = p_set;
   assign trk.upd_way         = line_way;
-  assign trk.upd_fill        = p_op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG};
 
   always_comb begin
     trk.vic_op           = '0;
@@ -419,7 +418,10 @@ module eyd_pipe_p
   end
 
   always_ff @(posedge clk) begin
-    if (fire && pout.merge_pending) begin
+    if (!rst_n) begin
+      merge_trk <= '0;
+      merge_way <= '0;
+    end else if (fire && pout.merge_pending) begin
       merge_trk <= p_op.trk;
       merge_way <= hit ? hit_way : line_way;
     end
@@ -475,21 +477,25 @@ module eyd_pipe_p
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w_valid <= 1'b0;
+      w_valid      <= 1'b0;
+      w_ctl        <= '0;
+      w_tag_write  <= 1'b0;
+      w_rrip_write <= 1'b0;
     end else if (pipe_adv) begin
-      w_valid <= p_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_adv) begin
+      w_valid      <= p_valid;
       w_ctl        <= ctl;
       w_tag_write  <= tag_write;
       w_rrip_write <= rrip_write;
-      w_set        <= p_set;
-      w_entries_q  <= new_entries;
-      w_rrip       <= new_rrip;
-      w_loss       <= new_loss;
+    end
+  end
+
+  // the set copy is used only while w_valid is set
+  always_ff @(posedge clk) begin
+    if (pipe_adv) begin
+      w_set       <= p_set;
+      w_entries_q <= new_entries;
+      w_rrip      <= new_rrip;
+      w_loss      <= new_loss;
     end
   end
 
