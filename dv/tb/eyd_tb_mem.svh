@@ -14,6 +14,7 @@ class eyd_tb_mem;
     longint unsigned addr;
     longint unsigned due;
     bit              error;
+    bit [1:0]        resp;
   } resp_t;
 
   virtual eyd_axi_if         vif;
@@ -35,6 +36,9 @@ class eyd_tb_mem;
   int                        stall_pct;
   int                        force_read_err;  // next n reads answer SLVERR
   int                        force_write_err;  // next n writes answer SLVERR
+  // {RUSER, RRESP} of beat 1 in 5:3 and of beat 0 in 2:0, one entry per next read
+  bit                [  5:0] read_beats_forced                               [$];
+  bit                [  1:0] bresp_forced                                    [$];  // of the next writes
 
   // channel state
   read_t                     reads                                           [$];
@@ -42,6 +46,8 @@ class eyd_tb_mem;
   int                        r_beat;
   bit                [  1:0] r_resp;
   bit                        r_user;
+  bit                [  5:0] r_forced;  // per-beat response of the read on the channel
+  bit                        r_forced_on;
   bit                [511:0] r_line;
   longint unsigned           aw_addr                                         [$];
   int                        aw_id                                           [$];
@@ -98,6 +104,7 @@ class eyd_tb_mem;
     writes_open.delete();
     r_index = -1;
     r_beat = 0;
+    r_forced_on = 0;
     reads_live = 0;
     writes_live = 0;
   endfunction
@@ -137,7 +144,10 @@ class eyd_tb_mem;
     if (vif.rvalid && vif.rready) begin
       if (r_beat == 1) begin
         if (!vif.rlast) tb_error($sformatf("slice %0d rlast missing", slice));
-        sb.memory(slice, MemR, reads[r_index].addr, int'(r_resp != 2'b00 || r_user), r_line);
+        sb.memory(slice, MemR, reads[r_index].addr,
+                  int'(r_resp != 2'b00 || r_user ||
+                       (r_forced_on && (r_forced[1] || r_forced[2] || r_forced[4] || r_forced[5]))),
+                  r_line);
         reads.delete(r_index);
         r_index = -1;
         r_beat  = 0;
@@ -187,6 +197,11 @@ class eyd_tb_mem;
       b.due = cycle + longint'($urandom_range(write_lat_max, write_lat_min));
       b.error = (write_err_pct != 0 && $urandom_range(99) < write_err_pct) || force_write_err != 0;
       if (force_write_err != 0) force_write_err--;
+      b.resp = b.error ? 2'b10 : 2'b00;
+      if (bresp_forced.size() != 0) begin
+        b.resp  = bresp_forced.pop_front();
+        b.error = b.resp[1];
+      end
       if (!b.error) begin
         data[a>>6]   = line;
         poison[a>>6] = p;
@@ -236,18 +251,20 @@ class eyd_tb_mem;
         if ((read_err_pct != 0 && $urandom_range(99) < read_err_pct) || force_read_err != 0)
           r_resp = 2'b10;
         if (force_read_err != 0) force_read_err--;
+        r_forced_on = read_beats_forced.size() != 0;
+        if (r_forced_on) r_forced = read_beats_forced.pop_front();
       end
     end
     vif.rvalid = r_index >= 0;
     vif.rid    = r_index >= 0 ? AxiIdW'(reads[r_index].id) : '0;
     vif.rdata  = r_line[256*r_beat+:256];
-    vif.rresp  = r_resp;
-    vif.ruser  = r_user;
+    vif.rresp  = r_forced_on ? r_forced[3*r_beat+:2] : r_resp;
+    vif.ruser  = r_forced_on ? r_forced[3*r_beat+2] | r_user : r_user;
     vif.rlast  = r_beat == 1;
 
     vif.bvalid = bq.size() != 0 && bq[0].due <= cycle;
     vif.bid    = bq.size() != 0 ? AxiIdW'(bq[0].id) : '0;
-    vif.bresp  = (bq.size() != 0 && bq[0].error) ? 2'b10 : 2'b00;
+    vif.bresp  = bq.size() != 0 ? bq[0].resp : 2'b00;
   endfunction
 
   task run();

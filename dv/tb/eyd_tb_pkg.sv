@@ -252,11 +252,15 @@ package eyd_tb_pkg;
     longint unsigned last_stamp;  // cycle of the last beat handshake
     bit bad_parity;
     int corrupt_beat;  // beat sent with one parity bit flipped, -1 for none
+    int corrupt_group;  // parity bit flipped in corrupt_beat, -1 for a random one
+    int force_beats;  // beats sent in place of the opcode's length, 0 for none
 
     function new();
       hdr = '0;
       line = '0;
       corrupt_beat = -1;
+      corrupt_group = -1;
+      force_beats = 0;
     endfunction
 
     function eyd_tb_msg copy();
@@ -270,6 +274,7 @@ package eyd_tb_pkg;
     endfunction
 
     function automatic int beats();
+      if (force_beats != 0) return force_beats;
       if (payload.size() != 0) return 1 + payload.size();
       return has_line(int'(hdr.opcode)) ? 3 : 1;
     endfunction

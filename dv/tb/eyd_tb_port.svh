@@ -96,6 +96,7 @@ class eyd_tb_tx;
         if (k == m.corrupt_beat || (corrupt_pct != 0 && $urandom_range(99) < corrupt_pct)) begin
           int unsigned flip;
           flip = $urandom_range(BeatParW - 1);
+          if (k == m.corrupt_beat && m.corrupt_group >= 0) flip = m.corrupt_group;
           vif.parity[flip] = ~vif.parity[flip];
         end
         vif.last = (k == m.beats() - 1);

@@ -275,6 +275,7 @@ class eyd_tb_tests;
         if (!found) run_mix(found);
         if (!found) run_review(found);
         if (!found) run_timer(found);
+        if (!found) run_errlog(found);
         if (!found) tb_error($sformatf("unknown test %s", name));
       end
     endcase
@@ -1922,4 +1923,5 @@ class eyd_tb_tests;
   `include "eyd_tb_tests_mix.svh"
   `include "eyd_tb_tests_review.svh"
   `include "eyd_tb_tests_timer.svh"
+  `include "eyd_tb_tests_errlog.svh"
 endclass

@@ -115,6 +115,7 @@ model.
 | Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_fill_tag_double_peer`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
+| Error log record of each class at the ports (class, source, slice, address, syndrome, first-error capture, status, counter, interrupt and mask) | built | the `errlog` group (`errlog_*`) |
 | Duplicate requests (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Fence release, also of an agent reset in the middle of a message (`doc/interface.rst`, Fences) | built | `release_queued_response`, `release_request_behind_full_slice`, `release_reset_mid_request`, `dr04_fence_release_first_access`, `fence_release_keeps_other_fenced`, `top_llc_fence`, assertion `a_release_idle` |
@@ -171,13 +172,16 @@ have not run on its RTL.
 
 - `make pnr` does not pass, and no block has a valid verdict (`make pnr-status`). `wb_buf` passed at 7fa0760 on the block netlist of the carving before it was made deterministic, which no later build reproduces. The second detailed route of `data_array` (7fa0760, 10 um pin channels) again found no path to the pins of one macro column (`DRT-0255`) and was ended by the kernel at 20.8 GB; the pins fail where an M5 track crosses them inside the macro outline, and the macro shift of `syn/pnr/macro_clock_side.tcl` that avoids this routed every column's data pins in reduced routes but has not had a full layout run, which is expected to need 16 to 21 GB. The other six blocks have not been laid out on the current RTL.
 - `make synth-256`, `make synth-2048` and `make gls` have not been run on the current RTL (last runs at a29485e, 4b5af79 and a29485e).
-- The syndrome of ERR_AXI_WRITE_LOST never sets bit 4 (the lost-line table was full and the line merged), because the event is raised before the table insert knows whether it merged (`eyd_wb_buf`).
+- The syndrome of ERR_AXI_WRITE_LOST never sets bit 4 (the lost-line table was full and the line merged), because the event is raised before the table insert knows whether it merged (`eyd_wb_buf`). `errlog_write_lost_merge` fails on it: the 17th line lost in one slice is logged with syndrome 0x0002, not 0x0012.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: `eyd_llc.sv` at 704 lines, literal syndrome and parity group widths, struct fields that are written and never read, unreset row selects of the RAM wrappers, and a lint waiver of the interface clock and reset ports whose reason no longer holds.
 - A fill on a readable way of a set with an unreadable way that finds no writeback entry free is dropped and its request runs again after the recall (`doc/interface.rst`, Set Recall). Only the `proto_table` cells of the protocol engine drive that branch. In the slice tests (`slice_fill_tag_double_peer`, `slice_fill_tag_double_peer_poison`) a writeback entry is free and the line is written to memory, and no slice or top-level test holds every writeback entry while such a fill arrives.
 
+- When agent 9 is fenced by its response-plane egress timeout in `errlog_timeouts`, the log also holds ERR_FENCED records of agent 9 whose syndrome is 0x0030 (the Data response opcode), with the addresses of its reads. The specification gives ERR_FENCED to dropped messages of a fenced agent and no class to messages for it, so the test accepts up to one such event per read.
+
 ### Limits of the checks
 
+- The `errlog` tests leave open what the specification does not give: the source of array and AXI events, the slice of an event at an input port (checked only when SLICE_VALID is set), the address of an egress timeout and of a header that failed parity, and whether a failed repeated write counts as ERR_AXI_WRITE besides ERR_AXI_WRITE_LOST. ERR_BUF_PARITY cannot be reached through the ports and is shown only by the slice and memory unit tests.
 - The random tests hold every request of a conforming agent to 4,000 cycles from the handshake of its header to the last beat of its answer. DMA bursts and the requests of fenced or rogue agents are not held to a time limit.
 - The offer bounds of a forward that waits at the top behind a copy for another agent (96 cycles, or `EGRESS_TIMEOUT` + 128 cycles, `doc/interface.rst`, Forward Timeout) are reasoned, and `timer_start_fwd_hold` measures one case.
 - The tracker same-line order proof in CI is a 20-step BMC, and the unbounded order proof runs outside CI (`make formal-unbounded`).
