@@ -80,7 +80,7 @@ cores), and logs go to `build/logs/`. `mesi_random` also runs at seeds 2, 3,
 | `make formal-unbounded` | unbounded tracker order proof (outside CI) |
 | `make synth`, `make synth-256`, `make synth-2048`, `make synth-top` | ASAP7 synthesis of one slice and of the top-level logic (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
-| `make pnr`, `make pnr-<block>`, `make pnr-status` | layout of one Sets=256 slice block by block on ASAP7, and the last verdict of each block with whether its RTL changed since (outside CI) |
+| `make pnr`, `make pnr-<block>`, `make pnr-status` | layout of one Sets=256 slice block by block on ASAP7, and the last verdict of each block with whether its block netlist or flow settings changed since (outside CI) |
 | `make gls` | the netlist of `make synth-256` in Icarus from an unknown start (outside CI) |
 
 `make pnr` lays out one Sets=256 slice from one config and SDC, unit by unit
