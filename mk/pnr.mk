@@ -6,7 +6,9 @@ PNR_BUILD   := $(BUILD)/pnr
 PNR_CORES   ?= 2
 PNR_CARVED  ?= $(BUILD)/syn/sets256/eyd_slice_carved.v
 PNR_LIBS    := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeregfile_128x64.lib)
-PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's goals run in order, because its floorplan files have no rule of
+# their own and a parallel make stops on them. Blocks may run side by side.
+PNR_FLOW     = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
                WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$(1) \
                PNR_UNIT=$(1) NUM_CORES=$(PNR_CORES)
