@@ -52,7 +52,7 @@ export GDS_ALLOW_EMPTY    = fake.*
 # those pins 760 ps behind the flip-flops at BC. The data macros are
 # mirrored so that their clock pins face the channel between the two macro
 # rows, where the clock buffers are placed. The same hook then moves each
-# data macro in x, by less than 0.7 um, so that the M5 track nearest its pin
+# data macro in x, by the smallest step, so that the M5 track nearest its pin
 # edge runs just outside the macro and no M5 power stripe comes within
 # 0.5 um of that edge. The second detailed route found no path to the pins
 # of a column whose M5 track crossed the pins inside the macro outline
