@@ -51,6 +51,8 @@ package eyd_pkg;
   localparam int unsigned NumReads      = 48;
   localparam int unsigned NumWbEntries  = 48;
   localparam int unsigned WbIdW         = 6;
+  localparam int unsigned LostRecords   = 16;
+  localparam int unsigned LostCountW    = $clog2(LostRecords + 1);
 
   localparam int unsigned DmaLenW       = 13;
   localparam int unsigned DmaMaxLen     = 4096;

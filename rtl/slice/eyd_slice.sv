@@ -576,9 +576,9 @@ module eyd_slice
       .data (u_data_if.array)
   );
 
-  logic       lost_clear;
+  logic                  lost_clear;
   /* verilator lint_off UNUSEDSIGNAL */  // no slice port carries the lost-line count
-  logic [4:0] lost_count;
+  logic [LostCountW-1:0] lost_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign lost_clear = p_valid && pipe_adv && (p_op.kind == OPK_MAINT) &&

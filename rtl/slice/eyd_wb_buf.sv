@@ -7,9 +7,7 @@
 module eyd_wb_buf
   import eyd_pkg::*;
 #(
-    parameter  logic        [SliceW-1:0] SliceId     = '0,
-    localparam int unsigned              LostRecords = 16,
-    localparam int unsigned              LostCountW  = $clog2(LostRecords + 1)
+    parameter logic [SliceW-1:0] SliceId = '0
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -27,6 +25,7 @@ module eyd_wb_buf
   localparam int unsigned RespW = 2;
   localparam logic [RespW-1:0] RespSlvErr = 2'b10;
   localparam logic [RespW-1:0] RespDecErr = 2'b11;
+  localparam int unsigned SyndFullBit = 4;
 
   // ==========================================================================
   // Entry state
@@ -705,11 +704,17 @@ module eyd_wb_buf
   err_event_t drop_ev;
   err_event_t drop_held_ev;
   logic       write_err;
+  logic       lost_full;
   logic       ev_push;
   logic       set_drop;
 
   assign set_drop  = wb.set_valid && !set_accept;
   assign write_err = b_take && b_error;
+
+  // The table count is taken with the failed retry's response, before its
+  // line is inserted. Inserts still queued in u_lost_q are not counted, so
+  // a full table does not tell whether this line merged.
+  assign lost_full = retried[out_id] && (lost_count == LostCountW'(LostRecords));
 
   always_comb begin
     write_ev              = '0;
@@ -719,7 +724,7 @@ module eyd_wb_buf
     write_ev.slice        = SliceId;
     write_ev.slice_valid  = 1'b1;
     write_ev.addr         = {line[out_id], {LineOffW{1'b0}}};
-    write_ev.syndrome     = 16'(b_resp);
+    write_ev.syndrome     = 16'({lost_full, {(SyndFullBit - RespW) {1'b0}}, b_resp});
 
     drop_ev               = '0;
     drop_ev.cls           = ERR_UNEXPECTED;
