@@ -104,6 +104,7 @@ module eyd_tb_axi_mem
   logic            [LineAddrW-1:0] ar_log             [$];
   logic            [LineAddrW-1:0] b_line_log         [$];
   bit                              b_fail_log         [$];
+  logic            [          1:0] b_resp_log         [$];
   bit                              b_user_log         [$];
   int unsigned                     rd_injected        [logic [   AxiIdW-1:0]];
   longint unsigned                 last_b_cycle       [logic [LineAddrW-1:0]];
@@ -289,9 +290,11 @@ module eyd_tb_axi_mem
           b_err_count++;
         end
         last_b_cycle[w.line] = cycle;
-        // every answered write, whether it failed, and whether it carried wuser
+        // every answered write, whether it failed, its bresp and whether it
+        // carried wuser
         b_line_log.push_back(w.line);
         b_fail_log.push_back(w.error);
+        b_resp_log.push_back(w.resp);
         b_user_log.push_back(w.poison != 2'b00);
       end
 

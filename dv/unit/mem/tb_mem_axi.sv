@@ -51,7 +51,8 @@ module tb_mem_axi;
   logic          [    LineW-1:0] wb_set_data;
   logic                          wb_set_stall;
   logic          [      WbIdW:0] wb_live;
-  logic          [          4:0] lost_count;
+
+  logic [LostCountW-1:0] lost_count;
 
   logic                          mem_rd_valid;
   logic                          mem_rd_avail;
@@ -331,6 +332,20 @@ module tb_mem_axi;
   int   n_unexpected_events = 0;
   int   n_fb_bad_reads = 0;
   logic [15:0] wr_err_syndrome = '0;
+
+  // Expected ERR_AXI_WRITE and ERR_AXI_WRITE_LOST records, one per failed
+  // response in response order: its bresp, and whether the reference table
+  // held 16 records when it came. The table in the design cannot hold more
+  // records than the reference, so bit 4 is wrong when the reference had
+  // fewer. That holds while no clear meets more than one insert in flight,
+  // which no test does.
+  typedef struct {
+    logic [1:0] resp;
+    bit         ref_full;
+  } wr_ev_t;
+
+  wr_ev_t      wr_err_exp      [$];
+  logic [15:0] lost_syndromes  [$];
 
   // expected ERR_BUF_PARITY records, in order
   typedef struct {
@@ -758,6 +773,22 @@ module tb_mem_axi;
                            rd_err_ev.syndrome, {e.line, LineOffW'(0)}, e.syndrome));
         end
       end
+      if (wr_err_valid && wr_err_ready &&
+          (wr_err_ev.cls == ERR_AXI_WRITE || wr_err_ev.cls == ERR_AXI_WRITE_LOST)) begin
+        wr_ev_t e;
+        if (wr_err_exp.size() == 0) begin
+          fail("write event without a failed response");
+        end else begin
+          e = wr_err_exp.pop_front();
+          if (wr_err_ev.syndrome[1:0] != e.resp || wr_err_ev.syndrome[15:5] != '0 ||
+              wr_err_ev.syndrome[3:2] != '0)
+            fail($sformatf("write event syndrome %h, bresp %b", wr_err_ev.syndrome, e.resp));
+          if (wr_err_ev.syndrome[4] && (wr_err_ev.cls == ERR_AXI_WRITE || !e.ref_full))
+            fail($sformatf("write event class %0d syndrome %h with the reference table not full",
+                           wr_err_ev.cls, wr_err_ev.syndrome));
+        end
+        if (wr_err_ev.cls == ERR_AXI_WRITE_LOST) lost_syndromes.push_back(wr_err_ev.syndrome);
+      end
       if (wr_err_valid && wr_err_ready) begin
         if (wr_err_ev.cls == ERR_AXI_WRITE) begin
           n_wr_events++;
@@ -870,6 +901,7 @@ module tb_mem_axi;
         retry  = u_mem.b_user_log[b_seen] && retry_due.exists(l) && (retry_due[l] != 0);
         if (retry) retry_due[l]--;
         else if (failed) retry_due[l] = retry_due.exists(l) ? retry_due[l] + 1 : 1;
+        if (failed) wr_err_exp.push_back('{u_mem.b_resp_log[b_seen], ref_base.size() >= 16});
         if (failed && retry) ref_insert(l);
         if (!failed || retry) wb_pending_line.delete(l);
         if (failed) exp_poison[l] = 1;
@@ -1378,21 +1410,51 @@ module tb_mem_axi;
     if (lost_count != 16) fail($sformatf("lost count %0d after 16 lines", lost_count));
   endtask
 
+  // ERR_AXI_WRITE_LOST syndrome: bit 4 when the table held 16 records as
+  // the failed retry was answered, bits 1:0 the bresp of the retry
+  function automatic logic [15:0] lost_syndrome(bit full, logic [1:0] resp);
+    return {11'd0, full, 2'b00, resp};
+  endfunction
+
+  task automatic check_lost_syndromes(int first, int count, bit full, logic [1:0] resp,
+                                      string what);
+    if (lost_syndromes.size() != first + count) begin
+      fail($sformatf("%s: %0d ERR_AXI_WRITE_LOST records, expected %0d", what,
+                     lost_syndromes.size(), first + count));
+      return;
+    end
+    for (int i = first; i < first + count; i++) begin
+      if (lost_syndromes[i] != lost_syndrome(full, resp))
+        fail($sformatf("%s: ERR_AXI_WRITE_LOST %0d syndrome %h, expected %h", what, i,
+                       lost_syndromes[i], lost_syndrome(full, resp)));
+    end
+  endtask
+
   // two failed writes: lost-line record, merge when full, software clear
   task automatic t_lost();
     logic [LineAddrW-1:0] b;
     logic [LineAddrW-1:0] base5;
+    int unsigned          n_w;
     b = LineAddrW'(32'h0030_0000);
-    u_mem.force_wr_err[b] = 2;
+
+    // the write fails with SLVERR and its retry with DECERR
+    u_mem.force_wr_err[b] = 1;
+    n_w = u_mem.aw_user_log.size();
     alloc_wb(b, 0);
+    while (u_mem.aw_user_log.size() == n_w) @(negedge clk);
+    u_mem.force_wr_resp[b] = RespDecErr;
     wait_wb_idle();
     if (n_wr_events != 1 || n_lost_events != 1 || lost_count != 1)
       fail("lost-line events or count");
+    if (wr_err_syndrome != 16'(RespSlvErr))
+      fail($sformatf("ERR_AXI_WRITE syndrome %h", wr_err_syndrome));
+    check_lost_syndromes(0, 1, 0, RespDecErr, "empty table");
     issue_read(b, K_AGENT, 1);
     wait_reads_idle();
     if (n_err_ops != 1) fail("read of a lost line not poisoned");
 
     fill_lost_table(LineAddrW'(32'h0040_0000));
+    check_lost_syndromes(1, 15, 0, RespSlvErr, "table filling");
 
     // a 17th line widens the nearest record to an aligned block of four
     base5 = LineAddrW'(32'h0040_0000 + (5 << 12));
@@ -1401,6 +1463,7 @@ module tb_mem_axi;
     wait_wb_idle();
     repeat (40) @(negedge clk);
     if (lost_count != 16) fail($sformatf("lost count %0d after merge", lost_count));
+    check_lost_syndromes(16, 1, 1, RespSlvErr, "full table");
     if (!ref_covers(base5 + 1) || ref_covers(base5 + 4)) fail("reference merge");
     issue_read(base5 + 1, K_AGENT, 1);
     issue_read(base5 + 2, K_DMA_READ, 1);
@@ -1463,13 +1526,17 @@ module tb_mem_axi;
 
     clear_during_insert(far, 3'd1);
     if (n_err_ops != 1) fail("line placed in the clear's cycle read clean");
+    check_lost_syndromes(0, 1, 0, RespSlvErr, "empty table");
 
     fill_lost_table(LineAddrW'(32'h0050_0000));
+    check_lost_syndromes(1, 15, 0, RespSlvErr, "table filling");
     clear_during_insert(far + 1, 3'd2);
     if (n_err_ops != 2) fail("line scanned in the clear's cycle read clean");
+    check_lost_syndromes(16, 1, 1, RespSlvErr, "full table");
 
     clear_during_insert(far + 2, 3'd4);
     if (n_err_ops != 3) fail("finished line read clean after the clear");
+    check_lost_syndromes(17, 1, 0, RespSlvErr, "table cleared");
   endtask
 
   // Reset in mid-traffic, then an access in the first cycle after it. The
@@ -1514,6 +1581,7 @@ module tb_mem_axi;
       ref_base.delete();
       ref_size.delete();
       retry_due.delete();
+      wr_err_exp.delete();
       b_seen    = u_mem.b_line_log.size();
       tb_live   = 0;
       line_base += 32'h0001_0000;
