@@ -566,7 +566,7 @@ Code  Class                Mask  Syndrome
 13    ERR_AXI_READ         0     [2] RUSER poison, [1:0] RRESP, both of the
                                  first failing beat of the line
 14    ERR_AXI_WRITE        0     [1:0] BRESP of the first failed write
-15    ERR_AXI_WRITE_LOST   0     [4] table full and merged, [1:0] BRESP
+15    ERR_AXI_WRITE_LOST   0     [4] lost-line table full, [1:0] BRESP
 16    ERR_BUF_PARITY       0     [15:0] failing parity groups of the line
 17    ERR_SET_LOSS         0     [15:0] ways that were unreadable
 ===== ==================== ===== ===============================================
@@ -585,6 +585,15 @@ this is the victim line, not the line of the miss that evicts it. When several
 ways of one tag read or several words of one data read fail, the syndrome
 names the lowest of them. ERR_BUF_PARITY checks, and names, only the parity
 groups whose four bytes are all written by the operation.
+
+ERR_AXI_WRITE_LOST sets bit 4 when the lost-line table of its slice holds
+all 16 records at the time the slice takes the failed retry's response,
+before the line is inserted (interface specification, Lost-Line Table). The
+line then widens a record unless one already covers it. Bit 4 tells no more
+than this. Lines lost just before, whose records are not yet placed, are not
+counted, so a line logged with bit 4 clear can still widen a record. After
+a LOST_CLEAR that takes effect before the insert, the line has a record of
+its own although bit 4 is set. Bits 1:0 hold the BRESP of the failed retry.
 
 ERR_STATUS (0x0200)
 -------------------
