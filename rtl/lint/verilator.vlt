@@ -3,8 +3,8 @@
 // rtl/lint/verilator.vlt : lint waivers of the shipped builds
 // ============================================================================
 
-// Interfaces carry clk and rst_n, which the testbench reads through virtual
-// interfaces and the RTL units leave unused.
+// Interfaces carry clk and rst_n, which nothing reads, because every unit
+// and bound checker takes its own clock and reset ports.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*" -match "*Signal is not used: 'clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*" -match "*Signal is not used: 'rst_n'*"
 

@@ -2,7 +2,9 @@
 // eyd_wb_buf.sv : writeback buffer and AXI write issue
 // ============================================================================
 
-// FIFO ready and count outputs stay open where the depth covers every entry
+// No FIFO count is used. The ready outputs of the issue and response order
+// queues stay open because they hold every entry, and that of the write data
+// queue because its slot is reserved at the RAM read.
 /* verilator lint_off PINCONNECTEMPTY */
 module eyd_wb_buf
   import eyd_pkg::*;
