@@ -123,7 +123,8 @@ module eyd_wb_buf_chk
   // ==========================================================================
 
   // Several queues leave their ready output open, because their depth covers
-  // every entry. The queues drop a push when full and ignore a pop when empty.
+  // every entry or a slot is reserved before the push. The queues drop a push
+  // when full and ignore a pop when empty.
   a_issue_q_room :
   assert property (issue_q_push |-> issue_q_room);
   a_issue_q_pop :
