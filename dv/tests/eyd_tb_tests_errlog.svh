@@ -943,9 +943,9 @@
   // errlog_write_lost_merge
   // ==========================================================================
 
-  // Seventeen lines of slice 2 are lost one after the other. The sixteen
-  // records fill the lost-line table, so the seventeenth line is merged and
-  // its ERR_AXI_WRITE_LOST syndrome has bit 4 set.
+  // Seventeen lines of slice 2 are lost one after the other, each record
+  // placed before the next write. The first sixteen fill the lost-line
+  // table, so only the seventeenth finds it full and has bit 4 set.
   task errlog_write_lost_merge();
     localparam int Lines = 17;
     longint unsigned l[$];
