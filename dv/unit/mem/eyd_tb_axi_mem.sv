@@ -52,6 +52,7 @@ module eyd_tb_axi_mem
   int unsigned             wr_err_pct = 0;
   int unsigned             ready_pct = 80;
   int unsigned             fixed_lat = 0;
+  bit                      b_hold = 0;
   bit                      trace = $test$plusargs("trace");
 
   // directed write errors: number of coming writes to the line that fail
@@ -302,7 +303,8 @@ module eyd_tb_axi_mem
       // the head response is held until taken
       if (!(bvalid && !bready)) begin
         bvalid <= 1'b0;
-        if (b_q.size() != 0 && b_q[0].due <= cycle && ($urandom_range(99) < ready_pct)) begin
+        if (b_q.size() != 0 && b_q[0].due <= cycle && ($urandom_range(99) < ready_pct) &&
+            !b_hold) begin
           bvalid <= 1'b1;
           bid    <= '0;
           bresp  <= b_q[0].resp;

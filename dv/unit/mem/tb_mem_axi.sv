@@ -1091,18 +1091,22 @@ module tb_mem_axi;
   // Inv-Set data beyond a recall's reservation
   // ==========================================================================
 
-  // A write fails once with SLVERR while a recall gets one line of Inv-Set
-  // data in every cycle, so the error response is taken in a cycle in which
-  // Inv-Set data beyond the reservation is dropped. Every dropped line must
-  // leave its own ERR_UNEXPECTED record.
+  // A write fails once with SLVERR. Its response is held at the memory until
+  // the recall's 16 reserved lines are in, and the 17th line is sent in the
+  // cycle in which the error response is taken, so that line is dropped in
+  // that cycle. Every dropped line must leave its own ERR_UNEXPECTED record.
   localparam logic [SourceW-1:0] SetSource = SourceW'(5);
   localparam int unsigned SetStream = 400;
+  localparam int unsigned SetTakeWait = 2000;
 
-  int unsigned n_set_collisions = 0;
+  int unsigned                 n_set_collisions = 0;
+  logic        [LineAddrW-1:0] set_collision_line;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_wb.b_take && dut.u_wb.b_error && dut.u_wb.set_drop)
+    if (rst_n && dut.u_wb.b_take && dut.u_wb.b_error && dut.u_wb.set_drop) begin
+      if (n_set_collisions == 0) set_collision_line = wb_set_line;
       n_set_collisions++;
+    end
   end
 
   task automatic t_set_drop();
@@ -1114,6 +1118,7 @@ module tb_mem_axi;
     a = LineAddrW'(32'h0030_0040);
     base = LineAddrW'(32'h0031_0000);
     u_mem.force_wr_err[a] = 1;
+    u_mem.b_hold = 1;
     alloc_wb(a, 0);
     repeat (4) @(negedge clk);
     waited = 0;
@@ -1127,6 +1132,19 @@ module tb_mem_axi;
     dropped = 0;
     for (int i = 0; i < SetStream; i++) begin
       logic [LineAddrW-1:0] l;
+
+      // first line beyond the reservation waits for the error response
+      if (i == NumWays) begin
+        wb_set_valid = 1'b0;
+        u_mem.b_hold = 0;
+        waited = 0;
+        while (!(dut.u_wb.b_take && dut.u_wb.b_error) && waited < SetTakeWait) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (waited >= SetTakeWait) fail("the write error response was never taken");
+      end
+
       l             = base + LineAddrW'(i);
       wb_set_valid  = 1'b1;
       wb_set_line   = l;
@@ -1146,6 +1164,9 @@ module tb_mem_axi;
     $display("set_drop: %0d lines dropped, %0d ERR_UNEXPECTED, %0d ERR_AXI_WRITE, %0d collisions",
              dropped, n_unexpected_events, n_wr_events, n_set_collisions);
     if (n_set_collisions == 0) fail("no write error response met a dropped line");
+    else if (set_collision_line != base + LineAddrW'(NumWays))
+      fail($sformatf("the error response met dropped line %h, not the 17th line %h",
+                     set_collision_line, base + LineAddrW'(NumWays)));
     if (n_unexpected_events != dropped)
       fail($sformatf("%0d ERR_UNEXPECTED records for %0d dropped lines", n_unexpected_events,
                      dropped));

@@ -189,7 +189,7 @@ have not run on its RTL.
 - The release bound (24 x Sets + 256 cycles) is measured only at Sets=256, and the ERR_DUPLICATE release cases pass on the tree before the release change too.
 - The park of a completion on a readable way of a set with an unreadable way is shown only by `proto_table`.
 - The protocol model never runs fence release together with DMA, a third request or a set recall (`doc/protocol_model.rst`).
-- `mem_set_drop` reaches its case (a write error in the cycle of a dropped Inv-Set line) by directed timing at seed 1, and not at seed 6, where it fails on that account.
+- `mem_set_drop` holds the write responses at the memory model until the recall's 16 reserved Inv-Set lines are in, and sends the 17th line in the cycle in which the SLVERR response is taken, so it meets its case at every seed (seeds 1 to 20 pass). It drives that case once per run and with the error event queue always ready, so an error response that waits behind a held drop record or a full event queue is not driven.
 - The slice tests that flip line buffer bits have no macro build, and the Sets=2048 data array in macro form has run only in a testbench built by hand.
 - The carved synthesis netlist is compared with the flat elaboration structurally, without a formal equivalence check.
 - Each layout block is timed alone against port budgets, and the assembled slice has no timing run. A layout verdict is keyed to its block netlist and flow settings, not to the flow installation or the report scripts.
