@@ -519,8 +519,9 @@ The following table lists the findings.
        recall never writes the unmerged copy (``doc/interface.rst``, Set
        Recall).
      - ``slice_fill_tag_double_peer_poison`` and its ``_macro`` build (both
-       failed before the fix), ``slice_fill_tag_double_peer``, the four
-       ``fill_*_tag_double_peer*`` cells of ``proto_table``
+       failed before the fix), ``slice_fill_tag_double_peer``,
+       ``slice_fill_tag_double_wb_full`` (the drop without a writeback
+       entry), the four ``fill_*_tag_double_peer*`` cells of ``proto_table``
 
 Loss Flag Test
 ==============

@@ -9,6 +9,7 @@ SLICE_TESTS := slice_smoke slice_stall slice_axi_err slice_put_race slice_victim
                slice_proto_err_port3 slice_cpl_tag_double slice_cpl_tag_double_peer \
                slice_flush_tag_double slice_merge_tag_double_peer slice_fill_tag_double \
                slice_fill_tag_double_dma slice_fill_tag_double_peer slice_fill_tag_double_peer_poison \
+               slice_fill_tag_double_wb_full \
                slice_lost_tag_double_peer slice_cpl_park_recall \
                slice_cpl_park_wb slice_fill_restart_recall \
                slice_arb_aged_full slice_arb_maint_full \
@@ -208,6 +209,10 @@ $(call slice_both,slice_fill_tag_double_dma,)
 # memory must end with the merged line, clean or poisoned as the fill was
 $(call slice_both,slice_fill_tag_double_peer,)
 $(call slice_both,slice_fill_tag_double_peer_poison,)
+
+# the same write while 48 dirty victims of another set hold every writeback entry:
+# the fill is dropped, and the write runs again after the recall, acknowledged poisoned
+$(call slice_both,slice_fill_tag_double_wb_full,)
 
 # completions whose own way is unreadable park while four other sets fill the recall
 # queue, and while 48 dirty victims hold every writeback entry, and a poisoned fill

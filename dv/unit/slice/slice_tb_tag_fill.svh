@@ -12,6 +12,7 @@
       "slice_fill_restart_recall": run_fill_restart_recall();
       "slice_fill_tag_double_peer": run_fill_peer_dma("fill_peer", 0);
       "slice_fill_tag_double_peer_poison": run_fill_peer_dma("fill_peer_poison", 1);
+      "slice_fill_tag_double_wb_full": run_fill_peer_wb_full();
       default:                     found = 0;
     endcase
   endtask
@@ -127,6 +128,7 @@
   int unsigned park_recall_full;
   int unsigned park_wb_full;
   int unsigned fill_restart_full;
+  int unsigned fill_drop_wb_full;
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_pipe_p.fire && u_dut.u_pipe_p.p_tag_double) begin
@@ -138,6 +140,13 @@
       if ((u_dut.u_pipe_p.p_op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG}) &&
           (u_dut.u_pipe_p.pout.trk_action == TRK_RESTART) && !u_dut.u_pipe_p.recall_ready) begin
         fill_restart_full++;
+      end
+      // a fill on a readable way dropped for want of a writeback entry
+      if ((u_dut.u_pipe_p.p_op.kind inside {OPK_FILL_ERR, OPK_FILL_MRG}) &&
+          u_dut.u_pipe_p.hit && !u_dut.u_pipe_p.pin.wb_avail &&
+          (u_dut.u_pipe_p.pout.trk_action == TRK_RESTART) && !u_dut.u_pipe_p.pout.array_write &&
+          !u_dut.u_pipe_p.pout.dir_write) begin
+        fill_drop_wb_full++;
       end
     end
   end
@@ -234,32 +243,45 @@
     check_cpl_outcome("park_recall", owner_data, 1, QueueSets + 1);
   endtask
 
-  // The same completion finds every writeback entry taken by dirty victims
-  // whose writes wait for their B response, and parks until one is freed.
+  // Every line after the first evicts the one before from the one-way
+  // partition, dirty, and the writes of the victims are held, so all 48
+  // writeback entries stay taken until write_hold is cleared.
   localparam int unsigned WbFillSet = 106;
   localparam int unsigned WbFillAgent = 10;
 
-  task automatic run_cpl_park_wb();
-    logic            [ LineW-1:0] owner_data;
-    logic            [ AddrW-1:0] lines     [NumWbEntries + 1];
-    logic            [TagIdW-1:0] tid;
-    longint unsigned              accepted;
-    longint unsigned              seen;
-    int unsigned                  latency;
-    cpl_setup(LineCplAgent);
-    owner_data = agent_line(cpl_line, 43);
+  logic [AddrW-1:0] wb_fill_lines[NumWbEntries + 1];
 
-    // every line after the first evicts the one before from the one-way
-    // partition, dirty, and its write is held
+  task automatic hold_wb_entries(input string what);
+    int unsigned latency;
     u_mem.write_hold = 1'b1;
     for (int unsigned i = 0; i <= NumWbEntries; i++) begin
-      lines[i] = own_line(i == 0 ? 200 : int'(lines[i-1][AddrW-1:14]) + 1, WbFillSet);
-      get("park_wb_fill_getm", WbFillAgent, OP_GETM, 3'd1, lines[i], GRANT_M, latency);
-      put_m("park_wb_fill_putm", WbFillAgent, 3'd1, lines[i], 50 + i);
+      wb_fill_lines[i] = own_line(i == 0 ? 200 : int'(wb_fill_lines[i-1][AddrW-1:14]) + 1,
+                                  WbFillSet);
+      get({what, "_fill_getm"}, WbFillAgent, OP_GETM, 3'd1, wb_fill_lines[i], GRANT_M, latency);
+      put_m({what, "_fill_putm"}, WbFillAgent, 3'd1, wb_fill_lines[i], 50 + i);
     end
     idle(20);
     if (wb_live != (WbIdW + 1)'(NumWbEntries))
-      fail($sformatf("park_wb: %0d writeback entries live, expected %0d", wb_live, NumWbEntries));
+      fail($sformatf("%s: %0d writeback entries live, expected %0d", what, wb_live,
+                     NumWbEntries));
+  endtask
+
+  task automatic check_wb_entries_written(input string what);
+    for (int unsigned i = 0; i < NumWbEntries; i++) begin
+      check_written({what, "_evicted"}, line_of(wb_fill_lines[i]), expected(wb_fill_lines[i]));
+    end
+  endtask
+
+  // The same completion finds every writeback entry taken by dirty victims
+  // whose writes wait for their B response, and parks until one is freed.
+  task automatic run_cpl_park_wb();
+    logic            [ LineW-1:0] owner_data;
+    logic            [TagIdW-1:0] tid;
+    longint unsigned              accepted;
+    longint unsigned              seen;
+    cpl_setup(LineCplAgent);
+    owner_data = agent_line(cpl_line, 43);
+    hold_wb_entries("park_wb");
 
     gets_behind_owner("park_wb", owner_data, LineCplAgent, tid, accepted);
     wait_count("park_wb: completion parked without a writeback entry", park_wb_full);
@@ -268,9 +290,7 @@
 
     take_poisoned("park_wb_gets", CplReader, tid, GRANT_E, seen);
     check_cpl_outcome("park_wb", owner_data);
-    for (int unsigned i = 0; i < NumWbEntries; i++) begin
-      check_written("park_wb_evicted", line_of(lines[i]), expected(lines[i]));
-    end
+    check_wb_entries_written("park_wb");
   endtask
 
   // A GetS whose poisoned fill meets its own way made unreadable while the
@@ -374,5 +394,80 @@
     maint_command({what, "_loss_clear"}, MNT_LOSS_CLEAR, addr, addr);
     expect_line[cpl_line] = merged;
     get({what, "_reread"}, PeerRereader, OP_GETS, '0, addr, GRANT_E, latency, poisoned);
+    if (dma_rsp_q.size() != 0) fail($sformatf("%s: %0d more DMA acks", what, dma_rsp_q.size()));
+  endtask
+
+  // The same byte-masked DMA write, while 48 dirty victims of another set
+  // hold every writeback entry. The fill cannot write its dirty merge to
+  // memory, so it is dropped and the write runs again after the recall,
+  // which waits for 16 free entries. The rerun misses, its fill is poisoned
+  // by the set loss flag, and the write is acknowledged once, poisoned. The
+  // line stays in the LLC dirty and poisoned, so its flush writes it to
+  // memory with wuser.
+  task automatic run_fill_peer_wb_full();
+    string                        what;
+    logic            [ AddrW-1:0] addr;
+    logic            [ AddrW-1:0] peer;
+    logic            [ LineW-1:0] data;
+    dma_line_rsp_t                ack;
+    bit                           got;
+    int unsigned                  latency;
+    int unsigned                  waited;
+    what  = "fill_wb_full";
+    addr  = own_line(80, PeerSet);
+    peer  = own_line(int'(addr[AddrW-1:14]) + 1, PeerSet);
+    dma_rsp_on = 1;
+    fill_clean({what, "_peer"}, PeerHolder, '0, peer);
+    hold_wb_entries(what);
+
+    // the fill arrives while every writeback entry is taken
+    fill_setup(addr);
+    u_mem.read_hold = 1'b1;
+    data            = agent_line(cpl_line, 47) ^ {LineW / 32{32'h0f0f_f0f0}};
+    dma_send(dma_line(1'b1, 1, PeerSlot, '0, cpl_line, FillMask, data));
+    waited = 0;
+    while ((cpl_reads == 0) && (waited < RspWait)) begin
+      idle(1);
+      waited++;
+    end
+    if (cpl_reads == 0) fail($sformatf("%s: no memory read of the line", what));
+    idle(FillHold);
+    corrupt_entry(peer, DirEntryW - 2);
+    u_mem.read_hold = 1'b0;
+    wait_count({what, ": fill dropped without a writeback entry"}, fill_drop_wb_full);
+
+    // nothing is answered, written or broadcast while the entries are held
+    idle(50);
+    if (dma_rsp_q.size() != 0) fail($sformatf("%s: DMA ack before the recall", what));
+    if (cpl_inv_sets != 0) fail($sformatf("%s: Inv-Set sent without 16 free entries", what));
+    if (u_mem.write_count(cpl_line) != 0) fail($sformatf("%s: line written while dropped", what));
+    if (cpl_reads != 1) fail($sformatf("%s: %0d reads before the recall, expected 1", what,
+                                       cpl_reads));
+    u_mem.write_hold = 1'b0;
+
+    // the rerun is acknowledged once, poisoned by the set loss flag
+    next_dma_rsp(what, ack, got);
+    $display("[%0d] %s: DMA ack poison %0d", cycle, what, ack.poison);
+    if (got && (!ack.write || ack.error || !ack.poison || (ack.port != 2'd1) ||
+                (ack.slot != DmaSlotW'(PeerSlot))))
+      fail($sformatf("%s: DMA ack write %0d error %0d poison %0d port %0d slot %0d", what,
+                     ack.write, ack.error, ack.poison, ack.port, ack.slot));
+    check_recall_done(what);
+    if (fill_drop_wb_full != 1)
+      fail($sformatf("%s: fill dropped %0d times, expected once", what, fill_drop_wb_full));
+    if (cpl_reads != 2) fail($sformatf("%s: %0d reads of the line, expected 2", what, cpl_reads));
+    if (u_mem.write_count(cpl_line) != 0)
+      fail($sformatf("%s: %0d writes of the line before its flush", what,
+                     u_mem.write_count(cpl_line)));
+    if (u_mem.write_count(line_of(peer)) != 0)
+      fail($sformatf("%s: %0d writes of the clean line", what, u_mem.write_count(line_of(peer))));
+    check_wb_entries_written(what);
+
+    // the LLC copy is poisoned and dirty
+    get({what, "_read"}, PeerReader, OP_GETS, '0, addr, GRANT_E, latency, 1);
+    put_s({what, "_puts"}, PeerReader, addr);
+    flush_range({what, "_flush"}, addr, addr);
+    idle(50);
+    check_written_poisoned({what, "_flush"}, cpl_line);
     if (dma_rsp_q.size() != 0) fail($sformatf("%s: %0d more DMA acks", what, dma_rsp_q.size()));
   endtask

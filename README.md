@@ -112,7 +112,7 @@ model.
 | Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_fb_late_parity`, `mem_set_drop`, `mem_rd_err_beat`, `mem_exokay`), `slice_fb_late_parity` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` and their `_macro` builds, `slice_cfg_reset` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
-| Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_fill_tag_double_peer`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
+| Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_fill_tag_double_peer`, `slice_fill_tag_double_wb_full`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
 | Duplicate requests (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
@@ -174,7 +174,6 @@ have not run on its RTL.
 - The syndrome of ERR_AXI_WRITE_LOST never sets bit 4 (the lost-line table was full and the line merged), because the event is raised before the table insert knows whether it merged (`eyd_wb_buf`).
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: `eyd_llc.sv` at 704 lines, literal syndrome and parity group widths, struct fields that are written and never read, unreset row selects of the RAM wrappers, and a lint waiver of the interface clock and reset ports whose reason no longer holds.
-- A fill on a readable way of a set with an unreadable way that finds no writeback entry free is dropped and its request runs again after the recall (`doc/interface.rst`, Set Recall). Only the `proto_table` cells of the protocol engine drive that branch. In the slice tests (`slice_fill_tag_double_peer`, `slice_fill_tag_double_peer_poison`) a writeback entry is free and the line is written to memory, and no slice or top-level test holds every writeback entry while such a fill arrives.
 
 ### Limits of the checks
 
@@ -188,6 +187,7 @@ have not run on its RTL.
 - Inside the fence window the model gives Data and Inv-Ack answers both outcomes, but takes an Inv-Set answer as used.
 - The release bound (24 x Sets + 256 cycles) is measured only at Sets=256, and the ERR_DUPLICATE release cases pass on the tree before the release change too.
 - The park of a completion on a readable way of a set with an unreadable way is shown only by `proto_table`.
+- A fill on a readable way of a set with an unreadable way that finds no writeback entry free (`doc/interface.rst`, Set Recall) is driven in a slice only by `slice_fill_tag_double_wb_full`, a byte-masked DMA write whose fill is clean. A poisoned DMA merge dropped in this way is driven only by the `proto_table` cells, no directed test drops a fill made dirty by lost-line-table poison in this way, and no top-level test holds every writeback entry while such a fill arrives.
 - The protocol model never runs fence release together with DMA, a third request or a set recall (`doc/protocol_model.rst`).
 - `mem_set_drop` holds the write responses at the memory model until the recall's 16 reserved Inv-Set lines are in, and sends the 17th line in the cycle in which the SLVERR response is taken, so it meets its case at every seed (seeds 1 to 20 pass). It drives that case once per run and with the error event queue always ready, so an error response that waits behind a held drop record or a full event queue is not driven.
 - The slice tests that flip line buffer bits have no macro build, and the Sets=2048 data array in macro form has run only in a testbench built by hand.
