@@ -112,7 +112,7 @@ model.
 | Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_fb_late_parity`, `mem_set_drop`, `mem_rd_err_beat`, `mem_exokay`), `slice_fb_late_parity` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` and their `_macro` builds, `slice_cfg_reset` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
-| Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_fill_tag_double_peer`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
+| Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_fill_tag_double_peer`, `slice_fill_tag_double_wb_full`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
 | Error log record of each class at the ports (class, source, slice, address, syndrome, first-error capture, status, counter, interrupt and mask) | built | the `errlog` group (`errlog_*`) |
@@ -174,7 +174,6 @@ have not run on its RTL.
 - `make synth-256`, `make synth-2048` and `make gls` have not been run on the current RTL (last runs at a29485e, 4b5af79 and a29485e).
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: `eyd_llc.sv` at 704 lines, literal syndrome and parity group widths, struct fields that are written and never read, and unreset row selects of the RAM wrappers.
-- A fill on a readable way of a set with an unreadable way that finds no writeback entry free is dropped and its request runs again after the recall (`doc/interface.rst`, Set Recall). Only the `proto_table` cells of the protocol engine drive that branch. In the slice tests (`slice_fill_tag_double_peer`, `slice_fill_tag_double_peer_poison`) a writeback entry is free and the line is written to memory, and no slice or top-level test holds every writeback entry while such a fill arrives.
 
 - When agent 9 is fenced by its response-plane egress timeout in `errlog_timeouts`, the log also holds ERR_FENCED records of agent 9 whose syndrome is 0x0030 (the Data response opcode), with the addresses of its reads. The specification gives ERR_FENCED to dropped messages of a fenced agent and no class to messages for it, so the test accepts up to one such event per read.
 
@@ -191,8 +190,9 @@ have not run on its RTL.
 - Inside the fence window the model gives Data and Inv-Ack answers both outcomes, but takes an Inv-Set answer as used.
 - The release bound (24 x Sets + 256 cycles) is measured only at Sets=256, and the ERR_DUPLICATE release cases pass on the tree before the release change too.
 - The park of a completion on a readable way of a set with an unreadable way is shown only by `proto_table`.
+- A fill on a readable way of a set with an unreadable way that finds no writeback entry free (`doc/interface.rst`, Set Recall) is driven in a slice only by `slice_fill_tag_double_wb_full`, a byte-masked DMA write whose fill is clean. A poisoned DMA merge dropped in this way is driven only by the `proto_table` cells, no directed test drops a fill made dirty by lost-line-table poison in this way, and no top-level test holds every writeback entry while such a fill arrives.
 - The protocol model never runs fence release together with DMA, a third request or a set recall (`doc/protocol_model.rst`).
-- `mem_set_drop` reaches its case (a write error in the cycle of a dropped Inv-Set line) by directed timing at seed 1, and not at seed 6, where it fails on that account.
+- `mem_set_drop` holds the write responses at the memory model until the recall's 16 reserved Inv-Set lines are in, and sends the 17th line in the cycle in which the SLVERR response is taken, so it meets its case at every seed (seeds 1 to 20 pass). It drives that case once per run and with the error event queue always ready, so an error response that waits behind a held drop record or a full event queue is not driven.
 - The slice tests that flip line buffer bits have no macro build, and the Sets=2048 data array in macro form has run only in a testbench built by hand.
 - The carved synthesis netlist is compared with the flat elaboration structurally, without a formal equivalence check.
 - Each layout block is timed alone against port budgets, and the assembled slice has no timing run. A layout verdict is keyed to its block netlist and flow settings, not to the flow installation or the report scripts.
