@@ -584,7 +584,11 @@ address is that of the line whose data was read. For the read of a victim
 this is the victim line, not the line of the miss that evicts it. When several
 ways of one tag read or several words of one data read fail, the syndrome
 names the lowest of them. ERR_BUF_PARITY checks, and names, only the parity
-groups whose four bytes are all written by the operation.
+groups whose four bytes are all written by the operation. A slice that ends
+a request of a fenced agent with an error response logs ERR_FENCED with the
+line address. Its opcode is that of the request when the request reaches
+stage P or completes on answers of agents, and 0x30 (the Data response it
+replaces) when it completes on its memory read.
 
 ERR_AXI_WRITE_LOST sets bit 4 when the lost-line table of its slice holds
 all 16 records at the time the slice takes the failed retry's response,

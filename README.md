@@ -175,7 +175,6 @@ have not run on its RTL.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: `eyd_llc.sv` at 704 lines, literal syndrome and parity group widths, struct fields that are written and never read, and unreset row selects of the RAM wrappers.
 
-- When agent 9 is fenced by its response-plane egress timeout in `errlog_timeouts`, the log also holds ERR_FENCED records of agent 9 whose syndrome is 0x0030 (the Data response opcode), with the addresses of its reads. The specification gives ERR_FENCED to dropped messages of a fenced agent and no class to messages for it, so the test accepts up to one such event per read.
 
 ### Limits of the checks
 
