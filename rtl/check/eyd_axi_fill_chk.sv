@@ -19,6 +19,10 @@ module eyd_axi_fill_chk
     input logic redo_q_room,
     input logic buf_ev_f1,
     input logic buf_ev_pr,
+    input logic pr_valid,
+    input logic pr_par_bad,
+    input logic [TrkW-1:0] pr_trk,
+    input logic f0_go,
 
     // RAM ports
     input logic            meta_re,
@@ -51,12 +55,22 @@ module eyd_axi_fill_chk
   assert property (op_q_push |-> op_q_room);
   a_redo_q_room :
   assert property (redo_q_push |-> redo_q_room);
-  // F1 follows a cycle without a pipeline read, so the two never push at once
+  // F0 waits in each pr cycle, so F1 never meets the late pipeline event
   a_buf_ev_one_source :
   assert property (!(buf_ev_f1 && buf_ev_pr));
   // a line that passed dispatch fails at the pipeline read
   c_fb_bad_pipeline_read :
   cover property (buf_ev_pr);
+
+  // pipeline read event stage
+  a_pr_ev_follows :
+  assert property (pr_par_bad |=> buf_ev_pr);
+  a_pr_ev_source :
+  assert property (buf_ev_pr |-> $past(pr_par_bad));
+  a_pr_ev_context :
+  assert property (buf_ev_pr |-> $past(meta_re && (meta_raddr == pr_trk)));
+  a_pr_meta_port :
+  assert property (pr_valid |-> !f0_go);
 
   // ==========================================================================
   // RAM port rule
@@ -83,7 +97,11 @@ bind eyd_axi_fill eyd_axi_fill_chk u_chk (
     .redo_q_push (u_redo_q.in_valid),
     .redo_q_room (u_redo_q.in_ready),
     .buf_ev_f1   (f1_par_bad),
-    .buf_ev_pr   (pr_par_bad),
+    .buf_ev_pr   (pr_ev_valid),
+    .pr_valid    (pr_valid),
+    .pr_par_bad  (pr_par_bad),
+    .pr_trk      (pr_trk),
+    .f0_go       (f0_go),
     .meta_re     (meta_re),
     .meta_raddr  (meta_raddr),
     .meta_we     (rd_take),

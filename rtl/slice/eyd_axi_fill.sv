@@ -224,6 +224,7 @@ module eyd_axi_fill
 
   logic            f1_par_bad;
   logic [TrkW-1:0] f1_trk;
+  logic            pr_valid;
   logic            pr_par_bad;
   logic [TrkW-1:0] pr_trk;
 
@@ -278,8 +279,9 @@ module eyd_axi_fill
   // ==========================================================================
 
   // The pipeline owns the fill buffer read port in the cycles it asserts
-  // fb_rd_valid. Dispatch reads the buffer and the context in F0 and sends
-  // the fill on in F1, to the op queue or to a response slot reserved at F0.
+  // fb_rd_valid and the context read port in the cycle after. Dispatch
+  // reads the buffer and the context in F0 and sends the fill on in F1, to
+  // the op queue or to a response slot reserved at F0.
   // The fence is sampled in F0. A requester fenced later keeps its Data
   // response and is handled as a lost owner by the next use of the line.
   logic [ NumAgents-1:0] fence_q;
@@ -333,7 +335,7 @@ module eyd_axi_fill
 
   assign head_valid = redo_valid || done_valid;
   assign head       = redo_valid ? redo_head : done_head;
-  assign f0_free    = !fb_rd_valid && buf_ev_idle;
+  assign f0_free    = !fb_rd_valid && !pr_valid && buf_ev_idle;
 
   assign f0_poison  = fb_poison[head] || fb_lost[head] || fb_bad[head];
   assign f0_fenced  = trk_agent[head] && fence_q[trk_dest[head]];
@@ -345,8 +347,8 @@ module eyd_axi_fill
 
   assign fb_re      = f0_go || fb_rd_valid;
   assign fb_raddr   = fb_rd_valid ? fb_rd_trk : head;
-  assign meta_re    = f0_go || fb_rd_valid;
-  assign meta_raddr = fb_rd_valid ? fb_rd_trk : head;
+  assign meta_re    = f0_go || pr_valid;
+  assign meta_raddr = pr_valid ? pr_trk : head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,15 +378,17 @@ module eyd_axi_fill
 
   // Both reads of a line take the same check at the buffer output, the
   // dispatch read in F1 and the pipeline read (pr) in the cycle after
-  // fb_rd_valid. The context RAM is read with the pipeline read too, for
-  // the source and line of its event.
+  // fb_rd_valid. The context of a pipeline read is read in its pr cycle and
+  // its event is pushed a cycle later, to keep the read enable of the
+  // context RAM off the timing path from the pipeline's fire.
   logic                fb_rd_poison_q;
-  logic                pr_valid;
   logic [   LineW-1:0] fb_data;
   logic [LineParW-1:0] fb_parity;
   logic [LineParW-1:0] fb_fails;
   logic                f1_bad;
   logic                pr_bad;
+  logic                pr_ev_valid;
+  logic [LineParW-1:0] pr_ev_fails;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -409,11 +413,22 @@ module eyd_axi_fill
 
   // A redone fill, or the pipeline read of a line that failed at F1, fails
   // again, but its event was sent the first time.
-  assign f1_bad       = f1_valid && (fb_fails != '0);
-  assign f1_par_bad   = f1_bad && !fb_bad[f1_trk];
-  assign pr_bad       = pr_valid && (fb_fails != '0);
-  assign pr_par_bad   = pr_bad && !fb_bad[pr_trk];
-  assign buf_ev_push  = f1_par_bad || pr_par_bad;
+  assign f1_bad      = f1_valid && (fb_fails != '0);
+  assign f1_par_bad  = f1_bad && !fb_bad[f1_trk];
+  assign pr_bad      = pr_valid && (fb_fails != '0);
+  assign pr_par_bad  = pr_bad && !fb_bad[pr_trk];
+  assign buf_ev_push = f1_par_bad || pr_ev_valid;
+
+  // pipeline read event, a cycle late
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pr_ev_valid <= 1'b0;
+      pr_ev_fails <= '0;
+    end else begin
+      pr_ev_valid <= pr_par_bad;
+      if (pr_par_bad) pr_ev_fails <= fb_fails;
+    end
+  end
 
   // The flag of the pipeline read poisons the directory entry and the
   // outputs of the op, but not its data array write, to keep the parity
@@ -435,7 +450,7 @@ module eyd_axi_fill
     buf_ev.slice        = SliceId;
     buf_ev.slice_valid  = 1'b1;
     buf_ev.addr         = {meta_out.line, {LineOffW{1'b0}}};
-    buf_ev.syndrome     = fb_fails;
+    buf_ev.syndrome     = pr_ev_valid ? pr_ev_fails : fb_fails;
   end
 
   // ==========================================================================
