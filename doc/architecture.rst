@@ -430,7 +430,11 @@ response, DMA ack and writeback of the op, but not the data array write, so
 that the parity tree stays off the array write path. The line is then stored
 as read, under the poison bit of its directory entry. Both checks log
 ERR_BUF_PARITY once per line through one event queue of six entries, one
-for each fill op that can be past dispatch when dispatch stops.
+for each fill op that can be past dispatch when dispatch stops. The source
+and line of the event of the P read come from the context RAM, which is read
+in the cycle of the check and not with the buffer, to keep its read enable
+off the timing path from P. That event is therefore logged a cycle after the
+check, and dispatch waits in the cycle of the context read.
 
 Buffers of 4,096 bits or less, or that map poorly to macros, may be built
 from flops.
