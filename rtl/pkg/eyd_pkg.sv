@@ -73,6 +73,7 @@ package eyd_pkg;
   localparam int unsigned QuotaReset         = 16;
   localparam int unsigned FwdTimeoutReset    = 1024;
   localparam int unsigned EgressTimeoutReset = 512;
+  localparam int unsigned ScrubIntervalReset = 256;
   localparam int unsigned TimeoutW           = 16;
 
   // error log entries and the width of their count

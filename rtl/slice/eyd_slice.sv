@@ -167,8 +167,6 @@ module eyd_slice
   // the victim choice and writeback allocation of stage P and comes from the
   // register file at the top. Its reset values are those of the register
   // file, so one edge with rst_n low leaves both in the same state.
-  localparam logic [TimeoutW-1:0] ScrubIntervalReset = 256;
-
   cfg_t cfg_q;
 
   always_ff @(posedge clk) begin
@@ -179,7 +177,7 @@ module eyd_slice
       for (int unsigned n = 0; n < NumSources; n++) cfg_q.quota[n] <= (TrkW + 1)'(QuotaReset);
       cfg_q.fwd_timeout    <= TimeoutW'(FwdTimeoutReset);
       cfg_q.egress_timeout <= TimeoutW'(EgressTimeoutReset);
-      cfg_q.scrub_interval <= ScrubIntervalReset;
+      cfg_q.scrub_interval <= TimeoutW'(ScrubIntervalReset);
     end else begin
       cfg_q <= cfg;
     end

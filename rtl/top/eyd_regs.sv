@@ -86,9 +86,7 @@ module eyd_regs
   localparam logic [ApbAddrW-1:0] RegMapEnd = 16'h0400;
 
   localparam int unsigned SetBits = $clog2(Sets);
-  localparam int unsigned MaxQuota = 60;
   localparam logic [TimeoutW-1:0] MinScrub = 16;
-  localparam logic [TimeoutW-1:0] ScrubIntervalReset = 256;
   localparam int unsigned NumIrq = $bits(reg_irq_t);
   localparam reg_config_t ConfigValue = '{
       agents: 4'(NumAgents),
@@ -361,7 +359,7 @@ module eyd_regs
       rdata = 32'(src_parts_q[index4]);
     end else if (in_range(paddr, REG_SRC_QUOTA, NumSources)) begin
       rdata   = 32'(src_quota_q[index4]);
-      refused = (pwdata[TrkW:0] == '0) || (pwdata[TrkW:0] > (TrkW + 1)'(MaxQuota));
+      refused = (pwdata[TrkW:0] == '0) || (pwdata[TrkW:0] > (TrkW + 1)'(NumReqTrk));
     end else if (in_range(paddr, REG_SCRUB_COUNT, NumSlices)) begin
       rdata     = scrub_count_q[index4[1:0]];
       read_only = 1'b1;
@@ -502,7 +500,7 @@ module eyd_regs
       for (int unsigned n = 0; n < NumSources; n++) src_quota_q[n] <= (TrkW + 1)'(QuotaReset);
       fwd_timeout_q    <= TimeoutW'(FwdTimeoutReset);
       egress_timeout_q <= TimeoutW'(EgressTimeoutReset);
-      scrub_interval_q <= ScrubIntervalReset;
+      scrub_interval_q <= TimeoutW'(ScrubIntervalReset);
       scrub_enable_q   <= 1'b0;
       mstart_q         <= '0;
       mend_q           <= '0;
@@ -544,7 +542,7 @@ module eyd_regs
       for (int unsigned n = 0; n < NumSources; n++) cfg.quota[n] <= (TrkW + 1)'(QuotaReset);
       cfg.fwd_timeout    <= TimeoutW'(FwdTimeoutReset);
       cfg.egress_timeout <= TimeoutW'(EgressTimeoutReset);
-      cfg.scrub_interval <= ScrubIntervalReset;
+      cfg.scrub_interval <= TimeoutW'(ScrubIntervalReset);
     end else begin
       cfg.way_mask       <= part_ways_q;
       cfg.allowed_parts  <= src_parts_q;

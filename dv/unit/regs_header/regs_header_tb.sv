@@ -115,6 +115,7 @@ module regs_header_tb;
     check_value("EYD_SRC_QUOTA_RESET", QuotaReset);
     check_value("EYD_FWD_TIMEOUT_RESET", FwdTimeoutReset);
     check_value("EYD_EGRESS_TIMEOUT_RESET", EgressTimeoutReset);
+    check_value("EYD_SCRUB_CTRL_RESET", ScrubIntervalReset << (ApbDataW - TimeoutW));
     check_value("EYD_NUM_PARTITIONS", NumPartitions);
     check_value("EYD_NUM_SOURCES", NumSources);
     check_value("EYD_NUM_AGENTS", NumAgents);
