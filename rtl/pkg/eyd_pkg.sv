@@ -30,6 +30,8 @@ package eyd_pkg;
   localparam int unsigned BeatW         = 256;
   localparam int unsigned BeatParW      = 8;
   localparam int unsigned BeatsPerLine  = 2;
+  localparam int unsigned ParGroupW     = 32;
+  localparam int unsigned ParGroupBytes = ParGroupW / 8;
 
   localparam int unsigned SourceW       = 4;
   localparam int unsigned AgentW        = 4;
@@ -322,13 +324,13 @@ package eyd_pkg;
   // even parity per 32-bit group: the parity bit is the XOR of its group
   function automatic logic [BeatParW-1:0] beat_parity(logic [BeatW-1:0] data);
     logic [BeatParW-1:0] p;
-    for (int unsigned g = 0; g < BeatParW; g++) p[g] = ^data[32*g+:32];
+    for (int unsigned g = 0; g < BeatParW; g++) p[g] = ^data[ParGroupW*g+:ParGroupW];
     return p;
   endfunction
 
   function automatic logic [LineParW-1:0] line_parity(logic [LineW-1:0] data);
     logic [LineParW-1:0] p;
-    for (int unsigned g = 0; g < LineParW; g++) p[g] = ^data[32*g+:32];
+    for (int unsigned g = 0; g < LineParW; g++) p[g] = ^data[ParGroupW*g+:ParGroupW];
     return p;
   endfunction
 
@@ -440,16 +442,17 @@ package eyd_pkg;
   } err_class_e;
 
   localparam int unsigned NumErrClasses = 18;
+  localparam int unsigned SyndromeW = 16;
   localparam logic [SourceW-1:0] SourceNone = '1;
 
   typedef struct packed {
-    err_class_e         cls;
-    logic [SourceW-1:0] source;
-    logic               source_valid;
-    logic [SliceW-1:0]  slice;
-    logic               slice_valid;
-    logic [AddrW-1:0]   addr;
-    logic [15:0]        syndrome;
+    err_class_e           cls;
+    logic [SourceW-1:0]   source;
+    logic                 source_valid;
+    logic [SliceW-1:0]    slice;
+    logic                 slice_valid;
+    logic [AddrW-1:0]     addr;
+    logic [SyndromeW-1:0] syndrome;
   } err_event_t;
 
   // Events of each class in one cycle, from one slice. The widest case is

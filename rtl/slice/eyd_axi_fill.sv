@@ -158,7 +158,7 @@ module eyd_axi_fill
   logic [BeatParW-1:0] r_parity;
 
   always_comb begin
-    for (int g = 0; g < BeatParW; g++) r_parity[g] = ^r_data[32*g+:32];
+    for (int g = 0; g < BeatParW; g++) r_parity[g] = ^r_data[ParGroupW*g+:ParGroupW];
   end
 
   assign r_beat = fb_beat[r_trk];
@@ -187,7 +187,7 @@ module eyd_axi_fill
     ev.source_valid = 1'b0;
     ev.slice        = SliceId;
     ev.slice_valid  = 1'b1;
-    ev.syndrome     = 16'(r_syndrome);
+    ev.syndrome     = SyndromeW'(r_syndrome);
   end
 
   // Each beat is stored with its parity, which is checked at every read.
@@ -404,7 +404,9 @@ module eyd_axi_fill
   assign fb_parity = {fb_hi_rdata[FbW-1:AxiDataW], fb_lo_rdata[FbW-1:AxiDataW]};
 
   always_comb begin
-    for (int g = 0; g < LineParW; g++) fb_fails[g] = (^fb_data[32*g+:32]) != fb_parity[g];
+    for (int g = 0; g < LineParW; g++) begin
+      fb_fails[g] = (^fb_data[ParGroupW*g+:ParGroupW]) != fb_parity[g];
+    end
   end
 
   // A redone fill, or the pipeline read of a line that failed at F1, fails

@@ -62,8 +62,12 @@ module eyd_line_buf
   always_comb begin
     for (int b = 0; b < LineBytes; b++) begin
       lane_wdata[b][7:0] = wr_data[8*b+:8];
-      if (b % 4 == 3) lane_wdata[b][8] = wr_parity[b/4] ^ (^wr_data[32*(b/4)+:24]);
-      else lane_wdata[b][8] = ^wr_data[8*b+:8];
+      if (b % ParGroupBytes == ParGroupBytes - 1) begin
+        lane_wdata[b][8] = wr_parity[b/ParGroupBytes]
+            ^ (^wr_data[ParGroupW*(b/ParGroupBytes)+:ParGroupW-8]);
+      end else begin
+        lane_wdata[b][8] = ^wr_data[8*b+:8];
+      end
     end
   end
 

@@ -18,17 +18,17 @@ module eyd_pipe_p
     input logic [    NumAgents-1:0]              fence,
 
     // stage P register
-    input logic                                p_valid,
-    input op_t                                 p_op,
-    input logic       [   SetW-1:0]            p_set,
-    input dir_entry_t [NumWays-1:0]            p_entries,
-    input logic       [NumWays-1:0][RripW-1:0] p_rrip,
-    input logic                                p_loss,
-    input logic       [NumWays-1:0]            p_busy,
-    input logic                                p_tag_single,
-    input logic                                p_tag_double,
-    input logic       [NumWays-1:0]            p_tag_double_ways,
-    input logic       [       15:0]            p_tag_syndrome,
+    input logic                                  p_valid,
+    input op_t                                   p_op,
+    input logic       [     SetW-1:0]            p_set,
+    input dir_entry_t [  NumWays-1:0]            p_entries,
+    input logic       [  NumWays-1:0][RripW-1:0] p_rrip,
+    input logic                                  p_loss,
+    input logic       [  NumWays-1:0]            p_busy,
+    input logic                                  p_tag_single,
+    input logic                                  p_tag_double,
+    input logic       [  NumWays-1:0]            p_tag_double_ways,
+    input logic       [SyndromeW-1:0]            p_tag_syndrome,
 
     // poison found by the merge read, now in D2, and by the line buffer
     // check of the array write in W
@@ -583,8 +583,8 @@ module eyd_pipe_p
     proto_err_ev.slice_valid  = 1'b1;
     proto_err_ev.addr         = {p_op.line, LineOffW'(0)};
     case (pout.err_class)
-      ERR_DUPLICATE:  proto_err_ev.syndrome = 16'(p_op.tid);
-      ERR_FENCED:     proto_err_ev.syndrome = 16'(p_op.opcode);
+      ERR_DUPLICATE:  proto_err_ev.syndrome = SyndromeW'(p_op.tid);
+      ERR_FENCED:     proto_err_ev.syndrome = SyndromeW'(p_op.opcode);
       ERR_UNEXPECTED: proto_err_ev.syndrome = {p_op.tid, p_op.opcode};
       default:        proto_err_ev.syndrome = '0;
     endcase

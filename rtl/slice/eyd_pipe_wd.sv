@@ -61,7 +61,8 @@ module eyd_pipe_wd
       logic [LineW-1:0] line, logic [LineParW-1:0] parity, logic [LineBytes-1:0] mask);
     logic [LineParW-1:0] fails;
     for (int g = 0; g < LineParW; g++) begin
-      fails[g] = (mask[4*g+:4] == 4'hf) && ((^line[32*g+:32]) != parity[g]);
+      fails[g] = (mask[ParGroupBytes*g+:ParGroupBytes] == '1)
+          && ((^line[ParGroupW*g+:ParGroupW]) != parity[g]);
     end
     return fails;
   endfunction
@@ -432,7 +433,7 @@ module eyd_pipe_wd
     data_err_ev.slice_valid = 1'b1;
     data_err_ev.addr        = {err_line, LineOffW'(0)};
     // word at bits 14:12, way at 11:8
-    data_err_ev.syndrome    = 16'({array_word, d2_ctl.way, array_check});
+    data_err_ev.syndrome    = SyndromeW'({array_word, d2_ctl.way, array_check});
 
     buf_err_valid           = fire && lb_bad;
     buf_err_ev              = '0;

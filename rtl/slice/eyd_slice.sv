@@ -201,7 +201,7 @@ module eyd_slice
   logic                                     p_tag_single;
   logic                                     p_tag_double;
   logic          [  NumWays-1:0]            p_tag_double_ways;
-  logic          [         15:0]            p_tag_syndrome;
+  logic          [SyndromeW-1:0]            p_tag_syndrome;
   logic                                     merge_read_poison;
   logic                                     w_lb_poison;
 

@@ -40,17 +40,17 @@ module eyd_tag_pipe
     input logic                                w_loss,
 
     // stage P register
-    output logic                                p_valid,
-    output op_t                                 p_op,
-    output logic       [   SetW-1:0]            p_set,
-    output dir_entry_t [NumWays-1:0]            p_entries,
-    output logic       [NumWays-1:0][RripW-1:0] p_rrip,
-    output logic                                p_loss,
-    output logic       [NumWays-1:0]            p_busy,
-    output logic                                p_tag_single,
-    output logic                                p_tag_double,
-    output logic       [NumWays-1:0]            p_tag_double_ways,
-    output logic       [       15:0]            p_tag_syndrome
+    output logic                                  p_valid,
+    output op_t                                   p_op,
+    output logic       [     SetW-1:0]            p_set,
+    output dir_entry_t [  NumWays-1:0]            p_entries,
+    output logic       [  NumWays-1:0][RripW-1:0] p_rrip,
+    output logic                                  p_loss,
+    output logic       [  NumWays-1:0]            p_busy,
+    output logic                                  p_tag_single,
+    output logic                                  p_tag_double,
+    output logic       [  NumWays-1:0]            p_tag_double_ways,
+    output logic       [SyndromeW-1:0]            p_tag_syndrome
 );
 
   localparam int unsigned SetIdxW = $clog2(Sets);
@@ -294,12 +294,12 @@ module eyd_tag_pipe
     );
   end
 
-  dir_entry_t [NumWays-1:0]            t2_entries;
-  logic       [NumWays-1:0][RripW-1:0] t2_rrip;
-  logic                                t2_loss;
-  logic                                t2_single;
-  logic                                t2_double;
-  logic       [       15:0]            t2_syndrome;
+  dir_entry_t [  NumWays-1:0]            t2_entries;
+  logic       [  NumWays-1:0][RripW-1:0] t2_rrip;
+  logic                                  t2_loss;
+  logic                                  t2_single;
+  logic                                  t2_double;
+  logic       [SyndromeW-1:0]            t2_syndrome;
 
   assign t2_entries = t2_tag_ovr ? t2_tag_row : dec_entries;
   assign t2_rrip    = t2_rrip_ovr ? t2_rrip_row : rrip_row[NumWays*RripW-1:0];
@@ -312,7 +312,7 @@ module eyd_tag_pipe
     t2_syndrome = '0;
     for (int w = NumWays - 1; w >= 0; w--) begin
       if (dec_single[w] || dec_double[w]) begin
-        t2_syndrome = 16'({WayW'(w), {(SyndWayLsb - DirCheckW) {1'b0}}, dec_syndrome[w]});
+        t2_syndrome = SyndromeW'({WayW'(w), {(SyndWayLsb - DirCheckW) {1'b0}}, dec_syndrome[w]});
       end
     end
   end

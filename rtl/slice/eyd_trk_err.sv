@@ -122,7 +122,7 @@ module eyd_trk_err
     tmo_ev.slice        = SliceId;
     tmo_ev.slice_valid  = 1'b1;
     tmo_ev.addr         = {trk_line[tmo_take_id], LineOffW'(0)};
-    tmo_ev.syndrome     = 16'({SliceId, tmo_take_id});
+    tmo_ev.syndrome     = SyndromeW'({SliceId, tmo_take_id});
   end
 
   // ==========================================================================

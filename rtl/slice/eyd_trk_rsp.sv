@@ -138,7 +138,7 @@ module eyd_trk_rsp
     unexpected_ev.syndrome     = {held.tid, held.opcode};
     if (sender_fenced) begin
       unexpected_ev.cls      = ERR_FENCED;
-      unexpected_ev.syndrome = {8'd0, held.opcode};
+      unexpected_ev.syndrome = SyndromeW'(held.opcode);
     end
   end
 

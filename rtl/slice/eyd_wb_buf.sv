@@ -719,7 +719,7 @@ module eyd_wb_buf
     write_ev.slice        = SliceId;
     write_ev.slice_valid  = 1'b1;
     write_ev.addr         = {line[out_id], {LineOffW{1'b0}}};
-    write_ev.syndrome     = 16'(b_resp);
+    write_ev.syndrome     = SyndromeW'(b_resp);
 
     drop_ev               = '0;
     drop_ev.cls           = ERR_UNEXPECTED;
@@ -728,7 +728,7 @@ module eyd_wb_buf
     drop_ev.slice         = SliceId;
     drop_ev.slice_valid   = 1'b1;
     drop_ev.addr          = {wb.set_line, {LineOffW{1'b0}}};
-    drop_ev.syndrome      = 16'(OP_INV_SET_DATA);
+    drop_ev.syndrome      = SyndromeW'(OP_INV_SET_DATA);
 
     if (write_err) ev_in = write_ev;
     else if (drop_held_q) ev_in = drop_held_ev;

@@ -273,7 +273,7 @@ module eyd_egress
       err_ev.slice        <= '0;
       err_ev.slice_valid  <= 1'b0;
       err_ev.addr         <= head.addr;
-      err_ev.syndrome     <= {15'd0, Plane};
+      err_ev.syndrome     <= SyndromeW'(Plane);
     end
   end
 

@@ -156,19 +156,19 @@ module eyd_ingress
   // Checks, first failure wins
   // ==========================================================================
 
-  logic              hdr_fail;
-  err_class_e        hdr_cls;
-  logic       [15:0] hdr_synd;
-  logic              length_bad;
-  logic              new_fail;
-  err_class_e        new_cls;
-  logic       [15:0] new_synd;
-  logic              fenced_now;
-  logic              dma_len_bad;
-  logic              dma_past_top;
+  logic                       hdr_fail;
+  err_class_e                 hdr_cls;
+  logic       [SyndromeW-1:0] hdr_synd;
+  logic                       length_bad;
+  logic                       new_fail;
+  err_class_e                 new_cls;
+  logic       [SyndromeW-1:0] new_synd;
+  logic                       fenced_now;
+  logic                       dma_len_bad;
+  logic                       dma_past_top;
   // verilator lint_off UNUSEDSIGNAL
   // used by the DMA plane only
-  logic              dma_refuse;
+  logic                       dma_refuse;
   // verilator lint_on UNUSEDSIGNAL
 
   assign fenced_now = (Plane != PLANE_DMA) && cfg.fence[Port[AgentW-1:0]];
@@ -184,7 +184,7 @@ module eyd_ingress
   always_comb begin
     hdr_fail = 1'b1;
     hdr_cls  = ERR_PARITY;
-    hdr_synd = {8'd0, parity_groups};
+    hdr_synd = SyndromeW'(parity_groups);
     if (parity_bad) begin
       hdr_cls = ERR_PARITY;
     end else if (!opcode_legal(hdr_in.opcode)) begin
@@ -204,7 +204,7 @@ module eyd_ingress
       hdr_synd = {FmtAlign, hdr_in.opcode};
     end else if (hdr_in.source != PortSource) begin
       hdr_cls  = ERR_SOURCE;
-      hdr_synd = {12'd0, hdr_in.source};
+      hdr_synd = SyndromeW'(hdr_in.source);
     end else if (fenced_now) begin
       // judged as fenced once the whole message has arrived
       hdr_fail = 1'b0;
@@ -212,7 +212,7 @@ module eyd_ingress
             hdr_in.opcode
         ) && !cfg.allowed_parts[PortSource][hdr_in.part]) begin
       hdr_cls  = ERR_PARTITION;
-      hdr_synd = {13'd0, hdr_in.part};
+      hdr_synd = SyndromeW'(hdr_in.part);
     end else begin
       hdr_fail = 1'b0;
     end
@@ -251,7 +251,7 @@ module eyd_ingress
   logic msg_good;
   logic raise;
   err_class_e raise_cls;
-  logic [15:0] raise_synd;
+  logic [SyndromeW-1:0] raise_synd;
 
   assign msg_done = accept && in_last;
   assign msg_good = msg_done && !err_q && !dropping_q && !new_fail;
@@ -265,7 +265,7 @@ module eyd_ingress
     end else if (msg_good && fenced_now) begin
       raise      = 1'b1;
       raise_cls  = ERR_FENCED;
-      raise_synd = {8'd0, hdr_cur.opcode};
+      raise_synd = SyndromeW'(hdr_cur.opcode);
     end
   end
 
