@@ -3,8 +3,9 @@
 // rtl/lint/verilator.vlt : lint waivers of the shipped builds
 // ============================================================================
 
-// Interfaces carry clk and rst_n, which the testbench reads through virtual
-// interfaces and the RTL units leave unused.
+// No interface reads its clk and rst_n, because the handshake assertions sit
+// in checkers bound to modules, not to interfaces. The ports are kept because
+// every instance in the slice, the unit testbenches and the proofs connects them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*" -match "*Signal is not used: 'clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*" -match "*Signal is not used: 'rst_n'*"
 
