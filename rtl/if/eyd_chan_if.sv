@@ -27,11 +27,6 @@ interface eyd_chan_if #(
       input  msg,
       output ready
   );
-  modport mon(
-      input  valid,
-      input  ready,
-      input  msg
-  );
   // verilog_format: on
 
 endinterface

@@ -71,10 +71,6 @@ interface eyd_data_if
       output fill_data,
       input  fill_ready
   );
-
-  modport arb(
-      input  fill_starved
-  );
   // verilog_format: on
 
 endinterface

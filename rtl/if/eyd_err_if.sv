@@ -20,16 +20,6 @@ interface eyd_err_if
       output ev,
       input  ready
   );
-  modport sink(
-      input  valid,
-      input  ev,
-      output ready
-  );
-  modport mon(
-      input  valid,
-      input  ready,
-      input  ev
-  );
   // verilog_format: on
 
 endinterface

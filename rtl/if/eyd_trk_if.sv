@@ -192,23 +192,11 @@ interface eyd_trk_if
       output wake_ready
   );
 
-  modport rsp(
-      output rsp_valid,
-      output rsp_msg
-  );
-
   modport fill(
       output fill_done_valid,
       output fill_done_id,
       output read_free,
       output wb_free
-  );
-
-  modport ctl(
-      output fence,
-      input  fence_req,
-      input  names_agent,
-      input  live_count
   );
 
   // stage P and stage W/D2 each drive only their own half of the pipe side
