@@ -115,7 +115,7 @@ area:
 # slice's own budget. The top is carved per unit as the slice is.
 SYN_TOP       := $(SYN_BUILD)/top
 SYN_TOP_RTL   := $(SYN_RTL) $(shell sed -e '/^-f /d' -e '/^\/\//d' rtl/eyd_llc.f)
-SYN_TOP_SPLIT ?= u_outbound
+SYN_TOP_SPLIT ?= u_outbound,u_inbound
 SYN_TOP_YOSYS  = cd $(SYN_TOP) && TMPDIR=/tmp $(YOSYS) -q
 SYN_TOP_READ   = $(foreach lib,$(SYN_LIBS),read_liberty -lib $(lib);) \
                  read_slang -D SYNTHESIS -D EYD_ASAP7_MACROS --ignore-assertions \

@@ -7,6 +7,7 @@ rtl/top/eyd_dma_port.sv
 rtl/top/eyd_egress.sv
 rtl/top/eyd_err_agg.sv
 rtl/top/eyd_fwd_fanout.sv
+rtl/top/eyd_inbound.sv
 rtl/top/eyd_ingress.sv
 rtl/top/eyd_llc.sv
 rtl/top/eyd_outbound.sv

@@ -235,10 +235,8 @@ module eyd_llc
 
   // error sources, in this order: request ingress, response ingress, DMA
   // ingress, forward egress, response egress, slices
-  localparam int unsigned EvReqIn = 0;
-  localparam int unsigned EvRspIn = EvReqIn + NumAgents;
-  localparam int unsigned EvDmaIn = EvRspIn + NumAgents;
-  localparam int unsigned EvFwdOut = EvDmaIn + NumDmaPorts;
+  localparam int unsigned EvIn = 0;
+  localparam int unsigned EvFwdOut = EvIn + NumIngress;
   localparam int unsigned EvRspOut = EvFwdOut + NumAgents;
   localparam int unsigned EvSlice = EvRspOut + NumAgents;
 
@@ -251,152 +249,79 @@ module eyd_llc
   // Ingress
   // ==========================================================================
 
-  logic     [  NumAgents-1:0]                    req_msg_valid;
-  logic     [  NumAgents-1:0]                    req_msg_ready;
-  msg_t                                          req_msg       [  NumAgents];
-  logic     [  NumAgents-1:0]                    req_msg_dup;
-  logic     [  NumAgents-1:0]                    rsp_msg_valid;
-  logic     [  NumAgents-1:0]                    rsp_msg_ready;
-  msg_t                                          rsp_msg       [  NumAgents];
-  logic     [  NumAgents-1:0]                    ersp_valid;
-  logic     [  NumAgents-1:0]                    ersp_ready;
-  out_msg_t                                      ersp          [  NumAgents];
-  logic     [NumDmaPorts-1:0]                    dma_in_valid;
-  logic     [NumDmaPorts-1:0]                    dma_in_ready;
-  dma_in_t                                       dma_in        [NumDmaPorts];
-  logic     [  NumAgents-1:0]                    req_held;
-  logic     [  NumAgents-1:0]                    xbar_held;
-  logic     [  NumAgents-1:0]                    agent_queued;
-  logic     [  NumSlices-1:0][    NumAgents-1:0] slice_busy;
+  logic       [  NumAgents-1:0]                    req_msg_valid;
+  logic       [  NumAgents-1:0]                    req_msg_ready;
+  msg_t                                            req_msg        [  NumAgents];
+  logic       [  NumAgents-1:0]                    req_msg_dup;
+  logic       [  NumAgents-1:0]                    rsp_msg_valid;
+  logic       [  NumAgents-1:0]                    rsp_msg_ready;
+  msg_t                                            rsp_msg        [  NumAgents];
+  logic       [  NumAgents-1:0]                    ersp_valid;
+  logic       [  NumAgents-1:0]                    ersp_ready;
+  out_msg_t                                        ersp           [  NumAgents];
+  logic       [NumDmaPorts-1:0]                    dma_in_valid;
+  logic       [NumDmaPorts-1:0]                    dma_in_ready;
+  dma_in_t                                         dma_in         [NumDmaPorts];
+  logic       [  NumAgents-1:0]                    req_held;
+  logic       [  NumAgents-1:0]                    xbar_held;
+  logic       [  NumAgents-1:0]                    agent_queued;
+  logic       [  NumSlices-1:0][    NumAgents-1:0] slice_busy;
 
   // closing messages toward each agent, held in and taken by its egress
-  close_t   [  NumAgents-1:0][ NumHeldClose-1:0] held_close;
-  close_t   [  NumAgents-1:0][NumTakenClose-1:0] taken_close;
+  close_t     [  NumAgents-1:0][ NumHeldClose-1:0] held_close;
+  close_t     [  NumAgents-1:0][NumTakenClose-1:0] taken_close;
 
-  for (genvar a = 0; a < NumAgents; a++) begin : g_agent_in
-    logic     unused_dma_valid;
-    dma_in_t  unused_dma;
-    logic     unused_rsp_ersp_valid;
-    out_msg_t unused_rsp_ersp;
-    logic     unused_rsp_dup;
-    logic     unused_rsp_held;
+  err_event_t                                      in_err_ev      [ NumIngress];
+  err_class_e                                      in_err_fire_cls[ NumIngress];
 
-    eyd_ingress #(
-        .Plane(PLANE_REQ),
-        .Port (a)
-    ) u_req_in (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (req_valid[a]),
-        .in_ready    (req_ready[a]),
-        .in_data     (req_data[a]),
-        .in_parity   (req_parity[a]),
-        .in_last     (req_last[a]),
-        .cfg         (cfg),
-        .hold        (ports_hold),
-        .abandon     (rel_begin[a]),
-        .close_held  (held_close[a]),
-        .close_taken (taken_close[a]),
-        .msg_valid   (req_msg_valid[a]),
-        .msg_ready   (req_msg_ready[a]),
-        .msg         (req_msg[a]),
-        .msg_dup     (req_msg_dup[a]),
-        .dma_valid   (unused_dma_valid),
-        .dma_ready   (1'b0),
-        .dma         (unused_dma),
-        .ersp_valid  (ersp_valid[a]),
-        .ersp_ready  (ersp_ready[a]),
-        .ersp        (ersp[a]),
-        .req_held    (req_held[a]),
-        .err_valid   (ev_valid[EvReqIn+a]),
-        .err_ready   (ev_ready[EvReqIn+a]),
-        .err_ev      (ev[EvReqIn+a]),
-        .err_fire    (ev_fire[EvReqIn+a]),
-        .err_fire_cls(ev_fire_cls[EvReqIn+a]),
-        .err_lost    (ev_lost[EvReqIn+a])
-    );
+  eyd_inbound u_inbound (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .ports_hold    (ports_hold),
+      .rel_begin     (rel_begin),
+      .held_close    (held_close),
+      .taken_close   (taken_close),
+      .req_valid     (req_valid),
+      .req_ready     (req_ready),
+      .req_data      (req_data),
+      .req_parity    (req_parity),
+      .req_last      (req_last),
+      .rsp_in_valid  (rsp_in_valid),
+      .rsp_in_ready  (rsp_in_ready),
+      .rsp_in_data   (rsp_in_data),
+      .rsp_in_parity (rsp_in_parity),
+      .rsp_in_last   (rsp_in_last),
+      .dma_req_valid (dma_req_valid),
+      .dma_req_ready (dma_req_ready),
+      .dma_req_data  (dma_req_data),
+      .dma_req_parity(dma_req_parity),
+      .dma_req_last  (dma_req_last),
+      .req_msg_valid (req_msg_valid),
+      .req_msg_ready (req_msg_ready),
+      .req_msg       (req_msg),
+      .req_msg_dup   (req_msg_dup),
+      .rsp_msg_valid (rsp_msg_valid),
+      .rsp_msg_ready (rsp_msg_ready),
+      .rsp_msg       (rsp_msg),
+      .dma_in_valid  (dma_in_valid),
+      .dma_in_ready  (dma_in_ready),
+      .dma_in        (dma_in),
+      .ersp_valid    (ersp_valid),
+      .ersp_ready    (ersp_ready),
+      .ersp          (ersp),
+      .req_held      (req_held),
+      .err_valid     (ev_valid[EvIn+:NumIngress]),
+      .err_ready     (ev_ready[EvIn+:NumIngress]),
+      .err_ev        (in_err_ev),
+      .err_fire      (ev_fire[EvIn+:NumIngress]),
+      .err_fire_cls  (in_err_fire_cls),
+      .err_lost      (ev_lost[EvIn+:NumIngress])
+  );
 
-    logic    unused_rsp_dma_valid;
-    dma_in_t unused_rsp_dma;
-
-    eyd_ingress #(
-        .Plane(PLANE_RSP),
-        .Port (a)
-    ) u_rsp_in (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (rsp_in_valid[a]),
-        .in_ready    (rsp_in_ready[a]),
-        .in_data     (rsp_in_data[a]),
-        .in_parity   (rsp_in_parity[a]),
-        .in_last     (rsp_in_last[a]),
-        .cfg         (cfg),
-        .hold        (ports_hold),
-        .abandon     (rel_begin[a]),
-        .close_held  ('0),
-        .close_taken ('0),
-        .msg_valid   (rsp_msg_valid[a]),
-        .msg_ready   (rsp_msg_ready[a]),
-        .msg         (rsp_msg[a]),
-        .msg_dup     (unused_rsp_dup),
-        .dma_valid   (unused_rsp_dma_valid),
-        .dma_ready   (1'b0),
-        .dma         (unused_rsp_dma),
-        .ersp_valid  (unused_rsp_ersp_valid),
-        .ersp_ready  (1'b0),
-        .ersp        (unused_rsp_ersp),
-        .req_held    (unused_rsp_held),
-        .err_valid   (ev_valid[EvRspIn+a]),
-        .err_ready   (ev_ready[EvRspIn+a]),
-        .err_ev      (ev[EvRspIn+a]),
-        .err_fire    (ev_fire[EvRspIn+a]),
-        .err_fire_cls(ev_fire_cls[EvRspIn+a]),
-        .err_lost    (ev_lost[EvRspIn+a])
-    );
-  end
-
-  for (genvar p = 0; p < NumDmaPorts; p++) begin : g_dma_in
-    logic     unused_msg_valid;
-    msg_t     unused_msg;
-    logic     unused_msg_dup;
-    logic     unused_ersp_valid;
-    out_msg_t unused_ersp;
-    logic     unused_held;
-
-    eyd_ingress #(
-        .Plane(PLANE_DMA),
-        .Port (p)
-    ) u_dma_in (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .in_valid    (dma_req_valid[p]),
-        .in_ready    (dma_req_ready[p]),
-        .in_data     (dma_req_data[p]),
-        .in_parity   (dma_req_parity[p]),
-        .in_last     (dma_req_last[p]),
-        .cfg         (cfg),
-        .hold        (ports_hold),
-        .abandon     (1'b0),
-        .close_held  ('0),
-        .close_taken ('0),
-        .msg_valid   (unused_msg_valid),
-        .msg_ready   (1'b0),
-        .msg         (unused_msg),
-        .msg_dup     (unused_msg_dup),
-        .dma_valid   (dma_in_valid[p]),
-        .dma_ready   (dma_in_ready[p]),
-        .dma         (dma_in[p]),
-        .ersp_valid  (unused_ersp_valid),
-        .ersp_ready  (1'b0),
-        .ersp        (unused_ersp),
-        .req_held    (unused_held),
-        .err_valid   (ev_valid[EvDmaIn+p]),
-        .err_ready   (ev_ready[EvDmaIn+p]),
-        .err_ev      (ev[EvDmaIn+p]),
-        .err_fire    (ev_fire[EvDmaIn+p]),
-        .err_fire_cls(ev_fire_cls[EvDmaIn+p]),
-        .err_lost    (ev_lost[EvDmaIn+p])
-    );
+  for (genvar i = 0; i < NumIngress; i++) begin : g_in_err
+    assign ev[EvIn+i]          = in_err_ev[i];
+    assign ev_fire_cls[EvIn+i] = in_err_fire_cls[i];
   end
 
   // ==========================================================================

@@ -25,6 +25,9 @@ package eyd_top_pkg;
 
   localparam int unsigned BeatIdxW = 8;
 
+  // ingress units, request and response per agent and one per DMA port
+  localparam int unsigned NumIngress = 2 * NumAgents + NumDmaPorts;
+
   // messages per egress queue and per slice boundary queue, and closing
   // messages seen by one ingress
   localparam int unsigned EgressDepth = 2;
