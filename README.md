@@ -170,10 +170,10 @@ has no valid pass and `make synth-256`, `make synth-2048` and `make gls`
 have not run on its RTL.
 
 - `make pnr` does not pass, and no block has a valid verdict (`make pnr-status`). `wb_buf` passed at 7fa0760 on the block netlist of the carving before it was made deterministic, which no later build reproduces. The second detailed route of `data_array` (7fa0760, 10 um pin channels) again found no path to the pins of one macro column (`DRT-0255`) and was ended by the kernel at 20.8 GB; the pins fail where an M5 track crosses them inside the macro outline, and the macro shift of `syn/pnr/macro_clock_side.tcl` that avoids this routed every column's data pins in reduced routes but has not had a full layout run, which is expected to need 16 to 21 GB. The other six blocks have not been laid out on the current RTL.
-- `make synth-256`, `make synth-2048` and `make gls` have not been run on the current RTL (last runs at a29485e, 4b5af79 and a29485e).
+- `make synth-256`, `make synth-2048`, `make synth-top` and `make gls` have not been run on the current RTL (last runs at a29485e, 4b5af79, 4fc85b6 and a29485e).
 - The syndrome of ERR_AXI_WRITE_LOST never sets bit 4 (the lost-line table was full and the line merged), because the event is raised before the table insert knows whether it merged (`eyd_wb_buf`).
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
-- Style findings of the last read of the RTL not applied: `eyd_llc.sv` at 704 lines, literal syndrome and parity group widths, struct fields that are written and never read, unreset row selects of the RAM wrappers, and a lint waiver of the interface clock and reset ports whose reason no longer holds.
+- Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
 - A fill on a readable way of a set with an unreadable way that finds no writeback entry free is dropped and its request runs again after the recall (`doc/interface.rst`, Set Recall). Only the `proto_table` cells of the protocol engine drive that branch. In the slice tests (`slice_fill_tag_double_peer`, `slice_fill_tag_double_peer_poison`) a writeback entry is free and the line is written to memory, and no slice or top-level test holds every writeback entry while such a fill arrives.
 
 ### Limits of the checks
