@@ -52,6 +52,7 @@ module eyd_tb_axi_mem
   int unsigned             wr_err_pct = 0;
   int unsigned             ready_pct = 80;
   int unsigned             fixed_lat = 0;
+  bit                      b_hold = 0;
   bit                      trace = $test$plusargs("trace");
 
   // directed write errors: number of coming writes to the line that fail
@@ -104,6 +105,7 @@ module eyd_tb_axi_mem
   logic            [LineAddrW-1:0] ar_log             [$];
   logic            [LineAddrW-1:0] b_line_log         [$];
   bit                              b_fail_log         [$];
+  logic            [          1:0] b_resp_log         [$];
   bit                              b_user_log         [$];
   int unsigned                     rd_injected        [logic [   AxiIdW-1:0]];
   longint unsigned                 last_b_cycle       [logic [LineAddrW-1:0]];
@@ -289,9 +291,11 @@ module eyd_tb_axi_mem
           b_err_count++;
         end
         last_b_cycle[w.line] = cycle;
-        // every answered write, whether it failed, and whether it carried wuser
+        // every answered write, whether it failed, its bresp and whether it
+        // carried wuser
         b_line_log.push_back(w.line);
         b_fail_log.push_back(w.error);
+        b_resp_log.push_back(w.resp);
         b_user_log.push_back(w.poison != 2'b00);
       end
 
@@ -302,7 +306,8 @@ module eyd_tb_axi_mem
       // the head response is held until taken
       if (!(bvalid && !bready)) begin
         bvalid <= 1'b0;
-        if (b_q.size() != 0 && b_q[0].due <= cycle && ($urandom_range(99) < ready_pct)) begin
+        if (b_q.size() != 0 && b_q[0].due <= cycle && ($urandom_range(99) < ready_pct) &&
+            !b_hold) begin
           bvalid <= 1'b1;
           bid    <= '0;
           bresp  <= b_q[0].resp;

@@ -80,7 +80,7 @@ cores), and logs go to `build/logs/`. `mesi_random` also runs at seeds 2, 3,
 | `make formal-unbounded` | unbounded tracker order proof (outside CI) |
 | `make synth`, `make synth-256`, `make synth-2048`, `make synth-top` | ASAP7 synthesis of one slice and of the top-level logic (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
-| `make pnr`, `make pnr-<block>`, `make pnr-status` | layout of one Sets=256 slice block by block on ASAP7, and the last verdict of each block with whether its RTL changed since (outside CI) |
+| `make pnr`, `make pnr-<block>`, `make pnr-status` | layout of one Sets=256 slice block by block on ASAP7, and the last verdict of each block with whether its block netlist or flow settings changed since (outside CI) |
 | `make gls` | the netlist of `make synth-256` in Icarus from an unknown start (outside CI) |
 
 `make pnr` lays out one Sets=256 slice from one config and SDC, unit by unit
@@ -112,9 +112,10 @@ model.
 | Data array, writeback buffer, lost-line table, AXI master, fill path with fill buffer parity | built | `mem_*` (`mem_fb_parity`, `mem_fb_late_parity`, `mem_set_drop`, `mem_rd_err_beat`, `mem_exokay`), `slice_fb_late_parity` |
 | Arbiter, tag pipeline, victim choice, stages P to O, slice top | built | `slice_*` and their `_macro` builds, `slice_cfg_reset` |
 | Victim writeback after the recall, set recall data to memory | built | `slice_victim_recall_wb`, `slice_set_recall_data`, `victim_dirty_s_two_acks` |
-| Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_fill_tag_double_peer`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
+| Completion or fill in a set with an unreadable directory way (`doc/interface.rst`, Set Recall) | built | `slice_proto_err_port3`, `slice_cpl_tag_double`, `slice_cpl_tag_double_peer`, `slice_flush_tag_double`, `slice_merge_tag_double_peer`, `slice_fill_tag_double`, `slice_fill_tag_double_dma`, `slice_fill_tag_double_peer`, `slice_fill_tag_double_wb_full`, `slice_lost_tag_double_peer`, `slice_cpl_park_recall`, `slice_cpl_park_wb`, `slice_fill_restart_recall` |
 | Ingress, egress, crossbar, DMA ports, registers, error log | built | `top_ingress`, `top_egress`, `top_xbar`, `top_dma`, `top_regs` |
 | Exact per-class error counters | built | `top_regs`, `top_ingress`, `error_burst_all_ports` |
+| Error log record of each class at the ports (class, source, slice, address, syndrome, first-error capture, status, counter, interrupt and mask) | built | the `errlog` group (`errlog_*`) |
 | Duplicate requests (`doc/interface.rst`, Duplicate Requests) | built | `top_xbar`, the `duplicate` group (`duplicate_*`, `gets_one_cycle_after_data`, `getm_one_cycle_after_put_ack`), `duplicate_gets_*` of the containment group, `dr15_duplicate_request`, `rogue_agents` (seeds 2 to 5 and 52 in CI, further seeds by hand) |
 | Whole block `eyd_llc` | random and directed traffic pass | `top_llc`, `top_llc_traffic`, `mesi_random`, `dma_modes`, `rogue_agents` and the other tests of `dv/tests` |
 | Fence release, also of an agent reset in the middle of a message (`doc/interface.rst`, Fences) | built | `release_queued_response`, `release_request_behind_full_slice`, `release_reset_mid_request`, `dr04_fence_release_first_access`, `fence_release_keeps_other_fenced`, `top_llc_fence`, assertion `a_release_idle` |
@@ -171,13 +172,13 @@ have not run on its RTL.
 
 - `make pnr` does not pass, and no block has a valid verdict (`make pnr-status`). `wb_buf` passed at 7fa0760 on the block netlist of the carving before it was made deterministic, which no later build reproduces. The second detailed route of `data_array` (7fa0760, 10 um pin channels) again found no path to the pins of one macro column (`DRT-0255`) and was ended by the kernel at 20.8 GB; the pins fail where an M5 track crosses them inside the macro outline, and the macro shift of `syn/pnr/macro_clock_side.tcl` that avoids this routed every column's data pins in reduced routes but has not had a full layout run, which is expected to need 16 to 21 GB. The other six blocks have not been laid out on the current RTL.
 - `make synth-256`, `make synth-2048`, `make synth-top` and `make gls` have not been run on the current RTL (last runs at a29485e, 4b5af79, 4fc85b6 and a29485e).
-- The syndrome of ERR_AXI_WRITE_LOST never sets bit 4 (the lost-line table was full and the line merged), because the event is raised before the table insert knows whether it merged (`eyd_wb_buf`).
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
-- A fill on a readable way of a set with an unreadable way that finds no writeback entry free is dropped and its request runs again after the recall (`doc/interface.rst`, Set Recall). Only the `proto_table` cells of the protocol engine drive that branch. In the slice tests (`slice_fill_tag_double_peer`, `slice_fill_tag_double_peer_poison`) a writeback entry is free and the line is written to memory, and no slice or top-level test holds every writeback entry while such a fill arrives.
+
 
 ### Limits of the checks
 
+- The `errlog` tests leave open what the specification does not give: the source of array and AXI events, the slice of an event at an input port (checked only when SLICE_VALID is set), the address of an egress timeout and of a header that failed parity, and whether a failed repeated write counts as ERR_AXI_WRITE besides ERR_AXI_WRITE_LOST. ERR_BUF_PARITY cannot be reached through the ports and is shown only by the slice and memory unit tests.
 - The random tests hold every request of a conforming agent to 4,000 cycles from the handshake of its header to the last beat of its answer. DMA bursts and the requests of fenced or rogue agents are not held to a time limit.
 - The offer bounds of a forward that waits at the top behind a copy for another agent (96 cycles, or `EGRESS_TIMEOUT` + 128 cycles, `doc/interface.rst`, Forward Timeout) are reasoned, and `timer_start_fwd_hold` measures one case.
 - The tracker same-line order proof in CI is a 20-step BMC, and the unbounded order proof runs outside CI (`make formal-unbounded`).
@@ -188,8 +189,9 @@ have not run on its RTL.
 - Inside the fence window the model gives Data and Inv-Ack answers both outcomes, but takes an Inv-Set answer as used.
 - The release bound (24 x Sets + 256 cycles) is measured only at Sets=256, and the ERR_DUPLICATE release cases pass on the tree before the release change too.
 - The park of a completion on a readable way of a set with an unreadable way is shown only by `proto_table`.
+- A fill on a readable way of a set with an unreadable way that finds no writeback entry free (`doc/interface.rst`, Set Recall) is driven in a slice only by `slice_fill_tag_double_wb_full`, a byte-masked DMA write whose fill is clean. A poisoned DMA merge dropped in this way is driven only by the `proto_table` cells, no directed test drops a fill made dirty by lost-line-table poison in this way, and no top-level test holds every writeback entry while such a fill arrives.
 - The protocol model never runs fence release together with DMA, a third request or a set recall (`doc/protocol_model.rst`).
-- `mem_set_drop` reaches its case (a write error in the cycle of a dropped Inv-Set line) by directed timing at seed 1, and not at seed 6, where it fails on that account.
+- `mem_set_drop` holds the write responses at the memory model until the recall's 16 reserved Inv-Set lines are in, and sends the 17th line in the cycle in which the SLVERR response is taken, so it meets its case at every seed (seeds 1 to 20 pass). It drives that case once per run and with the error event queue always ready, so an error response that waits behind a held drop record or a full event queue is not driven.
 - The slice tests that flip line buffer bits have no macro build, and the Sets=2048 data array in macro form has run only in a testbench built by hand.
 - The carved synthesis netlist is compared with the flat elaboration structurally, without a formal equivalence check.
 - Each layout block is timed alone against port budgets, and the assembled slice has no timing run. A layout verdict is keyed to its block netlist and flow settings, not to the flow installation or the report scripts.
