@@ -5,6 +5,8 @@
 
 // Interfaces carry clk and rst_n, which nothing reads, because every unit
 // and bound checker takes its own clock and reset ports.
+// The ports are kept because every instance in the slice, the unit testbenches
+// and the proofs connects them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*" -match "*Signal is not used: 'clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*" -match "*Signal is not used: 'rst_n'*"
 
