@@ -429,8 +429,9 @@ reaches W. Its flag poisons the set write, which every fill op makes, and the
 response, DMA ack and writeback of the op, but not the data array write, so
 that the parity tree stays off the array write path. The line is then stored
 as read, under the poison bit of its directory entry. Both checks log
-ERR_BUF_PARITY once per line through one event queue of six entries, one
-for each fill op that can be past dispatch when dispatch stops. The source
+ERR_BUF_PARITY once per line through one event queue of eight entries,
+one for each of the seven fills that can still fail a check when dispatch
+stops and one to spare. The source
 and line of the event of the P read come from the context RAM, which is read
 in the cycle of the check and not with the buffer, to keep its read enable
 off the timing path from P. That event is therefore logged a cycle after the

@@ -57,7 +57,7 @@ module eyd_axi_master
 
   localparam logic [2:0] AxiSize = 3'd5;
   localparam logic [1:0] AxiIncr = 2'b01;
-  localparam int unsigned BufEvDepth = 6;
+  localparam int unsigned BufEvDepth = 8;
   localparam int unsigned BufEvCountW = $clog2(BufEvDepth + 1);
 
   // ==========================================================================
@@ -233,11 +233,11 @@ module eyd_axi_master
   // that the slice error merge always takes. The line is poisoned either
   // way. The address comes from the line RAM, read in the cycle of the
   // push. Fill buffer parity events wait in their own queue for a cycle
-  // without one. Dispatch stops while one waits, but each fill op already
-  // past F0 (at most six: two at F1 or in the op queue, three in T1 to P,
-  // one in W) can still add one at its pipeline read, and interleaved R
-  // bursts can hold the pop for many cycles, so the queue has an entry for
-  // each.
+  // without one. Dispatch stops while one waits, but every fill already
+  // dispatched can still add one, at F1 or at its pipeline read (two failing
+  // at F1 in consecutive cycles, two in the op queue, three in T1 to P).
+  // Interleaved R bursts can hold the pop for many cycles, so the queue has
+  // an entry for each of these seven and one to spare.
   err_event_t                   ev_q;
   logic                         ev_axi_q;
   logic                         buf_ev_valid;

@@ -174,7 +174,6 @@ have not run on its RTL.
 - `make synth-256`, `make synth-2048`, `make synth-top` and `make gls` have not been run on the current RTL (last runs at a29485e, 4b5af79, 4fc85b6 and a29485e).
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
-- The fill buffer parity event queue of a slice has six entries, but a count of the cases finds room for seven events before it drains: two ordinary fills that fail at dispatch in consecutive cycles while the pipeline stalls with fill ops in T1, T2 and P and two more in the op queue, each of which fails its check in P, and an AXI read error event in every cycle of the window, which holds the pop. No test drives this case, and the queue's room assertion in `eyd_axi_master_chk` would catch it.
 
 
 ### Limits of the checks
