@@ -144,11 +144,11 @@ model runs.
 | Streaming misses, 80-cycle memory, warm private caches | 0.4 lines/cycle/slice | 0.500 | `make test TEST=perf_stream_warm` | d818370 |
 | Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, 1,500 dirty writebacks in 3,000 cycles, at most 41 writes awaiting a response | `make test TEST=perf_stream_dirty` | d818370 |
 | Two rogue agents, longest conforming request, header handshake to last beat of the answer | 4,000 cycles | 1,140 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | 16ab2ff |
-| Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +219.2 ps, 0 failing ends, 414,360 std cells, 509 macros | `make synth-2048` | 4b5af79 |
-| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +177.7 ps, 0 failing ends of 49,373, 377,107 std cells, 91 macros | `make synth-256` | a29485e |
-| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +144.1 ps, 0 failing ends, 794,188 std cells, 76 macros | `make synth-top` | 4fc85b6 |
-| Layout of one Sets=256 slice, eight blocks, WC and BC | every net routed, no DRC violation, no negative slack | no block has a valid verdict; `wb_buf` passes on the netlist of the earlier carving (32,032 cells, 0 DRC, setup +971.9 ps WC, hold +38.1 ps BC, 11.5 GB, 156 min), `data_array` fails in detailed routing (`DRT-0255`) | `make pnr-wb_buf`, `make pnr-data_array`, `make pnr-status` | 7fa0760 |
-| Netlist of `make synth-256` from X in Icarus | known outputs from reset, test passes | passes | `make gls` | a29485e |
+| Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +190.6 ps, 0 failing ends of 77,215, 433,387 std cells, 511 macros | `make synth-2048` | 1fe23fc |
+| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +185.9 ps, 0 failing ends of 49,863, 384,525 std cells, 91 macros | `make synth-256` | 1fe23fc |
+| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +137.3 ps, 0 failing ends, 797,994 std cells, 76 macros | `make synth-top` | f95f2e2 |
+| Layout of one Sets=256 slice, eight blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint`, `out_err` and `trk_file` pass (`syn/README.rst`, 8.6); `tag_p` stops in the global route (`DPL-0036`, setup -91.8 ps at a port); `pipe_wd`, `axi_master`, `wb_buf` and `data_array` have no verdict | `make pnr-<block>`, `make pnr-status` | f95f2e2, a5a2474, 1353098 |
+| Netlist of `make synth-256` from X in Icarus | known outputs from reset, test passes | passes | `make gls` | 1fe23fc |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
 | Tracker wake queue order and waits (6-tracker package copy) | proved | unbounded (abc pdr) proof `wake_prove` passes | `make formal` | 3da96af |
@@ -167,11 +167,9 @@ model runs.
 Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
-has no valid pass and `make synth-256`, `make synth-2048` and `make gls`
-have not run on its RTL.
+has no pass for five of its eight blocks.
 
-- `make pnr` does not pass, and no block has a valid verdict (`make pnr-status`). `wb_buf` passed at 7fa0760 on the block netlist of the carving before it was made deterministic, which no later build reproduces. The second detailed route of `data_array` (7fa0760, 10 um pin channels) again found no path to the pins of one macro column (`DRT-0255`) and was ended by the kernel at 20.8 GB; the pins fail where an M5 track crosses them inside the macro outline, and the macro shift of `syn/pnr/macro_clock_side.tcl` that avoids this routed every column's data pins in reduced routes but has not had a full layout run, which is expected to need 16 to 21 GB. The other six blocks have not been laid out on the current RTL.
-- `make synth-256`, `make synth-2048`, `make synth-top` and `make gls` have not been run on the current RTL (last runs at a29485e, 4b5af79, 4fc85b6 and a29485e).
+- `make pnr` does not pass. `tag_p` (tag pipeline, stage P and protocol engine, 1353098) stops in the global route: its setup repair leaves 101 ends failing at WC, the worst -91.8 ps on the output `u_trk_file_u_line_buf_rd_valid` (stage P's advance into a 600 ps port budget), and detailed placement finds no site for one of the 993 hold buffers on the write data pins of the tag macros (`DPL-0036`). `data_array` failed detailed routing twice (7fa0760: no path to the pins of one macro column, `DRT-0255`, ended by the kernel at 20.8 GB); the macro shift of `syn/pnr/macro_clock_side.tcl` routed every column's pins in reduced routes but has had no full run, which needs 16 to 21 GB alone. `pipe_wd`, `axi_master` and `wb_buf` have no verdict on the current netlists.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
 
