@@ -147,7 +147,7 @@ model runs.
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +190.6 ps, 0 failing ends of 77,215, 433,387 std cells, 511 macros | `make synth-2048` | 1fe23fc |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +185.9 ps, 0 failing ends of 49,863, 384,525 std cells, 91 macros | `make synth-256` | 1fe23fc |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +137.3 ps, 0 failing ends, 797,994 std cells, 76 macros | `make synth-top` | f95f2e2 |
-| Layout of one Sets=256 slice, eight blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` and `pipe_wd` pass at the current netlist, `trk_file` passes at 1353098 and `out_err` at a5a2474 on netlists that are not all current (`syn/README.rst`, 8.6); `tag_p` stops in the global route (`DPL-0036`, setup -91.8 ps at a port); `axi_master`, `wb_buf` and `data_array` have no verdict | `make pnr-<block>`, `make pnr-status` | f95f2e2, a5a2474, 1353098 |
+| Layout of one Sets=256 slice, eight blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` and `pipe_wd` pass at the current netlist, `trk_file` (1353098) and `out_err` (a5a2474) passed on earlier netlists (`syn/README.rst`, 8.6); `tag_p` stops in the global route (`DPL-0036`, setup -91.8 ps at a port); `axi_master`, `wb_buf` and `data_array` have no verdict | `make pnr-<block>`, `make pnr-status` | f95f2e2, a5a2474, 1353098 |
 | Netlist of `make synth-256` from X in Icarus | known outputs from reset, test passes | passes | `make gls` | 1fe23fc |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
@@ -167,9 +167,9 @@ model runs.
 Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
-has a valid pass for at most three of its eight blocks.
+has a valid pass for two of its eight blocks.
 
-- `make pnr` does not pass. `tag_p` (tag pipeline, stage P and protocol engine, 1353098) stops in the global route: its setup repair leaves 101 ends failing at WC, the worst -91.8 ps on the output `u_trk_file_u_line_buf_rd_valid` (stage P's advance into a 600 ps port budget), and detailed placement finds no site for one of the 993 hold buffers on the write data pins of the tag macros (`DPL-0036`). `data_array` failed detailed routing twice (7fa0760: no path to the pins of one macro column, `DRT-0255`, ended by the kernel at 20.8 GB); the macro shift of `syn/pnr/macro_clock_side.tcl` routed every column's pins in reduced routes but has had no full run, which needs 16 to 21 GB alone. `axi_master`, `wb_buf` and `out_err` have no verdict on the current netlists (the `out_err` pass of a5a2474 does not hold after the fill buffer event change), and the `trk_file` pass of 1353098 has not been compared with the current netlist.
+- `make pnr` does not pass. `tag_p` (tag pipeline, stage P and protocol engine, 1353098) stops in the global route: its setup repair leaves 101 ends failing at WC, the worst -91.8 ps on the output `u_trk_file_u_line_buf_rd_valid` (stage P's advance into a 600 ps port budget), and detailed placement finds no site for one of the 993 hold buffers on the write data pins of the tag macros (`DPL-0036`). `data_array` failed detailed routing twice (7fa0760: no path to the pins of one macro column, `DRT-0255`, ended by the kernel at 20.8 GB); the macro shift of `syn/pnr/macro_clock_side.tcl` routed every column's pins in reduced routes but has had no full run, which needs 16 to 21 GB alone. `axi_master`, `wb_buf`, `out_err` and `trk_file` have no verdict on the current netlists (the passes of `out_err` at a5a2474 and `trk_file` at 1353098 do not hold after the fill buffer event change).
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
 
