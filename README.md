@@ -156,11 +156,11 @@ model runs.
 | Tracker life bound, two agents, two live requests (4-tracker package copy, 144 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 48fc6dd |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
-| Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed; m37 (in place of m27, whose line is gone) killed by `dv/mutants/run m37` | `make test TEST=mutants`, `dv/mutants/run m37` | 57b0b7b, fe769b9 |
-| RTL line and branch points, with the exclusions | 90 % | 99.3 % lines (829/835), 98.9 % branches (1,310/1,324) | `make test` (test `coverage`) | 57b0b7b |
-| Cover points of `rtl/check` hit | all | 38 of 38 | `make test` (test `coverage`) | 57b0b7b |
+| Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed | `make test TEST=mutants` | fec4a55 |
+| RTL line and branch points, with the exclusions | 90 % | 99.3 % lines (830/836), 98.8 % branches (1,314/1,330) | `make test` (test `coverage`) | fec4a55 |
+| Cover points of `rtl/check` hit | all | 38 of 38 | `make test` (test `coverage`) | fec4a55 |
 | `make test`, clean clone, empty HOME, 8 job slots | about 30 minutes | 1,502 s wall, 6,258 CPU-s, 247 passed, 1 failed (`mutants`: the line of m27 is gone, replaced by m37 in fe769b9) | `bash .ci/run` | 57b0b7b |
-| `make test`, clean clone, 2 cores | within the 120-minute CI limit | 2,144 s wall, 4,107 CPU-s, 229 passed, 0 failed, 2 known failures | `bash .ci/run` (`taskset -c 6,7`, `JOBS=2`) | 7fa0760 |
+| `make test`, clean clone, empty HOME, 2 job slots beside a layout run | within the 120-minute CI limit | 2,868 s wall, 6,157 CPU-s, 257 passed, 0 failed | `bash .ci/run` (`JOBS=2`) | fec4a55 |
 
 ## Known issues
 
