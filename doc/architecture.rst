@@ -317,7 +317,8 @@ arbiter at low priority. A range flush or invalidate walks the line addresses
 of the range and skips lines of other slices. A whole-cache op walks every
 set and way. The same sequencer runs the fence release sweep, the directory
 read for software, and the set loss flag and lost-line table clears. The
-patrol scrubber reads one line every ``SCRUB_CTRL.INTERVAL`` cycles.
+patrol scrubber's steps fall due every ``SCRUB_CTRL.INTERVAL`` cycles and take
+the sequencer when it is free, as the register map states (Patrol Scrubber).
 
 A double-bit error in a directory entry starts a set recall. One reserved
 tracker heads every line of the set, the readable ways are evicted as usual,

@@ -159,7 +159,8 @@ Bits        Field        Meaning
 26:24       part         partition of the request
 27          poison       the data of the message is poisoned
 28          dirty        the data differs from what the sender received
-30:29       grant        granted state of a Data response (``grant_e``)
+30:29       grant        granted state of a Data response (``grant_e``):
+                         1 S, 2 E, 3 M
 31          reserved     zero
 71:32       addr         byte address
 84:72       length       DMA burst length in bytes, 1 to 4,096
@@ -886,7 +887,10 @@ or resource.
      - serialized like two requests, order free. The outcome is the same in
        either order, because the request already counts the fenced agent as
        absent (a lost copy is poisoned with d set, a fenced sharer gets no
-       Inv)
+       Inv). The exception is an S line whose only sharer bits are those of
+       the released agents. A GetS before the sweep gets Data(S) and leaves
+       the line in S, and after the sweep, which turns the line into V, it
+       gets Data(E)
    * - A configuration write and operations in the slices
      - in force within four cycles, operations then in flight may use either
        value
@@ -1058,7 +1062,9 @@ poison flag is set if any line of the burst is poisoned after the write. A
 burst is answered with a DMA error when its header passed parity, named a DMA
 opcode and the right source, and the burst was refused (`DMA Errors`_). A DMA port
 keeps the responses of one stream in burst order. Responses of different
-streams may interleave line by line.
+streams may interleave line by line. While ``dma_rsp`` is held, a port reads
+at most 19 lines ahead, 16 in its reorder buffer and 3 on their way to
+``dma_rsp``.
 
 Streams and Modes
 -----------------
@@ -1311,7 +1317,8 @@ only the first failing check is logged.
      - ERR_AXI_WRITE
    * - The repeated write also fails
      - the writeback entry is freed and the line recorded in the lost-line
-       table. The interrupt is raised whatever ERR_MASK holds
+       table. The interrupt is raised whatever ERR_MASK holds. The failed
+       repeat is logged once, as ERR_AXI_WRITE_LOST only
      - ERR_AXI_WRITE_LOST
    * - Line buffer parity error when the line is written to the data array
        or sent, or fill buffer parity error at either read of a fill (when
@@ -1484,8 +1491,11 @@ Reset
 
 ``rst_n`` is the only reset, and it resets every control register of the block
 at once. It is synchronous to ``clk``, so one rising edge with ``rst_n`` low is
-a complete reset. While ``rst_n`` is low, every ``ready`` and ``valid`` output
-of the agent, DMA and AXI ports is low, ``pready`` is low and ``irq`` is low.
+a complete reset. From the first rising edge with ``rst_n`` low until reset
+ends, every ``ready`` and ``valid`` output of the agent, DMA and AXI ports is
+low, and so are ``pready`` and ``irq``. ``req_ready``, ``rsp_in_ready``,
+``dma_req_ready`` and ``pready`` are also low from the start of every cycle in
+which ``rst_n`` is low.
 The data array is not reset, and no line is read before it has been written.
 
 After ``rst_n`` is sampled high, each slice sweeps its tag, directory and RRIP
@@ -1524,8 +1534,9 @@ reported by the make targets and are not restated here.
    * - Random GetS hits from eight agents
      - at least 0.45 lines per cycle per slice
      - ``make test TEST=perf_hit_throughput``
-   * - Streaming misses on distinct lines, 80-cycle memory, cold private
-       caches
+   * - Streaming GetS misses from eight agents, each with 16 GetS
+       outstanding, on distinct lines of one slice, 80-cycle memory, cold
+       private caches
      - at least 0.4 lines per cycle per slice
      - ``make test TEST=perf_stream_miss``
    * - As above with warm private caches (every line also removes one from

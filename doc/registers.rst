@@ -243,9 +243,11 @@ SRC_QUOTA[n] (0x0080 + 4n)
 
 The quota is the number of trackers that source n may hold in each slice at
 once. A slice does not take a new request or DMA line from a source at its
-quota until one of its trackers retires. When a quota is lowered below the
-count a source already holds, the source waits until it is below the new
-value.
+quota until one of its trackers retires. A request of an agent held at its
+quota in one slice also holds the later requests of that agent to other
+slices, because the requests of one agent leave in order. When a quota is
+lowered below the count a source already holds, the source waits until it is
+below the new value.
 
 ======= ========== ==== ========== ============================================
 Bits    Field      Type Reset      Description
@@ -345,12 +347,17 @@ Bits    Field      Type Reset      Description
 Patrol Scrubber
 ===============
 
-Each slice has a patrol scrubber that takes one step every INTERVAL cycles,
-in set and way order. A step reads the directory of the next set, or reads the
+Each slice has a patrol scrubber that steps through its sets and ways in
+order. A step reads the directory of the next set, or reads the
 data of one valid way of the set read last. Invalid ways and ways in a
 transient state are not visited, so a set with n valid ways takes n + 1 steps
 and an empty set takes one. A single-bit data error is corrected and written
 back and a double-bit error poisons the line.
+
+A step falls due every INTERVAL cycles. At most one due step waits, and it
+starts when the maintenance sequencer of the slice is free. In an idle slice
+a directory step holds the sequencer for 21 cycles, and moving past a set
+with no step left takes one more cycle.
 
 SCRUB_CTRL (0x00E0)
 -------------------
@@ -358,7 +365,7 @@ SCRUB_CTRL (0x00E0)
 ======= ========== ==== ========== ============================================
 Bits    Field      Type Reset      Description
 ======= ========== ==== ========== ============================================
-31:16   INTERVAL   RW   256        cycles between scrub reads (below 16 acts
+31:16   INTERVAL   RW   256        cycles between due steps (below 16 acts
                                    as 16)
 0       ENABLE     RW   0          scrubber enabled in every slice
 ======= ========== ==== ========== ============================================
@@ -379,7 +386,8 @@ SCRUB_COUNT[s] (0x00F0 + 4s)
 ======= ========== ==== ========== ============================================
 Bits    Field      Type Reset      Description
 ======= ========== ==== ========== ============================================
-31:0    LINES      RO   0          scrub reads done by slice s, wraps at 2^32
+31:0    LINES      RO   0          data steps of slice s that read a line,
+                                   directory steps not counted, wraps at 2^32
 ======= ========== ==== ========== ============================================
 
 Maintenance
@@ -503,6 +511,11 @@ Word     Bits       Type Reset Description
 2w+1     3:0        RO   0     STATE, ``dir_state_e``
 ======== ========== ==== ===== ================================================
 
+In an invalid way only STATE is defined, and the other fields are free.
+Outside S, SMA and SIA, SHARERS names no unfenced agent, and in SMA and SIA it
+holds the sharers of the S line that the transaction started from. The
+SHARERS bits of fenced agents are free in every state.
+
 Errors and Interrupt
 ====================
 
@@ -511,7 +524,9 @@ where one is known, a slice where one is involved, a 40-bit address and a
 16-bit syndrome. Each event sets the sticky status bit of its class and adds
 one to the counter of its class. Its record (class, source, slice, address
 and syndrome) goes to the first-error capture, if that is empty, and to the
-log FIFO.
+log FIFO. An event found at an input port records the port's own source
+number (agent *a*, or 12 + *p* for DMA port *p*) with SOURCE_VALID set, no
+slice, and the address field of the header.
 
 Counting Rule
 -------------
@@ -584,7 +599,12 @@ address is that of the line whose data was read. For the read of a victim
 this is the victim line, not the line of the miss that evicts it. When several
 ways of one tag read or several words of one data read fail, the syndrome
 names the lowest of them. ERR_BUF_PARITY checks, and names, only the parity
-groups whose four bytes are all written by the operation. A slice that ends
+groups whose four bytes are all written by the operation. ERR_FWD_TIMEOUT
+records the fenced agent as source, the slice of the tracker and the line
+address of the tracker, which for a set recall holds the set index with every
+tag bit set. ERR_EGRESS_TIMEOUT records the agent as source, no slice, and the
+address of the message at the head of the queue when the counter reaches the
+limit. A slice that ends
 a request of a fenced agent with an error response logs ERR_FENCED with the
 line address. Its opcode is that of the request when the request reaches
 stage P or completes on answers of agents, and 0x30 (the Data response it
