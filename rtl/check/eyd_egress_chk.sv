@@ -10,7 +10,10 @@ module eyd_egress_chk
     parameter int unsigned NumIn  = 4,
     parameter int unsigned MsgW   = 8,
     parameter int unsigned Depth  = 2,
-    parameter int unsigned CountW = $clog2(Depth + 1)
+    parameter int unsigned CountW = $clog2(Depth + 1),
+    parameter int unsigned DrainW = TimeoutW + 1,
+    parameter bit          Drain  = 1'b1,
+    parameter bit          Plane  = 1'b0
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -32,7 +35,13 @@ module eyd_egress_chk
     input logic                      head_pop,
     input logic                      err_valid,
     input logic                      err_ready,
-    input err_event_t                err_ev
+    input err_event_t                err_ev,
+    input logic                      fenced,
+    input logic                      releasing,
+    input logic                      stopped,
+    input logic                      drain_fence,
+    input logic       [  DrainW-1:0] drain_count,
+    input logic       [TimeoutW-1:0] timeout
 );
 
   // a beat on the port stays until taken, also when its agent is fenced
@@ -78,6 +87,50 @@ module eyd_egress_chk
       err_ev
   ));
 
+  // ==========================================================================
+  // Fenced agent
+  // ==========================================================================
+
+  // a fenced agent never logs a second egress timeout
+  a_fenced_no_trip :
+  assert property (@(posedge clk) disable iff (!rst_n) fenced |-> !drain_fence);
+
+  a_release_counter :
+  assert property (@(posedge clk) disable iff (!rst_n) fenced && releasing |=> drain_count == '0);
+
+  if (Drain) begin : g_drain
+    // a plane that drops never holds an input
+    a_drop_no_stall :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (releasing || (fenced && (!Plane || stopped))) && in_valid != '0 |->
+                     in_ready != '0);
+  end
+
+  if (Drain && Plane) begin : g_rsp
+    // Every message taken by a response plane is queued, also for a fenced
+    // agent, until its drain counter has marked it stopped or its release
+    // starts.
+    a_rsp_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (in_valid & in_ready) != '0 && !releasing && !(fenced && stopped) |->
+                     push);
+
+    a_stop_at_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !stopped && !(fenced && !releasing && drain_count >= DrainW'(timeout)) |=>
+                     !stopped);
+
+    a_stop_until_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     stopped && fenced && !releasing |=> stopped || !fenced || releasing);
+
+    a_stop_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) !fenced || releasing |=> !stopped);
+  end else begin : g_no_stop
+    a_no_stop :
+    assert property (@(posedge clk) disable iff (!rst_n) !stopped);
+  end
+
   // packed copy of the inputs, because $stable does not take an unpacked element
   logic [NumIn-1:0][MsgW-1:0] in_flat;
   always_comb begin
@@ -98,7 +151,10 @@ bind eyd_egress eyd_egress_chk #(
     .NumIn (NumIn),
     .MsgW  (MsgW),
     .Depth (QueueDepth),
-    .CountW(CountW)
+    .CountW(CountW),
+    .DrainW(DrainW),
+    .Drain (Drain),
+    .Plane (Plane)
 ) u_egress_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -120,5 +176,11 @@ bind eyd_egress eyd_egress_chk #(
     .head_pop     (head_pop),
     .err_valid    (err_valid),
     .err_ready    (err_ready),
-    .err_ev       (err_ev)
+    .err_ev       (err_ev),
+    .fenced       (fenced),
+    .releasing    (releasing),
+    .stopped      (stopped_q),
+    .drain_fence  (drain_fence),
+    .drain_count  (drain_q),
+    .timeout      (timeout)
 );

@@ -67,13 +67,15 @@ module eyd_egress
   logic                 push_ready;
   out_msg_t             push_msg;
 
+  // The grant moves on with every message taken, a dropped one included, so
+  // a plane that drops takes its inputs in turn.
   eyd_rr_arb #(
       .N(NumIn)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (in_valid),
-      .advance(push),
+      .advance(in_ready != '0),
       .gnt    (grant)
   );
 
@@ -84,16 +86,20 @@ module eyd_egress
     end
   end
 
-  // A fenced agent never stalls a slice. Its forward plane drops every new
-  // message, and its response plane drops a message that finds the queue full.
-  // From the start of its release both planes drop every message, because the
-  // agent has been reset and must not see them afterwards.
+  // The forward plane of a fenced agent drops every new message. Its
+  // response plane waits for a queue place as for an unfenced agent, so an
+  // agent that takes beats gets every error response, and drops a message
+  // that finds the queue full only once the drain counter shows that the
+  // agent has stopped. From the start of its release both planes drop every
+  // message, because the agent has been reset and must not see them
+  // afterwards.
   logic discard;
   logic rsp_drop;
   logic taking;
+  logic stopped_q;
 
   assign discard  = Drain && ((fenced && !Plane) || releasing);
-  assign rsp_drop = Drain && fenced && Plane;
+  assign rsp_drop = Drain && fenced && Plane && stopped_q;
   assign taking   = push_ready || discard || rsp_drop;
   assign push     = (grant != '0) && push_ready && !discard;
   assign in_ready = taking ? grant : '0;
@@ -215,24 +221,22 @@ module eyd_egress
   logic              stuck;
   logic              trip;
   logic              tripped_q;
-  logic              seen_fence_q;
 
   assign stuck = (count == CountW'(QueueDepth)) && out_valid && !out_ready;
   assign trip  = Drain && !fenced && !tripped_q && (drain_q >= DrainW'(timeout));
 
-  // The counter rests while the agent is fenced. A trip waits for its fence
-  // to be set and released before the counter runs again.
+  // The forward-plane counter rests while the agent is fenced. The
+  // response-plane counter runs on until the release, because it decides
+  // when that plane may drop, but it never trips a fenced agent. Both are
+  // cleared from the start of the release. A trip holds the counter until
+  // its fence is in force.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      drain_q      <= '0;
-      tripped_q    <= 1'b0;
-      seen_fence_q <= 1'b0;
-    end else if (fenced) begin
-      drain_q <= '0;
-      if (tripped_q) seen_fence_q <= 1'b1;
-    end else if (seen_fence_q) begin
-      tripped_q    <= 1'b0;
-      seen_fence_q <= 1'b0;
+      drain_q   <= '0;
+      tripped_q <= 1'b0;
+    end else if (fenced && (!Plane || releasing)) begin
+      drain_q   <= '0;
+      tripped_q <= 1'b0;
     end else if (trip) begin
       tripped_q <= 1'b1;
     end else if (!tripped_q) begin
@@ -241,6 +245,19 @@ module eyd_egress
       end else if (stuck && drain_q != '1) begin
         drain_q <= drain_q + 1'b1;
       end
+    end else if (fenced) begin
+      tripped_q <= 1'b0;
+    end
+  end
+
+  // stopped agent, until the release
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+    end else if (!fenced || releasing) begin
+      stopped_q <= 1'b0;
+    end else if (Plane && (drain_q >= DrainW'(timeout))) begin
+      stopped_q <= 1'b1;
     end
   end
 

@@ -206,11 +206,20 @@ module tb_top_egress;
   tb_msg_t r_cur;
   int      r_occupancy = 0;
   logic    r_stress = 1'b0;
+  int      r_src = 0;
+  int      r_taken         [NumIn];
+  int      r_delivered     [NumIn];
+
+  // In burst mode every input offers a message in every cycle, Data
+  // responses on the slice inputs and error responses on the last one, as
+  // the ingress sends them.
+  logic    r_burst = 1'b0;
 
   function automatic out_msg_t random_rsp(input int i, input int n);
     out_msg_t m;
-    m          = '0;
-    m.opcode   = ($urandom_range(0, 1) == 0) ? OP_DATA_RSP : OP_ERR_RSP;
+    m        = '0;
+    m.opcode = ($urandom_range(0, 1) == 0) ? OP_DATA_RSP : OP_ERR_RSP;
+    if (r_burst) m.opcode = (i == NumIn - 1) ? OP_ERR_RSP : OP_DATA_RSP;
     m.source   = 4'($urandom);
     m.tid      = {3'(i), 5'(n)};
     m.poison   = 1'($urandom);
@@ -234,7 +243,8 @@ module tb_top_egress;
       if (r_valid && r_ready) begin
         if (r_beat == 0) begin
           int src;
-          src = r_data[23:21];
+          src   = r_data[23:21];
+          r_src = src;
           if (src >= NumIn || r_exp[src].size() == 0) begin
             fail($sformatf("response plane: unexpected tid %h", r_data[23:16]));
           end else begin
@@ -250,6 +260,7 @@ module tb_top_egress;
         if (r_last != (r_beat == (r_cur.has_data ? 2 : 0))) fail("response plane: last");
         r_beat = r_last ? 0 : r_beat + 1;
         if (r_last) r_got++;
+        if (r_last && r_src < NumIn) r_delivered[r_src]++;
       end
     end
   end
@@ -258,12 +269,14 @@ module tb_top_egress;
   // Drain counter model
   // ==========================================================================
 
-  // queue occupancy seen from the ports, and the counter it implies
+  // Queue occupancy seen from the ports, and the counter it implies. While
+  // the agent is fenced the counter keeps running, and once it has reached
+  // the limit the agent counts as stopped until the release.
   int   model_count = 0;
   int   queue_level = 0;
   logic model_trip;
   logic model_tripped = 1'b0;
-  logic model_seen = 1'b0;
+  logic model_stopped = 1'b0;
   int   trips = 0;
 
   always @(posedge clk) begin
@@ -276,7 +289,8 @@ module tb_top_egress;
       for (int i = 0; i < NumIn; i++) begin
         if (r_in_valid[i] && r_in_ready[i]) begin
           r_sent++;
-          if (!r_releasing && (!r_fenced || queue_level < 2)) begin
+          r_taken[i]++;
+          if (!r_releasing && !(r_fenced && model_stopped && queue_level == 2)) begin
             pushes++;
             r_exp[i].push_back(tb_from_out(r_in_msg[i]));
           end
@@ -288,16 +302,16 @@ module tb_top_egress;
              ));
       end
       if (r_drain) trips++;
-      if (r_fenced) begin
-        model_count = 0;
-        if (model_tripped) model_seen = 1'b1;
-      end else if (model_seen) begin
+      if (!r_fenced || r_releasing) model_stopped = 1'b0;
+      else if (model_count >= timeout) model_stopped = 1'b1;
+      if (r_fenced && r_releasing) begin
+        model_count   = 0;
         model_tripped = 1'b0;
-        model_seen    = 1'b0;
       end else if (model_trip) model_tripped = 1'b1;
-      else if (model_tripped) model_count = model_count;
-      else if (r_valid && r_ready) model_count = (model_count > 16) ? model_count - 16 : 0;
-      else if (queue_level == 2 && r_valid && !r_ready) model_count++;
+      else if (!model_tripped) begin
+        if (r_valid && r_ready) model_count = (model_count > 16) ? model_count - 16 : 0;
+        else if (queue_level == 2 && r_valid && !r_ready) model_count++;
+      end else if (r_fenced) model_tripped = 1'b0;
       if (r_valid && r_ready && r_last) queue_level--;
       queue_level += pushes;
       r_occupancy = queue_level;
@@ -352,7 +366,7 @@ module tb_top_egress;
   always @(negedge clk) begin
     for (int i = 0; i < NumIn; i++) begin
       if (!r_in_valid[i] || r_in_ready_seen[i]) begin
-        r_in_valid[i] = r_drive[i] && ($urandom_range(0, 2) == 0);
+        r_in_valid[i] = r_drive[i] && (r_burst || $urandom_range(0, 2) == 0);
         if (r_in_valid[i]) r_in_msg[i] = random_rsp(i, r_count[i]++);
       end
     end
@@ -369,6 +383,41 @@ module tb_top_egress;
 
   logic [NumIn-1:0] r_in_ready_seen;
   always @(posedge clk) r_in_ready_seen = r_in_valid & r_in_ready;
+
+  // longest wait of an input message for its ready
+  int r_wait[NumIn];
+  int r_wait_max = 0;
+  always @(posedge clk) begin
+    for (int i = 0; i < NumIn; i++) begin
+      r_wait[i] = (rst_n && r_in_valid[i] && !r_in_ready[i]) ? r_wait[i] + 1 : 0;
+      if (r_wait[i] > r_wait_max) r_wait_max = r_wait[i];
+    end
+  end
+
+  // every message taken on each input since the marks was delivered
+  int r_taken_mark[NumIn];
+  int r_delivered_mark[NumIn];
+
+  task automatic mark_counts();
+    for (int i = 0; i < NumIn; i++) begin
+      r_taken_mark[i]     = r_taken[i];
+      r_delivered_mark[i] = r_delivered[i];
+    end
+  endtask
+
+  task automatic check_all_delivered(input string name);
+    for (int i = 0; i < NumIn; i++) begin
+      int taken;
+      int delivered;
+      taken     = r_taken[i] - r_taken_mark[i];
+      delivered = r_delivered[i] - r_delivered_mark[i];
+      if (taken == 0) fail($sformatf("%s: nothing taken on input %0d", name, i));
+      if (delivered != taken) begin
+        fail($sformatf(
+             "%s: input %0d, %0d messages taken and %0d delivered", name, i, taken, delivered));
+      end
+    end
+  endtask
 
   // forward source: hold each message until taken
   logic f_drive = 1'b0;
@@ -403,7 +452,12 @@ module tb_top_egress;
     a_fenced   = '0;
     f_valid    = 1'b0;
     timeout    = 16'(Timeout);
-    for (int i = 0; i < NumIn; i++) r_count[i] = 0;
+    for (int i = 0; i < NumIn; i++) begin
+      r_count[i]     = 0;
+      r_taken[i]     = 0;
+      r_delivered[i] = 0;
+      r_wait[i]      = 0;
+    end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -493,6 +547,62 @@ module tb_top_egress;
     r_drive    = '1;
     ready_mode = 0;
     repeat (5000) @(negedge clk);
+
+    // Software fence of an agent that takes every beat, while Data responses
+    // arrive on every slice input and error responses on the ingress input.
+    // The queue is full nearly every cycle, and every message is delivered.
+    r_drive = '0;
+    ready_mode = 3;
+    repeat (50) @(negedge clk);
+    begin
+      int fires;
+      fires = r_fires;
+      mark_counts();
+      r_burst  = 1'b1;
+      r_drive  = '1;
+      r_fenced = 1'b1;
+      repeat (3000) @(negedge clk);
+
+      // the fenced agent slows to one beat in 16 cycles and still gets all
+      ready_mode = 2;
+      repeat (3000) @(negedge clk);
+      r_drive    = '0;
+      ready_mode = 3;
+      repeat (100) @(negedge clk);
+      check_all_delivered("fenced agent taking beats");
+      if (model_stopped) fail("fenced agent taking beats: marked stopped");
+
+      // The agent stops. Inputs wait at most until the counter reaches the
+      // limit, then the plane drops without a second egress timeout.
+      r_drive    = '1;
+      ready_mode = 1;
+      r_wait_max = 0;
+      repeat (20) @(negedge clk);
+      if (model_stopped) fail("fenced agent: marked stopped before the limit");
+      repeat (1000) @(negedge clk);
+      if (!model_stopped) fail("fenced agent: not marked stopped at the limit");
+      if (r_wait_max > Timeout + 2 * NumIn + 2) begin
+        fail($sformatf("stopped fenced agent: an input waited %0d cycles", r_wait_max));
+      end
+      if (trips != 1 || r_fires != fires) fail("stopped fenced agent: egress timeout again");
+
+      // release, after which the counter starts from zero
+      r_releasing = 1'b1;
+      ready_mode  = 3;
+      repeat (20) @(negedge clk);
+      r_drive = '0;
+      repeat (20) @(negedge clk);
+      if (r_queued) fail("fenced agent release: queue not empty");
+      for (int i = 0; i < NumIn; i++) r_exp[i].delete();
+      queue_level = 0;
+      r_releasing = 1'b0;
+      @(negedge clk);
+      r_fenced = 1'b0;
+      r_burst = 1'b0;
+      r_drive = '1;
+      ready_mode = 0;
+      repeat (2000) @(negedge clk);
+    end
 
     // fenced forward plane: every copy for a fenced agent is dropped, and the
     // other destinations of the same forwards are served
