@@ -1127,6 +1127,12 @@ agent that takes at least one beat in every 16 cycles while a beat is offered
 never reaches the limit. DMA response queues have no counter, because a DMA
 port issues a line read only after it has reserved space for its data.
 
+While the agent is fenced, the counter of its forward-plane queue stays at 0
+and that of its response-plane queue keeps running. The limit then logs no
+ERR_EGRESS_TIMEOUT and sets no fence, but starts the discard that `Fences`_
+states. Both counters are cleared from the start of the release, so a
+released agent starts from 0.
+
 Fences
 ------
 
@@ -1158,10 +1164,14 @@ is defined after the list:
 * The forward-plane egress of the agent discards its messages, including
   those still queued, except a message already offered on ``fwd``, which
   stays offered until it is taken (`Handshake`_). The response-plane egress
-  delivers error responses while the agent takes them and discards a message
-  that finds its queue full, so it never stalls a slice. Whether a message
-  queued before the fence is delivered is free, but a message is always
-  delivered whole or not at all.
+  keeps its queued messages, and a message that finds its queue full waits
+  for a place as for an unfenced agent until the drain counter of the queue
+  has reached ``EGRESS_TIMEOUT`` (`Egress Timeout`_). After that, and until
+  the release, the egress discards every message that finds its queue full,
+  so a fenced agent holds up a slice no longer than an unfenced one can. An
+  agent that takes at least one beat in every 16 cycles while a beat is
+  offered therefore gets every response and error response sent to it. A
+  message is always delivered whole or not at all.
 
 The fence is set at the clock edge after which ``FENCE.FENCED`` reads 1 for
 the agent, which for a ``FENCE_SET`` write is the edge that ends its access
