@@ -16,6 +16,8 @@
       "release_duplicate_response":       release_duplicate_response();
       "release_partial_putm":             release_partial_putm();
       "fence_release_random":             fence_release_random();
+      "fence_rsp_under_load":             fence_rsp_under_load(OP_GETS, 0);
+      "fence_getm_rsp_under_load":        fence_rsp_under_load(OP_GETM, 1);
       default:                            found = 0;
     endcase
   endtask
@@ -906,4 +908,442 @@
     figure = $sformatf(
         "%0d fence and release rounds, longest release %0d cycles, %0d requests of agent %0d unanswered at its resets, %0d model checks",
         rounds, longest, unanswered, churn, env.sb.calls);
+  endtask
+
+  // ==========================================================================
+  // fence_rsp_under_load, fence_getm_rsp_under_load
+  // ==========================================================================
+
+  typedef struct {
+    logic [31:0] info;
+    logic [31:0] alo;
+    logic [31:0] ahi;
+    logic [31:0] synd;
+  } fenced_record_t;
+
+  // requests and responses of the agent that the test drives, by tag
+  mailbox #(eyd_tb_msg) fenced_req_box;
+  mailbox #(eyd_tb_msg) fenced_rsp_box;
+  eyd_tb_msg            fenced_sent    [int];
+  eyd_tb_msg            fenced_got     [$];
+  longint unsigned      fenced_line    [int];
+  int                   fenced_op      [int];
+  fenced_record_t       fenced_records [$];
+  bit                   fenced_log_on;
+  bit                   fenced_log_done;
+  bit                   fenced_log_lost;
+  int                   fenced_log_peak;  // most records the FIFO was seen to hold
+
+  function void fenced_send(int agent_id, int op, longint unsigned line);
+    eyd_tb_msg m;
+    int        tid;
+    tid = fenced_line.size();
+    fenced_line[tid] = line;
+    fenced_op[tid] = op;
+    m = make_msg(op, agent_id, tid, line << 6);
+    env.req_tx[agent_id].send(m);
+  endfunction
+
+  function void fenced_sort();
+    eyd_tb_msg m;
+    while (fenced_req_box.try_get(m)) fenced_sent[int'(m.hdr.tid)] = m;
+    while (fenced_rsp_box.try_get(m)) fenced_got.push_back(m);
+  endfunction
+
+  function automatic int fenced_answers(int tid);
+    int n;
+    n = 0;
+    foreach (fenced_got[i]) if (int'(fenced_got[i].hdr.tid) == tid) n++;
+    return n;
+  endfunction
+
+  function automatic eyd_tb_msg fenced_answer(int tid);
+    foreach (fenced_got[i]) if (int'(fenced_got[i].hdr.tid) == tid) return fenced_got[i];
+    return null;
+  endfunction
+
+  function automatic string fenced_show(int tid);
+    return $sformatf("%s tag 0x%02x line 0x%010h taken at edge %0d", op_name(fenced_op[tid]), tid,
+                     fenced_line[tid] << 6, fenced_sent[tid].stamp);
+  endfunction
+
+  // every record the log FIFO holds, popped
+  task fenced_log_pass();
+    logic           [31:0] status;
+    fenced_record_t        r;
+    read_reg(REG_ERR_LOG_STATUS, status);
+    if (status[8]) fenced_log_lost = 1;
+    if (int'(status[4:0]) > fenced_log_peak) fenced_log_peak = int'(status[4:0]);
+    for (int k = 0; k < int'(status[4:0]); k++) begin
+      read_reg(REG_ERR_LOG_INFO, r.info);
+      read_reg(REG_ERR_LOG_ALO, r.alo);
+      read_reg(REG_ERR_LOG_AHI, r.ahi);
+      read_reg(REG_ERR_LOG_SYND, r.synd);
+      write_reg(REG_ERR_LOG_POP, 32'h1);
+      fenced_records.push_back(r);
+    end
+  endtask
+
+  // The FIFO holds 16 records, so it is emptied without a pause while the
+  // refusals come in.
+  task fenced_log_reader();
+    while (fenced_log_on) fenced_log_pass();
+    fenced_log_done = 1;
+  endtask
+
+  // Agent 8 holds 24 lines of the four slices in V, having loaded each and
+  // given it back with PutS, and takes every rsp_out beat from then on. The
+  // test sends a request for each line, one header per cycle, and a
+  // FENCE_SET write for agent 8 ends its access phase while their Data
+  // responses still come out. Agent 8 goes on with requests to other lines,
+  // back to back and then about one every six cycles. Every request whose
+  // header is taken from the second edge after the write on must get exactly
+  // one error response, and one ERR_FENCED record unless the log lost
+  // records. A request taken earlier may get its Data, an error response or
+  // nothing, and Data must carry the line unchanged. Cores 0 to 3 run random
+  // traffic on other lines meanwhile, and with busy set agents 9 and 10 take
+  // Data responses of their own hits in the same slices while the fence
+  // comes. op is the opcode of every request of agent 8.
+  task fence_rsp_under_load(int op, bit busy);
+    localparam int Fenced = 8;
+    localparam int PerSlice = 6;
+    localparam int Fresh = 8;
+    // header of the held lines taken at the edge that ends the write
+    localparam int AtFence = 18;
+    // The specification bounds the answer to a request of a conforming agent
+    // (4,000 cycles from its header). A refusal at the ingress waits for no
+    // tracker, and the agent takes every beat, so it is held to the same bound.
+    localparam int AnswerBound = 4000;
+    longint unsigned        held       [$];
+    longint unsigned        fresh      [$];
+    longint unsigned        pool       [$];
+    longint unsigned        busy_lines [$];
+    int                     busy_owner [$];
+    longint unsigned        per_slice  [NumSlices][$];
+    longint unsigned        fence_at;
+    longint unsigned        first_after;
+    longint unsigned        last_header;
+    longint unsigned        longest;
+    longint unsigned        now;
+    int                     tid_of     [longint unsigned];
+    int                     records    [int];
+    int                     busy_agents[$];
+    int                     cores      [$];
+    int                     total;
+    int                     after;
+    int                     answered;
+    int                     in_flight;
+    int                     datas;
+    int                     errs;
+    int                     silent_before;
+    int                     missing;
+    int                     first_missing;
+    int                     count;
+    int                     low;
+    int                     high;
+    int                     events;
+    string                  lost;
+    bit                     at_first;
+    bit                     at_second;
+    logic            [31:0] value;
+
+    // lines, taken from every slice in turn
+    for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'h8_0000, PerSlice, per_slice[s]);
+    for (int k = 0; k < PerSlice; k++)
+      for (int s = 0; s < NumSlices; s++) held.push_back(per_slice[s][k]);
+    for (int s = 0; s < NumSlices; s++) per_slice[s].delete();
+    for (int s = 0; s < NumSlices; s++) slice_lines(s, 64'hA_0000, Fresh / NumSlices, per_slice[s]);
+    for (int k = 0; k < Fresh / NumSlices; k++)
+      for (int s = 0; s < NumSlices; s++) fresh.push_back(per_slice[s][k]);
+    busy_agents = busy ? '{9, 10} : '{};
+    foreach (busy_agents[i]) begin
+      for (int s = 0; s < NumSlices; s++) per_slice[s].delete();
+      for (int s = 0; s < NumSlices; s++)
+        slice_lines(s, 64'hC_0000 + 64'h1000 * longint'(i), 2, per_slice[s]);
+      for (int s = 0; s < NumSlices; s++)
+        for (int k = 0; k < 2; k++) begin
+          busy_lines.push_back(per_slice[s][k]);
+          busy_owner.push_back(busy_agents[i]);
+        end
+    end
+    for (int k = 0; k < 32; k++) pool.push_back((64'hE_0000 >> 6) + longint'(k));
+    cores = '{0, 1, 2, 3};
+    bring_up();
+
+    phase = "held lines loaded and given back with PutS";
+    foreach (held[i]) env.agent[Fenced].load(held[i]);
+    foreach (held[i]) wait_state(Fenced, held[i], L2_E, 3000);
+    foreach (held[i]) env.agent[Fenced].evict(held[i]);
+    foreach (held[i]) wait_state(Fenced, held[i], L2_I, 3000);
+    wait_idle(Fenced, 2000);
+    foreach (busy_lines[i]) env.agent[busy_owner[i]].load(busy_lines[i]);
+    foreach (busy_lines[i]) wait_state(busy_owner[i], busy_lines[i], L2_E, 3000);
+    foreach (busy_lines[i]) env.agent[busy_owner[i]].evict(busy_lines[i]);
+    foreach (busy_lines[i]) wait_state(busy_owner[i], busy_lines[i], L2_I, 3000);
+    foreach (busy_agents[i]) wait_idle(busy_agents[i], 2000);
+    check_no_errors("lines held in V");
+    if (errors != 0) return;
+
+    // agent 8 is driven by the test from here on
+    env.agent[Fenced].expect_errors = 1;
+    fenced_req_box = new();
+    fenced_rsp_box = new();
+    fenced_sent.delete();
+    fenced_got.delete();
+    fenced_line.delete();
+    fenced_op.delete();
+    fenced_records.delete();
+    fenced_log_lost = 0;
+    fenced_log_peak = 0;
+    env.req_mon[Fenced].out = fenced_req_box;
+    env.rsp_out_mon[Fenced].out = fenced_rsp_box;
+
+    phase = "traffic of cores 0 to 3";
+    watch_completion();
+    joined = 0;
+    foreach (cores[i]) begin
+      automatic int c = cores[i];
+      env.agent[c].pool = pool;
+      env.agent[c].max_outstanding = 2;
+      fork
+        begin
+          env.agent[c].run_random(120);
+          joined++;
+        end
+      join_none
+    end
+    wait_cycles(50);
+
+    // The write ends its access phase FenceWindow + 2 edges after it starts,
+    // and the first request is sent so that header AtFence is taken there.
+    phase = "requests of agent 8 with the FENCE_SET write";
+    fork
+      begin
+        wait_cycles(FenceWindow + 1 - AtFence);
+        foreach (held[i]) fenced_send(Fenced, op, held[i]);
+        for (int k = 0; k < 2; k++) fenced_send(Fenced, op, fresh[k]);
+        foreach (busy_lines[i]) env.agent[busy_owner[i]].load(busy_lines[i]);
+      end
+    join_none
+    write_reg(REG_FENCE_SET, 32'h1 << Fenced);
+    fence_at = env.apb.last_edge;
+    env.golden.fence(Fenced);
+    fenced_log_on = 1;
+    fenced_log_done = 0;
+    fork
+      fenced_log_reader();
+    join_none
+
+    phase = "requests of agent 8 after the fence";
+    while (fenced_line.size() < held.size() + 2 || env.req_tx[Fenced].pending != 0)
+      @(negedge env.clk_vif.clk);
+    for (int k = 2; k < Fresh; k++) begin
+      // one pair back to back
+      if (k != Fresh - 2) wait_cycles(6);
+      fenced_send(Fenced, op, fresh[k]);
+    end
+    total = fenced_line.size();
+    now = cycle;
+    while (env.req_tx[Fenced].pending != 0 && cycle - now < 2000) @(negedge env.clk_vif.clk);
+    wait_cycles(2);
+    fenced_sort();
+    if (fenced_sent.size() != total) begin
+      tb_error($sformatf("%0d of %0d requests of agent %0d taken", fenced_sent.size(), total,
+                         Fenced));
+      return;
+    end
+
+    // headers at both edges around the ingress fence, with Data still due
+    first_after = fence_at + longint'(FenceIngressEdges);
+    at_first = 0;
+    at_second = 0;
+    after = 0;
+    last_header = 0;
+    in_flight = 0;
+    foreach (fenced_sent[t]) begin
+      eyd_tb_msg m;
+      if (fenced_sent[t].stamp == first_after - 1) at_first = 1;
+      if (fenced_sent[t].stamp == first_after) at_second = 1;
+      if (fenced_sent[t].stamp >= first_after) after++;
+      if (fenced_sent[t].stamp > last_header) last_header = fenced_sent[t].stamp;
+      tid_of[fenced_line[t]] = t;
+      m = fenced_answer(t);
+      if (fenced_sent[t].stamp < first_after && (m == null || m.last_stamp > fence_at)) in_flight++;
+    end
+    tb_note($sformatf("FENCE_SET edge %0d, %0d requests before edge %0d (%0d not answered at the fence), %0d from it on",
+                      fence_at, total - after, first_after, in_flight, after));
+    if (!at_first || !at_second || in_flight < held.size() / 2)
+      tb_error($sformatf("case not driven: headers at edges %0d and %0d: %0d and %0d, requests unanswered at the fence %0d",
+                         first_after - 1, first_after, at_first, at_second, in_flight));
+
+    // every request after the fence answered, or the bound passed
+    phase = "error responses to agent 8";
+    do begin
+      @(negedge env.clk_vif.clk);
+      fenced_sort();
+      missing = 0;
+      foreach (fenced_sent[t])
+        if (fenced_sent[t].stamp >= first_after && fenced_answers(t) == 0) missing++;
+    end while (missing != 0 && cycle <= last_header + longint'(AnswerBound));
+    // a second answer would come close behind the first
+    wait_cycles(200);
+    fenced_sort();
+    now = cycle;
+
+    // ========================================================================
+    // Responses
+    // ========================================================================
+
+    foreach (fenced_got[i])
+      if (!fenced_sent.exists(int'(fenced_got[i].hdr.tid)))
+        tb_error($sformatf("agent %0d took %s at edge %0d for a tag it never sent", Fenced,
+                           fenced_got[i].show(), fenced_got[i].last_stamp));
+
+    missing = 0;
+    first_missing = -1;
+    foreach (fenced_sent[t])
+      if (fenced_sent[t].stamp >= first_after && fenced_answers(t) == 0) begin
+        missing++;
+        if (first_missing < 0) first_missing = t;
+      end
+    if (missing != 0)
+      tb_error($sformatf({"agent %0d took every rsp_out beat, yet %0d of the %0d requests taken from ",
+                          "edge %0d (2 after the FENCE_SET edge %0d) on got no error response by ",
+                          "edge %0d; first: %s, expected an error response within %0d cycles"},
+                         Fenced, missing, after, first_after, fence_at, now,
+                         fenced_show(first_missing), AnswerBound));
+
+    answered = 0;
+    longest = 0;
+    datas = 0;
+    errs = 0;
+    silent_before = 0;
+    foreach (fenced_sent[t]) begin
+      eyd_tb_msg m;
+      eyd_tb_msg want;
+      bit        late;
+      late = fenced_sent[t].stamp >= first_after;
+      m = fenced_answer(t);
+      if (fenced_answers(t) > 1)
+        tb_error($sformatf("%s: %0d responses, expected at most one", fenced_show(t),
+                           fenced_answers(t)));
+      if (m == null) begin
+        if (late)
+          tb_error($sformatf("%s, after the fence: no error response by edge %0d", fenced_show(t),
+                             now));
+        else silent_before++;
+        continue;
+      end
+      if (late && m.hdr.opcode != OP_ERR_RSP) begin
+        tb_error($sformatf("%s, after the fence: got %s, expected an error response",
+                           fenced_show(t), m.show()));
+        continue;
+      end
+      want = make_msg(int'(m.hdr.opcode), 0, t, fenced_line[t] << 6);
+      if (m.hdr.opcode == OP_DATA_RSP) begin
+        datas++;
+        want.hdr.grant = op == OP_GETS ? GRANT_E : GRANT_M;
+        if (m.line != env.golden.current(fenced_line[t]))
+          tb_error($sformatf("%s: Data carries %h, the line holds %h", fenced_show(t), m.line,
+                             env.golden.current(fenced_line[t])));
+      end else if (m.hdr.opcode == OP_ERR_RSP) begin
+        if (!late) errs++;
+      end else begin
+        tb_error($sformatf("%s: got %s on rsp_out", fenced_show(t), m.show()));
+        continue;
+      end
+      if (m.hdr != want.hdr)
+        tb_error($sformatf("%s: header %h, expected %h", fenced_show(t), m.hdr, want.hdr));
+      if (late) begin
+        answered++;
+        if (m.last_stamp - fenced_sent[t].stamp > longest)
+          longest = m.last_stamp - fenced_sent[t].stamp;
+        if (m.last_stamp - fenced_sent[t].stamp > longint'(AnswerBound))
+          tb_error($sformatf("%s: error response taken at edge %0d, %0d cycles after the header, limit %0d",
+                             fenced_show(t), m.last_stamp, m.last_stamp - fenced_sent[t].stamp,
+                             AnswerBound));
+      end
+    end
+
+    // ========================================================================
+    // Error log and counters
+    // ========================================================================
+
+    // A record can be lost only with OVERFLOW set, and the counter still
+    // counts its event. Each request has one event at most, and every
+    // request after the fence has one, so without OVERFLOW each of them
+    // has its record.
+    phase = "ERR_FENCED records";
+    fenced_log_on = 0;
+    while (!fenced_log_done) @(negedge env.clk_vif.clk);
+    wait_cycles(16);
+    fenced_log_pass();
+    foreach (fenced_records[i]) begin
+      fenced_record_t  r;
+      longint unsigned line;
+      int              t;
+      r = fenced_records[i];
+      line = {r.ahi[7:0], r.alo} >> 6;
+      if (r.info[4:0] != ERR_FENCED || !r.info[12] || int'(r.info[11:8]) != Fenced ||
+          !tid_of.exists(line) || r.alo[5:0] != '0) begin
+        tb_error($sformatf("log record INFO 0x%08h address 0x%02h%08h SYND 0x%04h is no ERR_FENCED of agent %0d at a line it requested",
+                           r.info, r.ahi[7:0], r.alo, r.synd[15:0], Fenced));
+        continue;
+      end
+      t = tid_of[line];
+      records[t] = records.exists(t) ? records[t] + 1 : 1;
+      // a miss taken before the fence may end on its memory read instead
+      if (r.synd[15:0] != 16'(fenced_op[t]) &&
+          !(r.synd[15:0] == 16'(OP_DATA_RSP) && t >= held.size() && fenced_sent[t].stamp < first_after))
+        tb_error($sformatf("ERR_FENCED record of %s has syndrome 0x%04h, expected the opcode 0x%02h",
+                           fenced_show(t), r.synd[15:0], fenced_op[t]));
+    end
+    foreach (fenced_sent[t]) begin
+      eyd_tb_msg m;
+      int        n;
+      n = records.exists(t) ? records[t] : 0;
+      m = fenced_answer(t);
+      if (n > 1 || fenced_sent[t].stamp >= first_after && n != 1 && !fenced_log_lost)
+        tb_error($sformatf("%s: %0d ERR_FENCED records, expected %0d", fenced_show(t), n,
+                           fenced_sent[t].stamp >= first_after || n > 1 ? 1 : 0));
+      else if (m != null && m.hdr.opcode == OP_DATA_RSP && n != 0)
+        tb_error($sformatf("%s: answered with Data, yet logged as ERR_FENCED", fenced_show(t)));
+      else if (m != null && m.hdr.opcode == OP_ERR_RSP && n != 1 && !fenced_log_lost)
+        tb_error($sformatf("%s: answered with an error response, yet no ERR_FENCED record",
+                           fenced_show(t)));
+    end
+
+    // one event for each request after the fence and each one refused before it
+    low  = after + errs;
+    high = total - datas;
+    for (int c = 0; c < NumErrClasses; c++) begin
+      err_class_e cls;
+      cls = err_class_e'(c);
+      read_count(cls, count);
+      if (cls != ERR_FENCED && count != 0)
+        tb_error($sformatf("ERR_COUNT[%s] reads %0d, expected 0", cls.name(), count));
+      else if (cls == ERR_FENCED && (count < low || count > high ||
+                                     !fenced_log_lost && count != fenced_records.size()))
+        tb_error($sformatf("ERR_COUNT[ERR_FENCED] reads %0d, expected %0d to %0d, %0d records read, OVERFLOW %0d",
+                           count, low, high, fenced_records.size(), fenced_log_lost));
+      if (cls == ERR_FENCED) events = count;
+    end
+    read_reg(REG_ERR_STATUS, value);
+    if (value != 32'h1 << ERR_FENCED)
+      tb_error($sformatf("ERR_STATUS 0x%08h, expected ERR_FENCED alone", value));
+    read_reg(REG_FENCE, value);
+    if (value[11:0] != 12'(1) << Fenced)
+      tb_error($sformatf("FENCE 0x%08h, expected agent %0d fenced", value, Fenced));
+
+    phase = "traffic of the other agents";
+    now = cycle;
+    while (joined != cores.size() && cycle - now < 20000) @(negedge env.clk_vif.clk);
+    if (joined != cores.size()) tb_error("random traffic of cores 0 to 3 did not end");
+    lost = "";
+    if (fenced_log_lost) lost = " (OVERFLOW set)";
+    figure = $sformatf(
+        "FENCE_SET edge %0d; %0d of %0d requests of agent %0d from edge %0d on answered with an error response, longest %0d cycles; before it %0d Data, %0d error responses, %0d unanswered; ERR_COUNT[ERR_FENCED] %0d, %0d records read%s, at most %0d held in the log",
+        fence_at, answered, after, Fenced, first_after, longest, datas, errs, silent_before,
+        events, fenced_records.size(), lost, fenced_log_peak);
+    finish(5000);
   endtask

@@ -7,3 +7,4 @@ DV_TESTS += release_queued_request release_queued_response
 DV_TESTS += release_duplicate_response release_partial_putm
 DV_TESTS += fence_release_random
 DV_TESTS += fence_answer_before_window fence_answer_in_window fence_answer_after_fence
+DV_TESTS += fence_rsp_under_load fence_getm_rsp_under_load
