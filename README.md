@@ -171,14 +171,13 @@ has a valid pass for two of its eight blocks.
 
 - `make pnr` does not pass. `tag_p` (tag pipeline, stage P and protocol engine, 1353098) stops in the global route: its setup repair leaves 101 ends failing at WC, the worst -91.8 ps on the output `u_trk_file_u_line_buf_rd_valid` (stage P's advance into a 600 ps port budget), and detailed placement finds no site for one of the 993 hold buffers on the write data pins of the tag macros (`DPL-0036`). `data_array` failed detailed routing twice (7fa0760: no path to the pins of one macro column, `DRT-0255`, ended by the kernel at 20.8 GB); the macro shift of `syn/pnr/macro_clock_side.tcl` routed every column's pins in reduced routes but has had no full run, which needs 16 to 21 GB alone. `axi_master`, `wb_buf`, `out_err` and `trk_file` have no verdict on the current netlists (the passes of `out_err` at a5a2474 and `trk_file` at 1353098 do not hold after the fill buffer event change).
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
-- `fence_rsp_under_load` and `fence_getm_rsp_under_load` fail. A fenced agent that takes every `rsp_out` beat gets no error response to some of its requests taken from the second edge after its `FENCE_SET` write, while Data responses to its earlier requests still leave the block. The Fences section of `doc/interface.rst` requires an error response for every later request, and also lets the response-plane egress discard a message that finds its queue full, which the design does to these error responses.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
 
 
 ### Limits of the checks
 
 - The `errlog` tests leave open what the specification does not give: the source of array and AXI events, the slice of an event at an input port (checked only when SLICE_VALID is set), the address of an egress timeout and of a header that failed parity, and whether a failed repeated write counts as ERR_AXI_WRITE besides ERR_AXI_WRITE_LOST. ERR_BUF_PARITY cannot be reached through the ports and is shown only by the slice and memory unit tests.
-- `fence_rsp_under_load` and `fence_getm_rsp_under_load` hold the error response to a request of a fenced agent that takes every beat to 4,000 cycles from its header, the bound that the specification gives for conforming agents, because it gives none for a refusal. Where the error log sets OVERFLOW (in `fence_getm_rsp_under_load` at seeds 1 to 8), the records of single requests are checked only as at most one each, and ERR_COUNT between the bounds that the answers seen allow.
+- `fence_rsp_under_load` and `fence_getm_rsp_under_load` hold the error response to a request of a fenced agent that takes every beat to 4,000 cycles from its header, the bound that the specification gives for conforming agents, because it gives none for a refusal. Where the error log sets OVERFLOW, the records of single requests are checked only as at most one each, and ERR_COUNT between the bounds that the answers seen allow.
 - The random tests hold every request of a conforming agent to 4,000 cycles from the handshake of its header to the last beat of its answer. DMA bursts and the requests of fenced or rogue agents are not held to a time limit.
 - The offer bounds of a forward that waits at the top behind a copy for another agent (96 cycles, or `EGRESS_TIMEOUT` + 128 cycles, `doc/interface.rst`, Forward Timeout) are reasoned, and `timer_start_fwd_hold` measures one case.
 - The tracker same-line order proof in CI is a 20-step BMC, and the unbounded order proof runs outside CI (`make formal-unbounded`).
