@@ -146,7 +146,7 @@ model runs.
 | Two rogue agents, longest conforming request, header handshake to last beat of the answer | 4,000 cycles | 1,140 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | 16ab2ff |
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +190.6 ps, 0 failing ends of 77,215, 433,387 std cells, 511 macros | `make synth-2048` | 1fe23fc |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +185.9 ps, 0 failing ends of 49,863, 384,525 std cells, 91 macros | `make synth-256` | 1fe23fc |
-| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +137.3 ps, 0 failing ends, 797,994 std cells, 76 macros | `make synth-top` | f95f2e2 |
+| Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +137.3 ps, 0 failing ends, 797,116 std cells, 76 macros | `make synth-top` | 204e7b5 |
 | Layout of one Sets=256 slice, eight blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` and `pipe_wd` pass at the current netlist, `trk_file` (1353098) and `out_err` (a5a2474) passed on earlier netlists (`syn/README.rst`, 8.6); `tag_p` stops in the global route (`DPL-0036`, setup -91.8 ps at a port); `axi_master`, `wb_buf` and `data_array` have no verdict | `make pnr-<block>`, `make pnr-status` | f95f2e2, a5a2474, 1353098 |
 | Netlist of `make synth-256` from X in Icarus | known outputs from reset, test passes | passes | `make gls` | 1fe23fc |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
