@@ -272,6 +272,7 @@ class eyd_tb_tests;
         if (!found) run_duplicate(found);
         if (!found) run_fence(found);
         if (!found) run_release(found);
+        if (!found) run_fence_active(found);
         if (!found) run_mix(found);
         if (!found) run_review(found);
         if (!found) run_timer(found);
@@ -1920,6 +1921,7 @@ class eyd_tb_tests;
   `include "eyd_tb_tests_duplicate.svh"
   `include "eyd_tb_tests_fence.svh"
   `include "eyd_tb_tests_release.svh"
+  `include "eyd_tb_tests_fence_active.svh"
   `include "eyd_tb_tests_mix.svh"
   `include "eyd_tb_tests_review.svh"
   `include "eyd_tb_tests_timer.svh"
