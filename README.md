@@ -170,7 +170,7 @@ of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
 has a valid pass for two of its eight blocks.
 
 - `make pnr` does not pass. `tag_p` (tag pipeline, stage P and protocol engine, 1353098) stops in the global route: its setup repair leaves 101 ends failing at WC, the worst -91.8 ps on the output `u_trk_file_u_line_buf_rd_valid` (stage P's advance into a 600 ps port budget), and detailed placement finds no site for one of the 993 hold buffers on the write data pins of the tag macros (`DPL-0036`). `data_array` failed detailed routing twice (7fa0760: no path to the pins of one macro column, `DRT-0255`, ended by the kernel at 20.8 GB); the macro shift of `syn/pnr/macro_clock_side.tcl` routed every column's pins in reduced routes but has had no full run, which needs 16 to 21 GB alone. `axi_master`, `wb_buf`, `out_err` and `trk_file` have no verdict on the current netlists (the passes of `out_err` at a5a2474 and `trk_file` at 1353098 do not hold after the fill buffer event change).
-- An agent fenced by software while it takes every beat loses error responses. In `fence_active_random_s2` a GetS of agent 8 taken with its fence in force, while Data responses to its earlier requests are still offered on `rsp_out`, gets no error response within 4,000 cycles, as in six of the nine seeds 3 to 11. At the default seed, `fence_active_random` stops earlier on the tracker checker assertion `a_retire_is_head` in slice 1, 39 cycles after the fence, with a GetS of agent 8 taken behind another agent's open miss on its line. The cause of that assertion is not known.
+- The tracker checker assertion `a_retire_is_head` fired in slice 1 in `fence_active_random` at seed 1 (and in its 2,048-set run at seed 1) on the design before the response-plane repair of the egress, 39 cycles after the FENCE_SET edge of agent 8, whose GetS was taken while agent 4's miss on the same line waited for memory. It does not fire with the repair at seeds 1 to 20, and its cause is not known, so the same ordering fault may still be reachable with other timing.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
 
