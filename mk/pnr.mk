@@ -5,6 +5,9 @@
 PNR_BUILD   := $(BUILD)/pnr
 PNR_CORES   ?= 2
 PNR_CARVED  ?= $(BUILD)/syn/sets256/eyd_slice_carved.v
+PNR_BUDGETS := syn/pnr/budgets.txt
+PNR_SLICE   := $(PNR_BUILD)/slice_blocks.json
+PNR_SYN_RUN := $(BUILD)/syn/sets256
 PNR_LIBS    := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeregfile_128x64.lib)
 # The flow's goals run in order, because its floorplan files have no rule of
 # their own and a parallel make stops on them. Blocks may run side by side.
@@ -35,11 +38,11 @@ PNR_UNITS_data_array  := data_array
 # blocks cut from the slice of reduced size
 PNR_SMALL_BLOCKS      := trk_file wb_buf
 
-.PHONY: pnr pnr-netlists pnr-status
+.PHONY: pnr pnr-netlists pnr-status pnr-budgets
 
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 
-pnr-netlists: $(foreach block,$(PNR_BLOCKS),$(PNR_BUILD)/$(block)/eyd_pnr.v)
+pnr-netlists: $(foreach block,$(PNR_BLOCKS),$(PNR_BUILD)/$(block)/eyd_pnr.v) $(PNR_BUILD)/budget_check.txt
 
 # ----------------------------------------------------------------------------
 # Slice of reduced size
@@ -98,15 +101,60 @@ $(PNR_BUILD)/$(1)/eyd_pnr.v: $(call pnr_carved,$(1)) syn/pnr/block_ports.py mk/p
 	      hierarchy -top eyd_pnr_$(1); tee -q -o block_stat.txt stat; write_json block.json" \
 	  || { echo "pnr: no block $(1) (units $(call pnr_units,$(1)))"; exit 1; }
 	@python3 syn/pnr/block_ports.py $(PNR_BUILD)/$(1)/block.json eyd_pnr_$(1) \
-	  $(PNR_BUILD)/$(1)/block_ports.json || { echo "pnr: port renaming failed for $(1)"; exit 1; }
+	  $(PNR_BUILD)/$(1)/block_ports.json $(PNR_BUILD)/$(1)/port_map.json \
+	  || { echo "pnr: port renaming failed for $(1)"; exit 1; }
 	@cd $(PNR_BUILD)/$(1) && TMPDIR=/tmp $$(YOSYS) -q \
 	  -p "read_json block_ports.json; write_verilog -noattr eyd_pnr.v" \
 	  || { echo "pnr: block netlist failed for $(1)"; exit 1; }
 	@$$(PNR_STATUS) stamp > $(PNR_BUILD)/$(1)/commit.txt \
 	  || { rm -f $$@; echo "pnr: no source commit for $(1)"; exit 1; }
+
+$(PNR_BUILD)/$(1)/port_budgets.txt: $(PNR_BUILD)/$(1)/eyd_pnr.v $(PNR_BUDGETS) syn/pnr/budgets.py
+	@python3 syn/pnr/budgets.py ports --table $(PNR_BUDGETS) --port-map $(PNR_BUILD)/$(1)/port_map.json \
+	  --output $$@ || { rm -f $$@; echo "pnr: no port budgets for $(1)"; exit 1; }
 endef
 
 $(foreach block,$(PNR_BLOCKS),$(eval $(call PNR_BLOCK_RULE,$(block))))
+
+# ----------------------------------------------------------------------------
+# Port budgets
+# ----------------------------------------------------------------------------
+
+# Every block is moved out of the full-size slice into its own module, as
+# for its netlist, so that the slice module shows each net between blocks
+# under the name of the block ports on it.
+pnr_block_args = $(foreach block,$(PNR_BLOCKS),--block $(block) "$(call pnr_units,$(block))")
+
+$(PNR_SLICE): $(PNR_CARVED) mk/pnr.mk
+	@mkdir -p $(PNR_BUILD)
+	@rm -f $@
+	@TMPDIR=/tmp $(YOSYS) -q -l $(PNR_BUILD)/slice_blocks.log \
+	  -p "$(foreach lib,$(PNR_LIBS),read_liberty -lib $(lib);) \
+	      read_verilog $(abspath $(PNR_CARVED)); hierarchy -top eyd_slice; proc; opt_clean; \
+	      $(foreach block,$(PNR_BLOCKS),submod -name eyd_pnr_$(block) $(call pnr_select,$(block));) \
+	      select -module eyd_slice; write_json -selected $(abspath $@)" \
+	  || { rm -f $@; echo "pnr: blocks of the slice not separated"; exit 1; }
+
+# The two budgets of every net between blocks must sum to the period, the
+# blocks of the reduced slice matched by signal name
+$(PNR_BUILD)/budget_check.txt: $(PNR_SLICE) $(PNR_BUDGETS) syn/eyd_slice.sdc syn/pnr/budgets.py \
+                               $(foreach block,$(PNR_BLOCKS),$(PNR_BUILD)/$(block)/port_budgets.txt)
+	@python3 syn/pnr/budgets.py check --slice $(PNR_SLICE) --sdc syn/eyd_slice.sdc --table $(PNR_BUDGETS) \
+	  $(foreach block,$(PNR_BLOCKS),--ports $(block) $(PNR_BUILD)/$(block)/port_budgets.txt) \
+	  --reduced $(filter $(PNR_SMALL_BLOCKS),$(PNR_BLOCKS)) > $@.tmp \
+	  || { cat $@.tmp; rm -f $@.tmp; echo "pnr: block port budgets do not sum to the period"; exit 1; }
+	@mv $@.tmp $@
+	@cat $@
+
+# The table is remade from the WC timing of make synth-256
+pnr-budgets: synth-256 $(PNR_SLICE)
+	@rm -f $(PNR_SYN_RUN)/edge_timing.txt
+	@cd $(PNR_SYN_RUN) && $(call SYN_FLOW,256) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr/edge_timing.tcl RUN_LOG_NAME_STEM=edge_timing > edge_timing.log 2>&1; \
+	  test -s edge_timing.txt || { tail -n 30 edge_timing.log; echo "pnr: edge timing failed"; exit 1; }
+	@python3 syn/pnr/budgets.py table --slice $(PNR_SLICE) --timing $(PNR_SYN_RUN)/edge_timing.txt \
+	  --sdc syn/eyd_slice.sdc $(pnr_block_args) --output $(PNR_BUDGETS) \
+	  --source "make synth-256 at commit $$($(PNR_STATUS) stamp)"
 
 # ----------------------------------------------------------------------------
 # Flow, then routing and timing checks
@@ -119,7 +167,7 @@ PNR_JUDGE = python3 syn/pnr/pnr_check.py $(1)/pnr.rpt $(1)/run_seconds.txt \
 
 # The key is taken before the flow and again after it, because every flow
 # step reads config.mk anew.
-pnr-%: $(PNR_BUILD)/%/eyd_pnr.v
+pnr-%: $(PNR_BUILD)/%/eyd_pnr.v $(PNR_BUILD)/%/port_budgets.txt $(PNR_BUILD)/budget_check.txt
 	@echo "pnr: $* from $(shell git rev-parse --short HEAD), started $$(date -u +%H:%M)"
 	@$(PNR_STATUS) key $* --netlist $(PNR_BUILD)/$*/eyd_pnr.v > $(PNR_BUILD)/$*/key.txt \
 	  || { rm -f $(PNR_BUILD)/$*/key.txt; echo "pnr: no layout key for $*"; exit 1; }

@@ -11,9 +11,9 @@ import sys
 # Read
 # ----------------------------------------------------------------------------
 
-if len(sys.argv) != 4:
-    sys.exit("usage: block_ports.py BLOCK_JSON TOP OUT_JSON")
-in_json, top, out_json = sys.argv[1:]
+if len(sys.argv) != 5:
+    sys.exit("usage: block_ports.py BLOCK_JSON TOP OUT_JSON PORT_MAP")
+in_json, top, out_json, port_map = sys.argv[1:]
 
 with open(in_json) as handle:
     design = json.load(handle)
@@ -42,6 +42,7 @@ if "clk" not in ports:
 
 taken = set(netnames)
 renamed_ports = {}
+sources = []
 renamed = 0
 for name, port in ports.items():
     plain = re.sub(r"_+", "_", re.sub(r"[^A-Za-z0-9_]", "_", name)).strip("_")
@@ -58,10 +59,17 @@ for name, port in ports.items():
         taken.add(plain)
         renamed += 1
     renamed_ports[plain] = port
+    wire = netnames[plain]
+    sources.append({"port": plain, "source": name, "direction": port["direction"],
+                    "width": len(port["bits"]), "offset": wire.get("offset", 0), "upto": wire.get("upto", 0)})
 module["ports"] = renamed_ports
 
 with open(out_json, "w") as handle:
     json.dump(design, handle)
+
+# slice net of every port, for the port budgets
+with open(port_map, "w") as handle:
+    json.dump(sources, handle, indent=1)
 
 # ----------------------------------------------------------------------------
 # Summary

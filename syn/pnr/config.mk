@@ -14,6 +14,11 @@ export DESIGN_NICKNAME    = eyd_pnr_$(PNR_UNIT)
 export VERILOG_FILES      = $(WORK_HOME)/eyd_pnr.v
 export SDC_FILE           = $(abspath $(dir $(DESIGN_CONFIG)))/eyd_pnr.sdc
 
+# Port budgets of the block, read by the SDC, and the table they come from,
+# which is named here so that the layout key covers it
+export PNR_PORT_BUDGETS   = $(WORK_HOME)/port_budgets.txt
+export PNR_BUDGET_TABLE   = $(abspath $(dir $(DESIGN_CONFIG)))/budgets.txt
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------

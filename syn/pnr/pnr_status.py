@@ -46,7 +46,8 @@ def settings_key(root, block):
     They are resolved in the flow's own makefile, so a value left to the
     platform gets the platform's. An empty value is left out, because the
     flow tests its hooks and adder map for a non-empty value. A file of the
-    checkout named in a value (the SDC, a Tcl hook) adds its contents.
+    checkout named in a value (the SDC, a Tcl hook, the budget table, the
+    block's port budgets in its build folder) adds its contents.
     VERILOG_FILES is the netlist, which has its own key.
     """
     root = os.path.abspath(root)
