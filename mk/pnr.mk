@@ -111,7 +111,8 @@ $(PNR_BUILD)/$(1)/eyd_pnr.v: $(call pnr_carved,$(1)) syn/pnr/block_ports.py mk/p
 
 $(PNR_BUILD)/$(1)/port_budgets.txt: $(PNR_BUILD)/$(1)/eyd_pnr.v $(PNR_BUDGETS) syn/pnr/budgets.py
 	@python3 syn/pnr/budgets.py ports --table $(PNR_BUDGETS) --port-map $(PNR_BUILD)/$(1)/port_map.json \
-	  --output $$@ || { rm -f $$@; echo "pnr: no port budgets for $(1)"; exit 1; }
+	  $(if $(filter $(1),$(PNR_SMALL_BLOCKS)),--reduced) --output $$@ \
+	  || { rm -f $$@; echo "pnr: no port budgets for $(1)"; exit 1; }
 endef
 
 $(foreach block,$(PNR_BLOCKS),$(eval $(call PNR_BLOCK_RULE,$(block))))
@@ -153,7 +154,8 @@ pnr-budgets: synth-256 $(PNR_SLICE)
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr/edge_timing.tcl RUN_LOG_NAME_STEM=edge_timing > edge_timing.log 2>&1; \
 	  test -s edge_timing.txt || { tail -n 30 edge_timing.log; echo "pnr: edge timing failed"; exit 1; }
 	@python3 syn/pnr/budgets.py table --slice $(PNR_SLICE) --timing $(PNR_SYN_RUN)/edge_timing.txt \
-	  --sdc syn/eyd_slice.sdc $(pnr_block_args) --output $(PNR_BUDGETS) \
+	  --sdc syn/eyd_slice.sdc $(pnr_block_args) --reduced $(filter $(PNR_SMALL_BLOCKS),$(PNR_BLOCKS)) \
+	  --output $(PNR_BUDGETS) \
 	  --source "make synth-256 at commit $$($(PNR_STATUS) stamp)"
 
 # ----------------------------------------------------------------------------

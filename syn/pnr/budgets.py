@@ -225,16 +225,15 @@ def make_table(args):
             due = split(period, entry["arrival"], entry["demand"])
             if "port" in receivers:
                 due = min(due, period - sdc["output_max"])
-        if numbered(base):
+        if numbered(base) and ({*senders, *receivers} & set(args.reduced)):
             due = period / 2
             if entry["arrival"] > due or entry["demand"] > period - due:
                 tight.append(base)
-            continue
         rows.append((base, due, entry))
 
     if tight:
-        raise BudgetError(f"{len(tight)} numbered nets do not fit half the period ({', '.join(tight[:5])}), "
-                          "so they need a name in the RTL")
+        raise BudgetError(f"{len(tight)} numbered nets of the reduced blocks do not fit half the period "
+                          f"({', '.join(tight[:5])}), so they need a name in the RTL")
 
     with open(args.output, "w") as handle:
         handle.write(TABLE_HEAD.format(source=args.source))
@@ -260,7 +259,10 @@ TABLE_HEAD = """\
 # input ports and the period less it as the maximum output delay of its
 # output ports. Arrival is the latest WC arrival of the signal at the edge
 # and demand the period less the earliest required time beyond it (ps).
-# A signal named by number (_0260_) is due at half the period.
+# Nets named by number (_0260_) are numbered otherwise in the reduced
+# slice, so one that reaches a block of it is due at half the period on
+# both sides, and the other numbered rows hold only for the carving of the
+# commit named above (budgets.py check compares their blocks).
 """
 
 
@@ -268,6 +270,7 @@ def read_table(path):
     period = None
     half = None
     due = {}
+    blocks = {}
     with open(path) as handle:
         for line in handle:
             words = line.split()
@@ -277,11 +280,14 @@ def read_table(path):
                 period = float(words[1])
             elif words[0] == "numbered":
                 half = float(words[1])
-            elif len(words) >= 2:
+            elif len(words) == 8 and words[6] == ">":
                 due[words[0]] = float(words[1])
+                blocks[words[0]] = (set(words[5].split(",")), set(words[7].split(",")))
+            else:
+                raise BudgetError(f"{path}: unparsed line: {line.strip()}")
     if period is None or half is None:
         raise BudgetError(f"{path}: no period or numbered line")
-    return period, half, due
+    return period, half, due, blocks
 
 
 # ----------------------------------------------------------------------------
@@ -289,7 +295,7 @@ def read_table(path):
 # ----------------------------------------------------------------------------
 
 def make_ports(args):
-    period, half, due = read_table(args.table)
+    period, half, due, _ = read_table(args.table)
     with open(args.port_map) as handle:
         ports = json.load(handle)
 
@@ -299,7 +305,7 @@ def make_ports(args):
         if port["port"] == "clk":
             continue
         base = base_name(port["source"])
-        time = half if numbered(base) else due.get(base)
+        time = half if numbered(base) and args.reduced else due.get(base)
         if time is None:
             missing.append(port["source"])
             continue
@@ -369,7 +375,7 @@ class Block:
 
 def check(args):
     sdc = read_sdc_values(args.sdc)
-    period, half, _ = read_table(args.table)
+    period, half, _, table_blocks = read_table(args.table)
     if abs(period - sdc["period"]) > TOLERANCE:
         raise BudgetError(f"table period {period} differs from the slice period {sdc['period']}")
     edges = slice_edges(args.slice)
@@ -379,6 +385,18 @@ def check(args):
         raise BudgetError(f"no port budgets for {' '.join(sorted(laid_out - {'top', 'port'} - set(blocks)))}")
 
     failures = []
+    numbered_blocks = {}
+    for label, _, sender, receivers in edges.values():
+        if numbered(label) and label != "clk":
+            found = numbered_blocks.setdefault(base_name(label), (set(), set()))
+            found[0].add(sender)
+            found[1].update(receivers)
+    for base, found in sorted(numbered_blocks.items()):
+        if base in table_blocks and table_blocks[base] != found:
+            failures.append(f"{base}: table row for {','.join(sorted(table_blocks[base][0]))} > "
+                            f"{','.join(sorted(table_blocks[base][1]))}, the slice has "
+                            f"{','.join(sorted(found[0]))} > {','.join(sorted(found[1]))} "
+                            "(numbering changed, make pnr-budgets)")
     counts = {"between blocks": 0, "from slice inputs": 0, "to slice outputs": 0, "to or from slice logic": 0}
     for bit, (label, _, sender, receivers) in sorted(edges.items(), key=lambda item: item[1][0]):
         if label == "clk":
@@ -436,12 +454,14 @@ def main():
     table.add_argument("--timing", required=True, help="edge_timing.txt of the synthesized slice")
     table.add_argument("--sdc", required=True, help="slice SDC, for the period and port budgets")
     table.add_argument("--block", nargs=2, action="append", required=True, metavar=("BLOCK", "UNITS"))
+    table.add_argument("--reduced", nargs="*", default=[], help="blocks cut from the reduced slice")
     table.add_argument("--source", required=True, help="run named in the table header")
     table.add_argument("--output", required=True)
 
     ports = commands.add_parser("ports", help="port budgets of one block")
     ports.add_argument("--table", required=True)
     ports.add_argument("--port-map", required=True, help="port map of block_ports.py")
+    ports.add_argument("--reduced", action="store_true", help="block cut from the reduced slice")
     ports.add_argument("--output", required=True)
 
     edges = commands.add_parser("check", help="every block edge sums to the period")

@@ -81,12 +81,15 @@ cores), and logs go to `build/logs/`. `mesi_random` also runs at seeds 2, 3,
 | `make synth`, `make synth-256`, `make synth-2048`, `make synth-top` | ASAP7 synthesis of one slice and of the top-level logic (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
 | `make pnr`, `make pnr-<block>`, `make pnr-status` | layout of one Sets=256 slice block by block on ASAP7, and the last verdict of each block with whether its block netlist or flow settings changed since (outside CI) |
+| `make pnr-budgets` | the port budgets of the layout blocks from the timing of `make synth-256` (outside CI) |
 | `make gls` | the netlist of `make synth-256` in Icarus from an unknown start (outside CI) |
 
 `make pnr` lays out one Sets=256 slice from one config and SDC, unit by unit
 in eight blocks. The tracker file block is cut from a slice with 8
 trackers and the writeback buffer block from one with 24 entries
-(`syn/README.rst`, Layout).
+(`syn/README.rst`, Layout). The two blocks on every net between blocks
+share the 3 ns cycle, by port budgets taken from the timing of `make
+synth-256` that sum to the period.
 
 The test `coverage` runs after every other test and passes with 90 % or more
 of the Verilator line and branch points of `rtl/` and every `cover property`
@@ -192,4 +195,5 @@ has a valid pass for two of its eight blocks.
 - `mem_set_drop` holds the write responses at the memory model until the recall's 16 reserved Inv-Set lines are in, and sends the 17th line in the cycle in which the SLVERR response is taken, so it meets its case at every seed (seeds 1 to 20 pass). It drives that case once per run and with the error event queue always ready, so an error response that waits behind a held drop record or a full event queue is not driven.
 - The slice tests that flip line buffer bits have no macro build, and the Sets=2048 data array in macro form has run only in a testbench built by hand.
 - The carved synthesis netlist is compared with the flat elaboration structurally, without a formal equivalence check.
-- Each layout block is timed alone against port budgets, and the assembled slice has no timing run. A layout verdict is keyed to its block netlist and flow settings, not to the flow installation or the report scripts.
+- Each layout block is timed alone against port budgets, and the assembled slice has no timing run. The budgets of the two sides of every net between blocks sum to the period (`budgets.py check`), but they come from the timing of the synthesized slice without wires, and the blocks of the reduced slice find theirs by signal name. A layout verdict is keyed to its block netlist, its flow settings and its port budgets, not to the flow installation or the report scripts.
+- The logic of the slice module outside its units (1,470 cells of `make synth-256`, among them the configuration register copy and the duplicate counters) is in no layout block and has no layout run. Its 505 edges to and from blocks are budgeted on the block side only.
