@@ -229,6 +229,9 @@ static uint8_t   g_set_loss[EYD_NUM_SLICES][MAX_SETS];
 static uint64_t  g_req_line[EYD_NUM_AGENTS][256];
 static uint8_t   g_req_valid[EYD_NUM_AGENTS][256];
 static uint8_t   g_req_open[EYD_NUM_AGENTS][256];  /* no Data or error response seen yet */
+/* a Data or error response that only the egress discard or a release excuses */
+static uint8_t   g_rsp_owed[EYD_NUM_AGENTS][256];
+static uint16_t  g_rsp_lossy;
 
 /* Live requests, by agent and tag: from the cycle of the header handshake up
  * to and including the cycle of the last beat of the Data response, Put-Ack
@@ -1410,6 +1413,9 @@ int eyd_ref_request(int port, const uint32_t *hdr, const uint32_t *line) {
   g_req_line[port][tid] = addr >> 6;
   g_req_valid[port][tid] = 1;
   g_req_open[port][tid] = 1;
+  /* A Put-Ack goes out on the forward plane, which a fence empties, so only a
+   * Put taken while fenced owes a response there. */
+  g_rsp_owed[port][tid] = (uint8_t)(fenced || duplicate || t.kind == K_GETS || t.kind == K_GETM);
   /* a duplicate is never live itself */
   g_live[port][tid] = (uint8_t)!duplicate;
   g_live_line[port][tid] = addr >> 6;
@@ -1677,6 +1683,7 @@ int eyd_ref_response(int plane, int port, const uint32_t *hdr, const uint32_t *l
       if (r) return r;
     }
     g_req_open[port][o.tid] = 0;
+    g_rsp_owed[port][o.tid] = 0;
     g_live[port][o.tid] = 0;
     return 0;
 
@@ -1807,6 +1814,8 @@ void eyd_ref_init(int sets) {
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
   memset(g_req_open, 0, sizeof g_req_open);
+  memset(g_rsp_owed, 0, sizeof g_rsp_owed);
+  g_rsp_lossy = 0;
   memset(g_live, 0, sizeof g_live);
   memset(g_head_seen, 0, sizeof g_head_seen);
   g_fence = 0;
@@ -1851,6 +1860,8 @@ void eyd_ref_reset(void) {
   memset(g_fwd_valid, 0, sizeof g_fwd_valid);
   memset(g_req_valid, 0, sizeof g_req_valid);
   memset(g_req_open, 0, sizeof g_req_open);
+  memset(g_rsp_owed, 0, sizeof g_rsp_owed);
+  g_rsp_lossy = 0;
   memset(g_live, 0, sizeof g_live);
   memset(g_head_seen, 0, sizeof g_head_seen);
   memset(g_recall, 0, sizeof g_recall);
@@ -2008,7 +2019,9 @@ int eyd_ref_config(int item, int index, uint64_t value) {
       if ((released >> a) & 1) {
         memset(g_live[a], 0, sizeof g_live[a]);
         memset(g_req_open[a], 0, sizeof g_req_open[a]);
+        memset(g_rsp_owed[a], 0, sizeof g_rsp_owed[a]);
       }
+    g_rsp_lossy &= (uint16_t)~released;
     return added ? apply_fence(added) : 0;
   }
   case EYD_CFG_REQ_HEADER:
@@ -2034,6 +2047,9 @@ int eyd_ref_config(int item, int index, uint64_t value) {
   case EYD_CFG_FENCE_SETTLED:
     g_fence_open &= (uint16_t)~value;
     settle_fence((uint16_t)value);
+    return 0;
+  case EYD_CFG_RSP_LOSSY:
+    g_rsp_lossy |= (uint16_t)value;
     return 0;
   case EYD_CFG_ROGUE:
     g_rogue = (uint16_t)value;
@@ -2084,6 +2100,18 @@ int eyd_ref_config(int item, int index, uint64_t value) {
 /* at the end every request must have been answered exactly once */
 int eyd_ref_final(void) {
   if (g_trace) fprintf(g_trace, "final\n");
+
+  /* A fenced agent loses a response only to the egress discard, which needs
+   * a stopped agent, or to its release, which clears what it was owed. */
+  uint16_t lossy = (uint16_t)(g_fence & g_rsp_lossy);
+  for (int a = 0; a < EYD_NUM_AGENTS; a++) {
+    if (!((g_fence >> a) & 1) || ((lossy >> a) & 1)) continue;
+    for (int t = 0; t < 256; t++)
+      if (g_rsp_owed[a][t])
+        return fail("fenced agent %d kept taking response beats and never got a response to "
+                    "tag 0x%02x, line 0x%010llx", a, t,
+                    (unsigned long long)(g_req_line[a][t] << 6));
+  }
   for (int hh = 0; hh < HASH_SIZE; hh++)
     for (line_t *l = g_hash[hh]; l; l = l->next) {
       int clean = l->ignored;
@@ -2093,9 +2121,11 @@ int eyd_ref_final(void) {
         int open = 0;
         for (int j = 0; j < h->npool; j++) {
           const exp_t *x = &h->pool[j];
-          /* a fenced agent's egress drops what finds its queue full */
-          if (x->kind == X_ERR_RSP && ((g_fence >> x->dest) & 1)) continue;
-          if (x->kind != X_WACK_LINE) open = 1;
+          if (x->kind == X_WACK_LINE || (x->kind == X_PUT_ACK && ((g_fence >> x->dest) & 1)))
+            continue;
+          if ((x->kind == X_DATA_RSP || x->kind == X_ERR_RSP) && ((lossy >> x->dest) & 1))
+            continue;
+          open = 1;
         }
         if (!open) clean = 1;
       }

@@ -49,8 +49,10 @@ enum eyd_cfg_item {
   EYD_CFG_REQ_HEADER    = 8,  /* index: agent, value: address of a request header just taken */
   EYD_CFG_PART_WAYS     = 9,  /* index: partition, value: way mask written to PART_WAYS;
                                  index -1: any line may be a victim */
-  EYD_CFG_FENCE_WINDOW  = 10  /* value: agents whose answers from now on may be used or
+  EYD_CFG_FENCE_WINDOW  = 10, /* value: agents whose answers from now on may be used or
                                  dropped, until their fence comes */
+  EYD_CFG_RSP_LOSSY     = 11  /* value: agents whose response-plane egress may have
+                                 discarded, or still holds, a message for them */
 };
 
 /* opcodes, as in eyd_pkg */

@@ -55,6 +55,8 @@ class eyd_tb_apb;
     last_edge = cycle;
     rdata  = vif.prdata;
     slverr = vif.pslverr;
+    if (write && addr == REG_EGRESS_TIMEOUT && sb != null && vif.pready && !vif.pslverr)
+      sb.egress_limit = int'(wdata[15:0]);
     if (fence_write && vif.pready && !vif.pslverr) sb.fence_written(wdata[NumAgents-1:0], cycle);
     else if (fence_write) sb.fence_cancelled();
     @(negedge vif.clk);

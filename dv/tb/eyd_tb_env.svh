@@ -98,6 +98,7 @@ class eyd_tb_env;
         rsp_in_mon[k].run(sb);
         fwd_mon[k].run(sb);
         rsp_out_mon[k].run(sb);
+        sb.watch_rsp_drain(k, vif_rsp_out[k]);
         agent[k].run_inbound();
       join_none
     end
@@ -202,7 +203,12 @@ class eyd_tb_env;
     repeat (20) @(negedge clk_vif.clk);
   endtask
 
+  // A response still offered at the end has not been lost.
   function void final_check();
+    bit [NumAgents-1:0] offered;
+    foreach (vif_rsp_out[a]) offered[a] = vif_rsp_out[a].valid;
+    if (eyd_ref_config(CfgRspLossy, 0, longint'(offered | sb.rsp_lossy)) != 0)
+      tb_error({"model drain: ", eyd_ref_error()});
     if (eyd_ref_final() != 0) tb_error({"model at end: ", eyd_ref_error()});
   endfunction
 endclass

@@ -109,6 +109,7 @@ package eyd_tb_pkg;
   localparam int CfgReqHeader = 8;
   localparam int CfgPartWays = 9;
   localparam int CfgFenceWindow = 10;
+  localparam int CfgRspLossy = 11;
 
   // a fence is in force in every slice this many cycles after it shows
   localparam int FenceSettleCycles = 8;

@@ -40,6 +40,10 @@ class eyd_tb_sb;
   bit [NumAgents-1:0] window_open;
   longint unsigned    fence_edge   [NumAgents];  // edge from which the fence is in force
   longint unsigned    done_through;  // newest edge handed to the model
+  // response-plane drain counters as seen at rsp_out, never below the home's
+  int                 egress_limit;
+  int                 rsp_drain    [NumAgents];
+  bit [NumAgents-1:0] rsp_lossy;
 
   function new(virtual eyd_beat_if clk_vif);
     this.clk_vif = clk_vif;
@@ -54,6 +58,9 @@ class eyd_tb_sb;
     fence_pending = '0;
     window_open = '0;
     done_through = 0;
+    egress_limit = EgressTimeoutReset;
+    foreach (rsp_drain[a]) rsp_drain[a] = 0;
+    rsp_lossy = '0;
   endfunction
 
   // A new fence counts as in force settle cycles later, never when 0. A
@@ -62,6 +69,11 @@ class eyd_tb_sb;
     bit [15:0] added;
     value  = (value & ~16'(fence_pending)) | (fences & 16'(fence_pending));
     added  = value & ~fences;
+    for (int a = 0; a < NumAgents; a++)
+      if (fences[a] && !value[a]) begin
+        rsp_drain[a] = 0;
+        rsp_lossy[a] = 0;
+      end
     fences = value;
     if (eyd_ref_config(CfgFence, 0, longint'(value)) != 0)
       tb_error({"model fence: ", eyd_ref_error()});
@@ -136,7 +148,36 @@ class eyd_tb_sb;
     holding = 0;
     fence_pending = '0;
     window_open = '0;
+    egress_limit = EgressTimeoutReset;
+    foreach (rsp_drain[a]) rsp_drain[a] = 0;
+    rsp_lossy = '0;
   endfunction
+
+  // ==========================================================================
+  // Response-plane drain
+  // ==========================================================================
+
+  // The home counts only cycles in which the queue is also full, so this
+  // count of every refused beat is an upper bound. Once it reaches the limit
+  // the egress may discard the agent's responses until its release.
+  task watch_rsp_drain(int agent, virtual eyd_beat_if vif);
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        rsp_drain[agent] = 0;
+        rsp_lossy[agent] = 0;
+        egress_limit = EgressTimeoutReset;
+        continue;
+      end
+      if (vif.valid && vif.ready) rsp_drain[agent] = rsp_drain[agent] > 16 ? rsp_drain[agent] - 16 : 0;
+      else if (vif.valid) rsp_drain[agent]++;
+      if (!rsp_lossy[agent] && rsp_drain[agent] >= egress_limit) begin
+        rsp_lossy[agent] = 1;
+        if (eyd_ref_config(CfgRspLossy, 0, longint'(1) << agent) != 0)
+          tb_error({"model drain: ", eyd_ref_error()});
+      end
+    end
+  endtask
 
   // ==========================================================================
   // FENCE_SET writes
