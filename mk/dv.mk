@@ -10,8 +10,8 @@ TIMEOUT    ?=
 
 DV_BUILD   := $(BUILD)/dv
 DV_RTL     ?= -f rtl/eyd_llc.f
-# a build against other RTL (DV_RTL=file) is kept apart from the block's own
-DV_OBJ     := $(DV_BUILD)/$(if $(filter -f rtl/eyd_llc.f,$(DV_RTL)),obj,obj_alt)
+# a build against other RTL (DV_RTL=file or -f list) is kept apart from the block's own
+DV_OBJ     := $(DV_BUILD)/$(if $(filter-out -f rtl/eyd_llc.f,$(DV_RTL)),obj_alt,obj)
 DV_BIN     := $(DV_OBJ)/Vtb_eyd_llc
 # the block's list brings the package and interfaces, and its bound checkers run too
 DV_BASE    := $(if $(filter -f,$(DV_RTL)),,rtl/pkg/eyd_pkg.sv $(wildcard rtl/if/*.sv))
