@@ -632,6 +632,33 @@ static void case_release_discards(void) {
   expect(eyd_ref_final(), 1, "final");
 }
 
+/* A fenced agent that keeps taking response beats gets every response owed
+ * to it, and only its egress discard or its release excuses one. */
+static void case_fenced_response_owed(void) {
+  uint64_t x = 0x900380;
+  begin("fenced_agent_owed_error_response");
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 3), 1, "fence of 3");
+  req(3, EYD_OP_GETS, 7, x, 0);
+  expect(eyd_ref_final(), 0, "final without the error response");
+
+  begin("fenced_agent_response_discarded_after_drain_limit");
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 3), 1, "fence of 3");
+  req(3, EYD_OP_GETS, 7, x, 0);
+  expect(eyd_ref_config(EYD_CFG_RSP_LOSSY, 0, 1u << 3), 1, "drain limit of 3 reached");
+  expect(eyd_ref_final(), 1, "final");
+
+  begin("fenced_request_in_flight_owes_one_response");
+  req(1, EYD_OP_GETM, 1, x, 0);
+  expect(mem(EYD_MEM_AR, x, 0, 0), 1, "AR");
+  req(3, EYD_OP_GETS, 2, x, 0);
+  expect(eyd_ref_config(EYD_CFG_FENCE, 0, 1u << 3), 1, "fence of 3, its GetS queued");
+  expect(mem(EYD_MEM_R, x, 0, 0x79), 1, "fill");
+  expect(data_rsp(1, 1, x, 3, 0, 0x79), 1, "Data M to 1");
+  expect(eyd_ref_final(), 0, "final without a response to the GetS of 3");
+  expect(err_rsp(3, 2, x), 1, "error response to 3");
+  expect(eyd_ref_final(), 1, "final");
+}
+
 /* requesters fenced while their trackers wait for a fill or for answers */
 static void case_fenced_requester(void) {
   uint64_t x = 0x900340;
@@ -867,6 +894,7 @@ int main(void) {
   case_fenced_owner();
   case_answer_window();
   case_release_discards();
+  case_fenced_response_owed();
   case_fenced_requester();
   case_fenced_owner_dma();
   case_victim_needs_full_set();
