@@ -214,7 +214,8 @@ the four reserved trackers, and they keep reads of the line waiting like any
 other entry. An operation on the victim line that is already
 between A and P asks the tracker file at P whether a live victim tracker
 (or the one taken in the cycle before) now holds its line. If one does, the
-op is no longer the head and parks, and the victim tracker wakes it when it
+op is no longer the head and parks ahead of every other outcome, an error
+answer to a fenced requester included, and the victim tracker wakes it when it
 retires. The pipeline model found that a check made only from victim tags in
 the bypass misses a replay that arrives after the tag write has landed.
 

@@ -121,14 +121,16 @@ module eyd_proto_req
     out  = idle_out(in_i.hit_way, in_i.entry);
     next = entry;
 
-    if (!known) begin
+    // An op whose line took a victim tracker ahead of it parks before any
+    // error answer, because its tracker may retire only as the line's head.
+    if (in_i.head_lost) begin
+      out = with_park(out, TRK_PARK_HEAD, RES_VICTIM_TRK);
+
+    end else if (!known) begin
       out = with_error(out, op.source, op.trk_valid, ERR_UNEXPECTED);
 
     end else if (!is_dma && ((req_bit & in_i.fence) != '0)) begin
       out = with_error(out, op.source, op.trk_valid, ERR_FENCED);
-
-    end else if (in_i.head_lost) begin
-      out = with_park(out, TRK_PARK_HEAD, RES_VICTIM_TRK);
 
     end else if (in_i.set_double_error) begin
       out = with_recall_wait(out, op.trk_valid, in_i.recall_ready);

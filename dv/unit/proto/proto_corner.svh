@@ -62,6 +62,14 @@ task automatic run_corner();
   in.head_lost = 1'b1;
   check("evict_putm_parks", in, e_trk(blank(), TRK_PARK_HEAD));
 
+  // A replay of a fenced requester that lost its head place parks too. Its
+  // error answer waits until it is the head again.
+  in = agent_in(OP_GETS, ent(DIR_E, Other, '0, 1'b0, 1'b0));
+  in.op.kind   = OPK_REPLAY;
+  in.head_lost = 1'b1;
+  in.fence     = req_b;
+  check("fenced_head_lost_parks", in, e_trk(blank(), TRK_PARK_HEAD));
+
   // Req answers the Fwd-GetM with its dirty copy, which replaces the held
   // entry and goes to memory.
   in = cpl_in(OP_FWD_GETM, SourceNone, invalid_entry(), 1'b1, 1'b1, '0);

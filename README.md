@@ -173,7 +173,6 @@ of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
 has a valid pass for two of its eight blocks.
 
 - `make pnr` does not pass. `tag_p` (tag pipeline, stage P and protocol engine, 1353098) stops in the global route: its setup repair leaves 101 ends failing at WC, the worst -91.8 ps on the output `u_trk_file_u_line_buf_rd_valid` (stage P's advance into a 600 ps port budget), and detailed placement finds no site for one of the 993 hold buffers on the write data pins of the tag macros (`DPL-0036`). `data_array` failed detailed routing twice (7fa0760: no path to the pins of one macro column, `DRT-0255`, ended by the kernel at 20.8 GB); the macro shift of `syn/pnr/macro_clock_side.tcl` routed every column's pins in reduced routes but has had no full run, which needs 16 to 21 GB alone. `axi_master`, `wb_buf`, `out_err` and `trk_file` have no verdict on the current netlists (the passes of `out_err` at a5a2474 and `trk_file` at 1353098 do not hold after the fill buffer event change).
-- The tracker checker assertion `a_retire_is_head` fired in slice 1 in `fence_active_random` at seed 1 (and in its 2,048-set run at seed 1) on the design before the response-plane repair of the egress, 39 cycles after the FENCE_SET edge of agent 8, whose GetS was taken while agent 4's miss on the same line waited for memory. It does not fire with the repair at seeds 1 to 20, and its cause is not known, so the same ordering fault may still be reachable with other timing.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - In the first cycle with `rst_n` low, `m_axi_rready`, `m_axi_bready`, the valid outputs and `irq` still show their state before the reset (`doc/interface.rst`, Reset), so an R or B beat can be taken at the edge that resets the logic behind it. Only `req_ready`, `rsp_in_ready`, `dma_req_ready` and `pready` are gated by `rst_n` itself. The requirement that no port accepts a transfer while the logic behind it is in reset is therefore met at the AXI ready outputs only from that edge on, and no test drives an R or B beat in that cycle.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
@@ -194,6 +193,7 @@ has a valid pass for two of its eight blocks.
 - Inside the fence window the model gives Data and Inv-Ack answers both outcomes, but takes an Inv-Set answer as used.
 - The release bound (24 x Sets + 256 cycles) is measured only at Sets=256, and the ERR_DUPLICATE release cases pass on the tree before the release change too.
 - The park of a completion on a readable way of a set with an unreadable way is shown only by `proto_table`.
+- The park of a fenced requester's op that lost its head place to a victim tracker, ahead of its error answer, is shown only by the `proto_corner` cell `fenced_head_lost_parks`. `fence_active_random` at seed 1 reached it at the ports only with the egress timing before the response-plane repair, and no top-level test reaches it now.
 - A fill on a readable way of a set with an unreadable way that finds no writeback entry free (`doc/interface.rst`, Set Recall) is driven in a slice only by `slice_fill_tag_double_wb_full`, a byte-masked DMA write whose fill is clean. A poisoned DMA merge dropped in this way is driven only by the `proto_table` cells, no directed test drops a fill made dirty by lost-line-table poison in this way, and no top-level test holds every writeback entry while such a fill arrives.
 - The protocol model never runs fence release together with DMA, a third request or a set recall (`doc/protocol_model.rst`).
 - `mem_set_drop` holds the write responses at the memory model until the recall's 16 reserved Inv-Set lines are in, and sends the 17th line in the cycle in which the SLVERR response is taken, so it meets its case at every seed (seeds 1 to 20 pass). It drives that case once per run and with the error event queue always ready, so an error response that waits behind a held drop record or a full event queue is not driven.
