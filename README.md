@@ -150,7 +150,7 @@ model runs.
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +190.6 ps, 0 failing ends of 77,215, 433,387 std cells, 511 macros | `make synth-2048` | 1fe23fc |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +185.9 ps, 0 failing ends of 49,863, 384,525 std cells, 91 macros | `make synth-256` | 1fe23fc |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +137.3 ps, 0 failing ends, 797,994 std cells, 76 macros | `make synth-top` | f95f2e2 |
-| Layout of one Sets=256 slice, eight blocks, WC and BC | every net routed, no DRC violation, no negative slack | `arb_maint` and `pipe_wd` pass at the current netlist, `trk_file` (1353098) and `out_err` (a5a2474) passed on earlier netlists (`syn/README.rst`, 8.6); `tag_p` stops in the global route (`DPL-0036`, setup -91.8 ps at a port); `axi_master`, `wb_buf` and `data_array` have no verdict | `make pnr-<block>`, `make pnr-status` | f95f2e2, a5a2474, 1353098 |
+| Layout of one Sets=256 slice, eight blocks, WC and BC, port budgets summing to the period on every net between blocks | every net routed, no DRC violation, no negative slack | no block passes against the current budgets: `arb_maint` fails WC setup by 39.5 ps (9 ends) and `trk_file` by 9.8 ps (5 ends), `tag_p` is ended for memory in detailed routing (24.0 GB); the other blocks have no finished run against them (`syn/README.rst`, 8.6) | `make pnr-<block>`, `make pnr-status` | 5ac392d |
 | Netlist of `make synth-256` from X in Icarus | known outputs from reset, test passes | passes | `make gls` | 1fe23fc |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
@@ -170,9 +170,11 @@ model runs.
 Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
-has a valid pass for two of its eight blocks.
+has a valid pass for none of its eight blocks.
 
-- `make pnr` does not pass. `tag_p` (tag pipeline, stage P and protocol engine, 1353098) stops in the global route: its setup repair leaves 101 ends failing at WC, the worst -91.8 ps on the output `u_trk_file_u_line_buf_rd_valid` (stage P's advance into a 600 ps port budget), and detailed placement finds no site for one of the 993 hold buffers on the write data pins of the tag macros (`DPL-0036`). `data_array` failed detailed routing twice (7fa0760: no path to the pins of one macro column, `DRT-0255`, ended by the kernel at 20.8 GB); the macro shift of `syn/pnr/macro_clock_side.tcl` routed every column's pins in reduced routes but has had no full run, which needs 16 to 21 GB alone. `axi_master`, `wb_buf`, `out_err` and `trk_file` have no verdict on the current netlists (the passes of `out_err` at a5a2474 and `trk_file` at 1353098 do not hold after the fill buffer event change).
+- `make pnr` does not pass. Against the port budgets of `syn/pnr/budgets.txt`, `arb_maint` fails setup at WC by 39.5 ps on nine ends, the worst a path through the block from `u_trk_file_alloc_id[0]` (due at 2,542.7 ps) to the output `a_op[99]` (due at 2,636.7 ps), and `trk_file` by 9.8 ps on five ends, the worst from `cfg_q[131]` (due at 258.1 ps) to the output `src_full[10]` (due at 522.8 ps). The detailed route of `tag_p` (tag pipeline, stage P and protocol engine, 54,703 nets) was ended by the kernel at 24.0 GB, so that block does not route on this 23 GB machine as one block. `axi_master`, `out_err`, `pipe_wd` and `data_array` have no run against these budgets, and `data_array` failed detailed routing twice at 7fa0760 (`DRT-0255`, 20.8 GB) before the macro shift of `syn/pnr/macro_clock_side.tcl`, which has had no full run.
+- The port budgets are split net by net, so a path that runs through a block from an input port to an output port in one cycle gets only the difference of the two due times. Where each net keeps its 150 ps minimum on the side away from the block, or a numbered net that reaches `trk_file` or `wb_buf` is pinned at half the period, that difference can be no more than the synthesized delay of the path (the failing paths of `arb_maint` and `trk_file` above, and `net_0896` to `u_pipe_p_pout` in `tag_p`, -11.6 ps after global routing). No check finds such paths before a layout.
+- The logic of the slice module outside its units (1,470 cells of `make synth-256`, among them the configuration register copy and the duplicate counters) is in no layout block and has no layout run. Its 505 edges to and from blocks are budgeted on the block side only.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
 
@@ -196,4 +198,3 @@ has a valid pass for two of its eight blocks.
 - The slice tests that flip line buffer bits have no macro build, and the Sets=2048 data array in macro form has run only in a testbench built by hand.
 - The carved synthesis netlist is compared with the flat elaboration structurally, without a formal equivalence check.
 - Each layout block is timed alone against port budgets, and the assembled slice has no timing run. The budgets of the two sides of every net between blocks sum to the period (`budgets.py check`), but they come from the timing of the synthesized slice without wires, and the blocks of the reduced slice find theirs by signal name. A layout verdict is keyed to its block netlist, its flow settings and its port budgets, not to the flow installation or the report scripts.
-- The logic of the slice module outside its units (1,470 cells of `make synth-256`, among them the configuration register copy and the duplicate counters) is in no layout block and has no layout run. Its 505 edges to and from blocks are budgeted on the block side only.
