@@ -118,7 +118,8 @@ $(addprefix run-,$(DV_TESTS)): run-%:
 # each seed is reported as a test of its own, name_s<seed>
 DV_SEEDS_mesi_random  := 2 3 5 7
 DV_SEEDS_rogue_agents := 2 3 4 5 52
-DV_SEED_TESTS := $(foreach t,mesi_random rogue_agents,$(addprefix $(t)_s,$(DV_SEEDS_$(t))))
+DV_SEED_RANDOM        += mesi_random rogue_agents
+DV_SEED_TESTS := $(foreach t,$(DV_SEED_RANDOM),$(addprefix $(t)_s,$(DV_SEEDS_$(t))))
 
 TESTS += $(DV_SEED_TESTS)
 
@@ -133,4 +134,4 @@ run-$(1)_s$(2):
 	  | sed -e 's/^TEST \(PASSED\|FAILED\) $(1)\b/TEST \1 $(1)_s$(2)/'
 endef
 
-$(foreach t,mesi_random rogue_agents,$(foreach s,$(DV_SEEDS_$(t)),$(eval $(call dv_seed_run,$(t),$(s)))))
+$(foreach t,$(DV_SEED_RANDOM),$(foreach s,$(DV_SEEDS_$(t)),$(eval $(call dv_seed_run,$(t),$(s)))))

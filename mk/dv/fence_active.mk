@@ -8,26 +8,10 @@ DV_TESTS += fence_active_random fence_stalled_random fence_gets_behind_miss
 # Extra fixed seeds
 # ============================================================================
 
-# each seed is reported as a test of its own, name_s<seed>
-FA_SEEDS_fence_active_random  := 2 3
-FA_SEEDS_fence_stalled_random := 2
-FA_RANDOM     := fence_active_random fence_stalled_random
-FA_SEED_TESTS := $(foreach t,$(FA_RANDOM),$(addprefix $(t)_s,$(FA_SEEDS_$(t))))
-
-TESTS += $(FA_SEED_TESTS)
-
-$(foreach t,$(FA_SEED_TESTS),$(eval TEST_BUILD_$(t) := dv-build))
-
-.PHONY: $(addprefix run-,$(FA_SEED_TESTS))
-
-# $(1) test, $(2) seed
-define fa_seed_run
-run-$(1)_s$(2):
-	@set -o pipefail; $$(MAKE) --no-print-directory run-$(1) SEED=$(2) \
-	  | sed -e 's/^TEST \(PASSED\|FAILED\) $(1)\b/TEST \1 $(1)_s$(2)/'
-endef
-
-$(foreach t,$(FA_RANDOM),$(foreach s,$(FA_SEEDS_$(t)),$(eval $(call fa_seed_run,$(t),$(s)))))
+# each seed is a test of its own, made by the seed rule of mk/dv.mk
+DV_SEEDS_fence_active_random  := 2 3
+DV_SEEDS_fence_stalled_random := 2
+DV_SEED_RANDOM                += fence_active_random fence_stalled_random
 
 # ============================================================================
 # fence_active_random at 2,048 sets
