@@ -63,7 +63,8 @@ driven net) and every registered test, and ends with `N passed, N failed`.
 Tests in `dv/known_failures.txt` still run and are reported apart. Builds,
 tests and C++ compiles share `JOBS` make job slots (default the number of
 cores), and logs go to `build/logs/`. `mesi_random` also runs at seeds 2, 3,
-5 and 7 and `rogue_agents` at seeds 2 to 5 and 52, each as a test of its own
+5 and 7, `rogue_agents` at seeds 2 to 5 and 52, `fence_active_random` at 2 and
+3 and `fence_stalled_random` at 2, each as a test of its own
 (`mesi_random_s7`). The main commands are listed below.
 
 | Command | Purpose |
@@ -159,11 +160,11 @@ model runs.
 | Tracker life bound, two agents, two live requests (4-tracker package copy, 144 cycles) | proved | unbounded abc pdr `trk_life_parts` and 4-induction `trk_life` pass | `make formal` | 48fc6dd |
 | Tracker same-line order, with a victim, a timeout and a replay | proved | 20-step BMC passes | `make formal` | c30f5d5 |
 | `mesi_random`, `rogue_agents`, `dma_modes`, `reset_mid_traffic` on seeds 2001 to 2200 | every run passes | 200 of 200 each | `make test TEST=<test> SEED=<seed>` | c30f5d5 |
-| Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed | `make test TEST=mutants` | fec4a55 |
-| RTL line and branch points, with the exclusions | 90 % | 99.3 % lines (830/836), 98.8 % branches (1,314/1,330) | `make test` (test `coverage`) | fec4a55 |
-| Cover points of `rtl/check` hit | all | 38 of 38 | `make test` (test `coverage`) | fec4a55 |
+| Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed | `make test TEST=mutants` | eda9064 |
+| RTL line and branch points, with the exclusions | 90 % | 99.3 % lines (833/839), 98.8 % branches (1,314/1,330) | `make test` (test `coverage`) | eda9064 |
+| Cover points of `rtl/check` hit | all | 38 of 38 | `make test` (test `coverage`) | eda9064 |
 | `make test`, clean clone, empty HOME, 8 job slots | about 30 minutes | 1,502 s wall, 6,258 CPU-s, 247 passed, 1 failed (`mutants`: the line of m27 is gone, replaced by m37 in fe769b9) | `bash .ci/run` | 57b0b7b |
-| `make test`, clean clone, empty HOME, 2 job slots beside a layout run | within the 120-minute CI limit | 2,868 s wall, 6,157 CPU-s, 257 passed, 0 failed | `bash .ci/run` (`JOBS=2`) | fec4a55 |
+| `make test`, clean clone, empty HOME, 2 job slots beside a layout run | within the 120-minute CI limit | 2,637 s wall, 5,384 CPU-s, 265 passed, 0 failed | `bash .ci/run` (`JOBS=2`) | eda9064 |
 
 ## Known issues
 
