@@ -173,7 +173,7 @@ weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
 has a valid pass for none of its eight blocks.
 
-- `make pnr` does not pass. Against the port budgets of `syn/pnr/budgets.txt`, `arb_maint` fails setup at WC by 39.5 ps on nine ends, the worst a path through the block from `u_trk_file_alloc_id[0]` (due at 2,542.7 ps) to the output `a_op[99]` (due at 2,636.7 ps), and `trk_file` by 9.8 ps on five ends, the worst from `cfg_q[131]` (due at 258.1 ps) to the output `src_full[10]` (due at 522.8 ps). The detailed route of `tag_p` (tag pipeline, stage P and protocol engine, 54,703 nets) was ended by the kernel at 24.0 GB, so that block does not route on this 23 GB machine as one block. `axi_master`, `out_err`, `pipe_wd` and `data_array` have no run against these budgets, and `data_array` failed detailed routing twice at 7fa0760 (`DRT-0255`, 20.8 GB) before the macro shift of `syn/pnr/macro_clock_side.tcl`, which has had no full run. These runs and the budget table are of 5ac392d. The protocol engine change of 036e03c changes the netlist of `tag_p`, and the run of `wb_buf` against these budgets had not ended.
+- `make pnr` does not pass. Against the port budgets of `syn/pnr/budgets.txt`, `arb_maint` fails setup at WC by 39.5 ps on nine ends, the worst a path through the block from `u_trk_file_alloc_id[0]` (due at 2,542.7 ps) to the output `a_op[99]` (due at 2,636.7 ps), and `trk_file` by 9.8 ps on five ends, the worst from `cfg_q[131]` (due at 258.1 ps) to the output `src_full[10]` (due at 522.8 ps). The detailed route of `tag_p` (tag pipeline, stage P and protocol engine, 54,703 nets) was ended by the kernel at 24.0 GB, so that block does not route on this 23 GB machine as one block. `axi_master`, `out_err`, `pipe_wd`, `wb_buf` and `data_array` have no verdict against these budgets, and `data_array` failed detailed routing twice at 7fa0760 (`DRT-0255`, 20.8 GB) before the macro shift of `syn/pnr/macro_clock_side.tcl`, which has had no full run. These runs and the budget table are of 5ac392d. The protocol engine change of 036e03c changes the netlist of `tag_p`, and a run of `wb_buf` against these budgets was stopped before its verdict.
 - The port budgets are split net by net, so a path that runs through a block from an input port to an output port in one cycle gets only the difference of the two due times. Where each net keeps its 150 ps minimum on the side away from the block, or a numbered net that reaches `trk_file` or `wb_buf` is pinned at half the period, that difference can be no more than the synthesized delay of the path (the failing paths of `arb_maint` and `trk_file` above, and `net_0896` to `u_pipe_p_pout` in `tag_p`, -11.6 ps after global routing). No check finds such paths before a layout.
 - The logic of the slice module outside its units (1,470 cells of `make synth-256`, among them the configuration register copy and the duplicate counters) is in no layout block and has no layout run. Its 505 edges to and from blocks are budgeted on the block side only.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
