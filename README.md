@@ -163,7 +163,7 @@ model runs.
 | Mutants | 30, at most 2 waived | 28 killed, 2 waived with equivalence proofs, fix removals r01 to r05 killed | `make test TEST=mutants` | eda9064 |
 | RTL line and branch points, with the exclusions | 90 % | 99.3 % lines (833/839), 98.8 % branches (1,314/1,330) | `make test` (test `coverage`) | eda9064 |
 | Cover points of `rtl/check` hit | all | 38 of 38 | `make test` (test `coverage`) | eda9064 |
-| `make test`, clean clone, empty HOME, 8 job slots | about 30 minutes | 1,502 s wall, 6,258 CPU-s, 247 passed, 1 failed (`mutants`: the line of m27 is gone, replaced by m37 in fe769b9) | `bash .ci/run` | 57b0b7b |
+| `make test`, clean clone, empty HOME, 6 job slots | about 30 minutes | 982 s wall, 6,272 CPU-s, 265 passed, 0 failed | `bash .ci/run` (`JOBS=6`) | 75357be |
 | `make test`, clean clone, empty HOME, 2 job slots beside a layout run | within the 120-minute CI limit | 2,637 s wall, 5,384 CPU-s, 265 passed, 0 failed | `bash .ci/run` (`JOBS=2`) | eda9064 |
 
 ## Known issues
