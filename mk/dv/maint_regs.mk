@@ -16,8 +16,6 @@ DV_TESTS += maint_flush_range maint_invalidate_range maint_flush_all maint_inval
 DV_FULL_OBJ := $(DV_BUILD)/obj_full
 DV_FULL_BIN := $(DV_FULL_OBJ)/Vtb_eyd_llc
 
-.PHONY: run-maint_all_cycles_full
-
 $(DV_FULL_BIN): $(DV_SOURCES) $(COV_VLT)
 	@mkdir -p $(DV_FULL_OBJ)
 	@{ $(VERILATOR) $(DV_VFLAGS) +define+EYD_TB_FULL_SIZE --Mdir $(DV_FULL_OBJ) -o Vtb_eyd_llc \
@@ -26,19 +24,23 @@ $(DV_FULL_BIN): $(DV_SOURCES) $(COV_VLT)
 	  > $(DV_FULL_OBJ)/build.txt 2>&1 \
 	  || { grep -E '%Error|error:' $(DV_FULL_OBJ)/build.txt | head -n 30; rm -f $@; exit 1; }
 
-run-maint_all_cycles_full:
+# run-<test>_full runs a test of the full-size binary with the watchdog of
+# DV_FULL_TIMEOUT_<test>. A pattern rule cannot be phony.
+DV_FULL_TIMEOUT_maint_all_cycles := 4000000
+
+run-%_full:
 	@mkdir -p $(DV_FULL_OBJ)
 	@flock $(DV_FULL_OBJ)/.lock $(MAKE) --no-print-directory $(DV_FULL_BIN) \
-	  || { echo "TEST FAILED maint_all_cycles_full: testbench build error"; exit 1; }
+	  || { echo "TEST FAILED $*_full: testbench build error"; exit 1; }
 	@mkdir -p $(COV_DATA)
-	@log=$(DV_FULL_OBJ)-maint_all_cycles-$(SEED).txt; \
-	  $(DV_FULL_BIN) +TEST=maint_all_cycles +SEED=$(SEED) +TIMEOUT=4000000 \
+	@log=$(DV_FULL_OBJ)-$*-$(SEED).txt; \
+	  $(DV_FULL_BIN) +TEST=$* +SEED=$(SEED) +TIMEOUT=$(DV_FULL_TIMEOUT_$*) \
 	    +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-	    $(call COV_RUN,maint_all_cycles_full-$(SEED)) > $$log 2>&1; \
+	    $(call COV_RUN,$*_full-$(SEED)) > $$log 2>&1; \
 	  status=$$?; \
-	  grep -E '^RESULT ' $$log | sed 's/^RESULT maint_all_cycles:/RESULT maint_all_cycles_full:/'; \
-	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED maint_all_cycles$$' $$log; then \
-	    echo "TEST PASSED maint_all_cycles_full"; exit 0; \
+	  grep -E '^RESULT ' $$log | sed 's/^RESULT $*:/RESULT $*_full:/'; \
+	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED $*$$' $$log; then \
+	    echo "TEST PASSED $*_full"; exit 0; \
 	  fi; \
 	  grep -E 'ERROR|%Error|%Fatal' $$log | head -n 10; \
-	  echo "TEST FAILED maint_all_cycles_full: see $$log"; exit 1
+	  echo "TEST FAILED $*_full: see $$log"; exit 1
