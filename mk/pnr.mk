@@ -3,18 +3,20 @@
 # ============================================================================
 
 PNR_BUILD   := $(BUILD)/pnr
-PNR_CORES   ?= 2
+PNR_CORES   ?= 4
+# The detailed route of tag_p took 21.4 GB with two threads and over 24 GB
+# with four.
+PNR_CORES_tag_p := 2
 PNR_CARVED  ?= $(BUILD)/syn/sets256/eyd_slice_carved.v
 PNR_BUDGETS := syn/pnr/budgets.txt
 PNR_SLICE   := $(PNR_BUILD)/slice_blocks.json
-PNR_SYN_RUN := $(BUILD)/syn/sets256
 PNR_LIBS    := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_2048x39.lib fakeregfile_128x64.lib)
 # The flow's goals run in order, because its floorplan files have no rule of
 # their own and a parallel make stops on them. Blocks may run side by side.
 PNR_FLOW     = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
                WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$(1) \
-               PNR_UNIT=$(1) NUM_CORES=$(PNR_CORES)
+               PNR_UNIT=$(1) NUM_CORES=$(or $(PNR_CORES_$(1)),$(PNR_CORES))
 
 # ----------------------------------------------------------------------------
 # Blocks
@@ -22,7 +24,7 @@ PNR_FLOW     = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # A block takes the carved instance u_<unit> of each unit listed, with its
 # carved children (u_<unit>_u_*). A unit written -<child> drops that child.
-PNR_BLOCKS  ?= tag_p arb_maint pipe_wd out_err trk_file wb_buf axi_master data_array
+PNR_BLOCKS  ?= tag_p arb_maint pipe_wd out_err trk_file wb_buf axi_master data_array glue
 
 # The set bypass from stage P back into the tag pipeline is one cycle, so
 # both units share a block rather than split that cycle into two budgets.
@@ -35,12 +37,20 @@ PNR_UNITS_wb_buf      := wb_buf -wb_buf_u_lost
 PNR_UNITS_axi_master  := axi_master
 PNR_UNITS_data_array  := data_array
 
+# The slice module's own logic (configuration copy, busy and reservation
+# counters) is every cell of eyd_slice that is no unit instance.
+PNR_GLUE_SELECT       := eyd_slice/c:* eyd_slice/t:eyd_slice_* %d eyd_slice/t:eyd_pnr_* %d
+
 # blocks cut from the slice of reduced size
 PNR_SMALL_BLOCKS      := trk_file wb_buf
 
 .PHONY: pnr pnr-netlists pnr-status pnr-budgets
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+# Every block is laid out, a failing one included, and the target then
+# fails unless each has a valid pass.
+pnr: pnr-netlists
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_BLOCKS)); \
+	  $(PNR_STATUS) check --table $(PNR_TABLE) --build $(PNR_BUILD) $(PNR_BLOCKS)
 
 pnr-netlists: $(foreach block,$(PNR_BLOCKS),$(PNR_BUILD)/$(block)/eyd_pnr.v) $(PNR_BUILD)/budget_check.txt
 
@@ -80,9 +90,11 @@ $(PNR_SMALL)/eyd_slice_carved.v: $(PNR_SMALL_PKG) $(SYN_RTL) syn/carve.py syn/ca
 # constant in the slice keeps the constant inside the block.
 pnr_carved = $(if $(filter $(1),$(PNR_SMALL_BLOCKS)),$(PNR_SMALL)/eyd_slice_carved.v,$(PNR_CARVED))
 pnr_units  = $(if $(PNR_UNITS_$(1)),$(PNR_UNITS_$(1)),$(1))
-pnr_select = $(foreach unit,$(filter-out -%,$(call pnr_units,$(1))),eyd_slice/c:u_$(unit) eyd_slice/c:u_$(unit)_u_*) %% \
+pnr_select = $(if $(filter glue,$(1)),$(PNR_GLUE_SELECT),$(pnr_unit_select))
+pnr_unit_select = $(foreach unit,$(filter-out -%,$(call pnr_units,$(1))),eyd_slice/c:u_$(unit) eyd_slice/c:u_$(unit)_u_*) %% \
              $(foreach child,$(patsubst -%,%,$(filter -%,$(call pnr_units,$(1)))),eyd_slice/c:u_$(child) %d)
-pnr_assert = $(foreach unit,$(patsubst -%,%,$(call pnr_units,$(1))),select -assert-min 1 eyd_slice/c:u_$(unit);)
+pnr_assert = $(if $(filter glue,$(1)),select -assert-min 1 $(PNR_GLUE_SELECT);,\
+             $(foreach unit,$(patsubst -%,%,$(call pnr_units,$(1))),select -assert-min 1 eyd_slice/c:u_$(unit);))
 PNR_STATUS = python3 syn/pnr/pnr_status.py
 PNR_TABLE  := syn/pnr/verdicts.txt
 
@@ -124,7 +136,6 @@ $(foreach block,$(PNR_BLOCKS),$(eval $(call PNR_BLOCK_RULE,$(block))))
 # Every block is moved out of the full-size slice into its own module, as
 # for its netlist, so that the slice module shows each net between blocks
 # under the name of the block ports on it.
-pnr_block_args = $(foreach block,$(PNR_BLOCKS),--block $(block) "$(call pnr_units,$(block))")
 
 $(PNR_SLICE): $(PNR_CARVED) mk/pnr.mk
 	@mkdir -p $(PNR_BUILD)
@@ -147,16 +158,27 @@ $(PNR_BUILD)/budget_check.txt: $(PNR_SLICE) $(PNR_BUDGETS) syn/eyd_slice.sdc syn
 	@mv $@.tmp $@
 	@cat $@
 
-# The table is remade from the WC timing of make synth-256
-pnr-budgets: synth-256 $(PNR_SLICE)
-	@rm -f $(PNR_SYN_RUN)/edge_timing.txt
-	@cd $(PNR_SYN_RUN) && $(call SYN_FLOW,256) run \
-	  RUN_SCRIPT=$(CURDIR)/syn/pnr/edge_timing.tcl RUN_LOG_NAME_STEM=edge_timing > edge_timing.log 2>&1; \
-	  test -s edge_timing.txt || { tail -n 30 edge_timing.log; echo "pnr: edge timing failed"; exit 1; }
-	@python3 syn/pnr/budgets.py table --slice $(PNR_SLICE) --timing $(PNR_SYN_RUN)/edge_timing.txt \
-	  --sdc syn/eyd_slice.sdc $(pnr_block_args) --reduced $(filter $(PNR_SMALL_BLOCKS),$(PNR_BLOCKS)) \
-	  --output $(PNR_BUDGETS) \
-	  --source "make synth-256 at commit $$($(PNR_STATUS) stamp)"
+# The flow's synthesis of each block, which its layout reuses, is timed
+# without wires against the budgets until the worst slack of the sender of
+# every signal equals that of its receivers.
+pnr_synth_netlist = $(PNR_BUILD)/$(1)/results/asap7/eyd_pnr_$(1)/base/1_2_yosys.v
+
+define PNR_SYNTH_RULE
+$(call pnr_synth_netlist,$(1)): $(PNR_BUILD)/$(1)/eyd_pnr.v syn/pnr/config.mk
+	@rm -rf $(PNR_BUILD)/$(1)/results $(PNR_BUILD)/$(1)/logs $(PNR_BUILD)/$(1)/reports $(PNR_BUILD)/$(1)/objects
+	@cd $(PNR_BUILD)/$(1) && TMPDIR=/tmp $$(call PNR_FLOW,$(1)) $(CURDIR)/$$@ > synth.log 2>&1 \
+	  || { tail -n 30 $(PNR_BUILD)/$(1)/synth.log; echo "pnr: synthesis failed for $(1)"; exit 1; }
+endef
+
+$(foreach block,$(PNR_BLOCKS),$(eval $(call PNR_SYNTH_RULE,$(block))))
+
+pnr-budgets: $(PNR_SLICE) $(foreach block,$(PNR_BLOCKS),$(call pnr_synth_netlist,$(block)))
+	@libs=$$($(call PNR_FLOW,$(firstword $(PNR_BLOCKS))) -s --eval 'pnr-libs: ; @echo $$(LIB_FILES)' pnr-libs) \
+	  && python3 syn/pnr/budgets.py table --slice $(PNR_SLICE) --sdc syn/eyd_slice.sdc \
+	  $(foreach block,$(PNR_BLOCKS),--block $(block) $(call pnr_synth_netlist,$(block)) $(PNR_BUILD)/$(block)/port_map.json) \
+	  --reduced $(filter $(PNR_SMALL_BLOCKS),$(PNR_BLOCKS)) --libs $$libs \
+	  --output $(PNR_BUDGETS) --output-report $(PNR_BUILD)/budget_balance.txt \
+	  --source "the block netlists of commit $$($(PNR_STATUS) stamp)"
 
 # ----------------------------------------------------------------------------
 # Flow, then routing and timing checks
@@ -173,6 +195,10 @@ pnr-%: $(PNR_BUILD)/%/eyd_pnr.v $(PNR_BUILD)/%/port_budgets.txt $(PNR_BUILD)/bud
 	@echo "pnr: $* from $(shell git rev-parse --short HEAD), started $$(date -u +%H:%M)"
 	@$(PNR_STATUS) key $* --netlist $(PNR_BUILD)/$*/eyd_pnr.v > $(PNR_BUILD)/$*/key.txt \
 	  || { rm -f $(PNR_BUILD)/$*/key.txt; echo "pnr: no layout key for $*"; exit 1; }
+	@$(MAKE) --no-print-directory $(call pnr_synth_netlist,$*)
+	@# The flow writes the port delays into 1_synth.sdc once, so every step
+	@# after the synthesis that made the budgets is run again.
+	@rm -f $(dir $(call pnr_synth_netlist,$*))1_synth.* $(dir $(call pnr_synth_netlist,$*))[2-6]_*
 	@cd $(PNR_BUILD)/$* && start=$$(date +%s) \
 	  && TMPDIR=/tmp $(call PNR_FLOW,$*) synth floorplan place cts route finish > flow.log 2>&1 \
 	  && echo $$(( $$(date +%s) - start )) > run_seconds.txt \

@@ -40,6 +40,45 @@ if "clk" not in ports:
 # Rename
 # ----------------------------------------------------------------------------
 
+# An input bit that no cell of the block reads gets no pin, because Yosys
+# submod makes a port of every wire the block touches, bits it never reads
+# included. A port is cut into runs of the bits it keeps.
+used = set()
+for cell in module["cells"].values():
+    for pin, bits in cell["connections"].items():
+        if cell["port_directions"].get(pin) != "output":
+            used.update(bit for bit in bits if isinstance(bit, int))
+for port in ports.values():
+    if port["direction"] == "output":
+        used.update(bit for bit in port["bits"] if isinstance(bit, int))
+
+kept = {}
+source_of = {}
+dropped = 0
+for name, port in ports.items():
+    wire = netnames[name]
+    offset, upto, bits = wire.get("offset", 0), wire.get("upto", 0), port["bits"]
+    keep = [port["direction"] == "output" or name == "clk" or bit in used for bit in bits]
+    if all(keep):
+        kept[name] = port
+        source_of[name] = (name, offset, upto)
+        continue
+    dropped += keep.count(False)
+    start = None
+    for index in range(len(bits) + 1):
+        if index < len(bits) and keep[index]:
+            start = index if start is None else start
+            continue
+        if start is not None:
+            run = bits[start:index]
+            first = offset + (len(bits) - index if upto else start)
+            label = f"{name}_{first}"
+            kept[label] = {"direction": port["direction"], "bits": run}
+            netnames[label] = {"bits": run, "offset": first, "upto": upto}
+            source_of[label] = (name, first, upto)
+            start = None
+ports = kept
+
 taken = set(netnames)
 renamed_ports = {}
 sources = []
@@ -59,9 +98,9 @@ for name, port in ports.items():
         taken.add(plain)
         renamed += 1
     renamed_ports[plain] = port
-    wire = netnames[plain]
-    sources.append({"port": plain, "source": name, "direction": port["direction"],
-                    "width": len(port["bits"]), "offset": wire.get("offset", 0), "upto": wire.get("upto", 0)})
+    source, offset, upto = source_of[name]
+    sources.append({"port": plain, "source": source, "direction": port["direction"],
+                    "width": len(port["bits"]), "offset": offset, "upto": upto})
 module["ports"] = renamed_ports
 
 with open(out_json, "w") as handle:
@@ -79,4 +118,4 @@ bits = {"input": 0, "output": 0}
 for port in renamed_ports.values():
     bits[port["direction"]] += len(port["bits"])
 print(f"{top}: {len(renamed_ports)} ports ({renamed} renamed), "
-      f"{bits['input']} input bits, {bits['output']} output bits")
+      f"{bits['input']} input bits, {bits['output']} output bits, {dropped} unread input bits cut")

@@ -6,17 +6,12 @@
 import argparse
 import json
 import math
+import os
 import re
+import subprocess
 import sys
 
 TOLERANCE = 0.05
-
-# Each side of an edge keeps at least this much of the slack of its net
-# (ps), or half the slack where there is less. A side whose synthesized
-# path is short still gains wire and buffer delay in layout, which a share
-# in proportion to its delay would not cover.
-MARGIN = 150.0
-
 
 class BudgetError(Exception):
     pass
@@ -59,32 +54,16 @@ def read_sdc_values(path):
 # Slice nets between blocks
 # ----------------------------------------------------------------------------
 
-def block_rules(pairs):
-    """Unit instances of each block, as in mk/pnr.mk (u_X with its u_X_u_* children, less -child)."""
-    return {block: units.split() for block, units in pairs}
-
-
-def block_of(instance, rules):
-    found = set()
-    for block, units in rules.items():
-        taken = any(instance == f"u_{unit}" or instance.startswith(f"u_{unit}_u_")
-                    for unit in units if not unit.startswith("-"))
-        dropped = any(instance == f"u_{unit[1:]}" for unit in units if unit.startswith("-"))
-        if taken and not dropped:
-            found.add(block)
-    if len(found) != 1:
-        raise BudgetError(f"unit instance {instance} is in {len(found)} layout blocks")
-    return found.pop()
-
-
-def slice_edges(path):
+def slice_edges(path, reads=None):
     """Every net bit of the slice module that leaves its sender's block.
 
     The slice module has every layout block moved into a module of its own
     (eyd_pnr_<block>), whose ports are named after the slice nets. The
     sender and receivers are a block, "top" for the slice's own logic, or
     "port" for a slice port. Returns {bit: (name, aliases, sender, receivers)},
-    the name being that of the block ports on the net.
+    the name being that of the block ports on the net. A block is a receiver
+    only where reads(block, name) holds, because block_ports.py gives no pin
+    to an input bit that the block never reads.
     """
     with open(path) as handle:
         module = json.load(handle)["modules"]["eyd_slice"]
@@ -118,6 +97,9 @@ def slice_edges(path):
             for index, bit in enumerate(bits):
                 if not isinstance(bit, int):
                     continue
+                if direction != "output" and reads and owner in reads and labels \
+                        and not reads[owner](labels[index]):
+                    continue
                 (drivers if direction == "output" else readers).setdefault(bit, set()).add(owner)
                 if labels:
                     port_names.setdefault(bit, set()).add(labels[index])
@@ -144,125 +126,274 @@ def slice_edges(path):
 # Budget table
 # ----------------------------------------------------------------------------
 
-def read_edge_timing(path, rules):
-    """Arrival of each net and the latest time each receiving block needs it."""
-    def value(text):
-        number = float(text)
-        return None if math.isinf(number) or abs(number) > 1e20 else number
+class Sta:
+    """OpenSTA session fed on its standard input, one command batch at a time."""
 
-    nets = {}
-    current = None
+    MARK = "budgets.py-done"
+
+    def __init__(self, command):
+        self.process = subprocess.Popen(command, stdin=subprocess.PIPE, stdout=subprocess.PIPE,
+                                        stderr=subprocess.STDOUT, text=True)
+
+    def run(self, script):
+        self.process.stdin.write(f"{script}\nputs {self.MARK}\n")
+        self.process.stdin.flush()
+        lines = []
+        for line in self.process.stdout:
+            if line.strip() == self.MARK:
+                return lines
+            lines.append(line.rstrip())
+        raise BudgetError("sta ended: " + " | ".join(lines[-5:]))
+
+    def close(self):
+        self.process.stdin.close()
+        self.process.wait()
+
+
+def tcl_list(names):
+    return "{" + " ".join(names) + "}"
+
+
+def read_block_ports(path):
     with open(path) as handle:
-        for line in handle:
-            words = line.split()
-            if not words or words[0] == "port":
-                continue
-            if words[0] == "net":
-                current = nets.setdefault(words[1].replace("\\", ""), {"arrival": None, "required": {}})
-                continue
-            if words[0] != "pin" or len(words) != 7 or current is None:
-                raise BudgetError(f"{path}: unparsed line: {line.strip()}")
-            unit, direction = words[1], words[2]
-            rise, fall, rise_slack, fall_slack = (value(word) for word in words[3:])
-            if direction == "output":
-                arrivals = [time for time in (rise, fall) if time is not None]
-                if arrivals:
-                    current["arrival"] = max(arrivals)
+        return [port for port in json.load(handle) if port["port"] != "clk"]
+
+
+def wrapper(blocks):
+    """Module that holds every block, each of its ports cut out to a port of its own."""
+    ports, body = [], []
+    for name, _, port_map in blocks:
+        connections = []
+        for port in read_block_ports(port_map):
+            width, offset, upto = port["width"], port["offset"], port["upto"]
+            span = "" if width == 1 and offset == 0 else (
+                f"[{offset}:{offset + width - 1}] " if upto else f"[{offset + width - 1}:{offset}] ")
+            ports.append(f"  {port['direction']} {span}{name}__{port['port']}")
+            connections.append(f"    .{port['port']}({name}__{port['port']})")
+        connections.append("    .clk(clk)")
+        body.append(f"  eyd_pnr_{name} u_{name} (\n" + ",\n".join(connections) + "\n  );")
+    return ("module eyd_pnr_budget_top (\n  input clk,\n" + ",\n".join(ports) + "\n);\n"
+            + "\n".join(body) + "\nendmodule\n")
+
+
+def read_bits(netlist):
+    """Input port bits that the synthesized block reads, by port name."""
+    with open(netlist) as handle:
+        text = handle.read()
+    widths = {name: (int(high or 0), int(low or 0)) for high, low, name in
+              re.findall(r"^\s*input\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);", text, flags=re.M)}
+    body = re.sub(r"^module .*?;$", "", text, count=1, flags=re.M | re.S)
+    body = re.sub(r"^\s*(?:input|output|wire)\b.*$|^\s*\(\*.*\*\)$", "", body, flags=re.M)
+    read = {}
+    for name, (high, low) in widths.items():
+        bits = set()
+        for match in re.finditer(r"\b%s\b(\s*\[(\d+)(?::(\d+))?\])?" % re.escape(name), body):
+            if match.group(1) is None:
+                bits.update(range(min(high, low), max(high, low) + 1))
             else:
-                block = "top" if unit == "-" else block_of(unit, rules)
-                required = [time + slack for time, slack in ((rise, rise_slack), (fall, fall_slack))
-                            if time is not None and slack is not None]
-                if required:
-                    current["required"][block] = min(required + [current["required"].get(block, math.inf)])
-    return nets
-
-
-def split(period, arrival, demand):
-    """Due time of a net at the block edge, its slack shared by both sides."""
-    slack = period - arrival - demand
-    margin = min(MARGIN, max(slack, 0.0) / 2)
-    due = period * arrival / (arrival + demand) if arrival + demand > 0 else period / 2
-    return min(max(due, arrival + margin), period - demand - margin)
+                first, last = int(match.group(2)), int(match.group(3) or match.group(2))
+                bits.update(range(min(first, last), max(first, last) + 1))
+        read[name] = bits
+    return read
 
 
 def make_table(args):
     sdc = read_sdc_values(args.sdc)
     period = sdc["period"]
-    rules = block_rules(args.block)
-    edges = slice_edges(args.slice)
-    timing = read_edge_timing(args.timing, rules)
+    reduced = set(args.reduced)
+    reads = {}
+    for name, _, port_map in args.block:
+        bits = set()
+        for port in read_block_ports(port_map):
+            if port["direction"] == "input":
+                shape = (port["width"], port["offset"], port["upto"])
+                bits.update(bit_names(port["source"], *shape))
+        bases = {base_name(bit) for bit in bits}
+        reads[name] = (lambda bits, bases, small: lambda net: (
+            (base_name(net) in bases or numbered(net)) if small else net in bits))(bits, bases, name in reduced)
+    edges = slice_edges(args.slice, reads)
 
+    # signals and their fixed due times
     signals = {}
-    matched = 0
-    for bit, (name, aliases, sender, receivers) in edges.items():
-        if name == "clk" or not ({sender} | receivers) & set(rules):
+    for bit, (name, _, sender, receivers) in edges.items():
+        if name == "clk":
             continue
-        net = next((timing[alias] for alias in [name] + aliases if alias in timing), None)
-        matched += net is not None
-        arrival = (net or {}).get("arrival") or 0.0
-        demand = 0.0
-        for block, required in ((net or {}).get("required") or {}).items():
-            if block in receivers:
-                demand = max(demand, period - required)
-        entry = signals.setdefault(base_name(name), {"arrival": 0.0, "demand": 0.0, "senders": set(),
-                                                     "receivers": set(), "bits": 0})
-        entry["arrival"] = max(entry["arrival"], arrival)
-        entry["demand"] = max(entry["demand"], demand)
+        if "top" in {sender} | receivers:
+            raise BudgetError(f"net {name} reaches logic outside every layout block")
+        entry = signals.setdefault(base_name(name), {"senders": set(), "receivers": set(), "bits": 0})
         entry["senders"].add(sender)
         entry["receivers"] |= receivers
         entry["bits"] += 1
+    for base, entry in signals.items():
+        if "port" in entry["senders"]:
+            if entry["senders"] != {"port"}:
+                raise BudgetError(f"{base} is driven by a slice port and by a block")
+            entry["fixed"] = sdc["input_max"]
+        elif numbered(base) and entry["senders"] & reduced:
+            entry["fixed"] = period / 2
+        entry["latest"] = period - sdc["output_max"] if "port" in entry["receivers"] else period - args.floor
+        # a block of the reduced slice takes such a net at half the period
+        if numbered(base) and entry["receivers"] & reduced:
+            entry["latest"] = min(entry["latest"], period / 2)
+        entry["due"] = entry.get("fixed", min(period / 2, entry["latest"]))
 
-    rows = []
-    tight = []
-    for base in sorted(signals):
-        entry = signals[base]
-        senders, receivers = entry["senders"], entry["receivers"]
-        if "port" in senders:
-            if senders != {"port"}:
-                raise BudgetError(f"{base} is driven by a slice port and by {' '.join(sorted(senders))}")
-            due = sdc["input_max"]
-        else:
-            due = split(period, entry["arrival"], entry["demand"])
-            if "port" in receivers:
-                due = min(due, period - sdc["output_max"])
-        if numbered(base) and ({*senders, *receivers} & set(args.reduced)):
-            due = period / 2
-            if entry["arrival"] > due or entry["demand"] > period - due:
-                tight.append(base)
-        rows.append((base, due, entry))
+    # port bits of every block by signal
+    groups = {}
+    for name, netlist, port_map in args.block:
+        read = read_bits(netlist)
+        for port in read_block_ports(port_map):
+            shape = (port["width"], port["offset"], port["upto"])
+            if port["direction"] == "input":
+                if port["port"] not in read:
+                    raise BudgetError(f"input {port['port']} is not in the netlist of {name}")
+                indices = range(port["offset"], port["offset"] + port["width"])
+                used = [index in read[port["port"]] or (port["width"] == 1 and read[port["port"]])
+                        for index in (reversed(indices) if port["upto"] else indices)]
+            else:
+                used = [True] * port["width"]
+            base = base_name(port["source"])
+            key = base
+            if numbered(base) and name in reduced:
+                key = f"{name}:{base}"
+                signals.setdefault(key, {"senders": set(), "receivers": set(), "bits": 0,
+                                         "fixed": period / 2, "due": period / 2, "local": True})
+            elif base not in signals:
+                raise BudgetError(f"port {port['source']} of {name} is on no slice net between blocks")
+            side = "out" if port["direction"] == "output" else "in"
+            # a bit that the synthesized block never reads has no timed path
+            groups.setdefault((key, side), []).extend(
+                f"{name}__{bit}" for bit, keep in zip(bit_names(port["port"], *shape), used) if keep)
 
-    if tight:
-        raise BudgetError(f"{len(tight)} numbered nets of the reduced blocks do not fit half the period "
-                          f"({', '.join(tight[:5])}), so they need a name in the RTL")
+    groups = {key: ports for key, ports in groups.items() if ports}
+    folder = os.path.dirname(os.path.abspath(args.output_report))
+    top = os.path.join(folder, "budget_top.v")
+    with open(top, "w") as handle:
+        handle.write(wrapper(args.block))
 
+    sta = Sta(args.sta)
+    setup = [f"read_liberty {lib}" for lib in args.libs]
+    setup += [f"read_verilog {netlist}" for _, netlist, _ in args.block]
+    setup += [f"read_verilog {top}", "link_design eyd_pnr_budget_top",
+              f"create_clock -name clk -period {period} [get_ports clk]",
+              f"set_input_delay -min {args.input_min} -clock clk [all_inputs -no_clocks]",
+              f"set_output_delay -min {args.output_min} -clock clk [all_outputs]"]
+    keys = sorted(groups)
+    setup.append("foreach port [concat [all_inputs] [all_outputs]] { set named([get_full_name $port]) $port }")
+    for index, (key, side) in enumerate(keys):
+        setup.append(f"set group({index}) {{}}; foreach name {tcl_list(groups[(key, side)])} "
+                     f"{{ lappend group({index}) $named($name) }}")
+    setup.append("proc slacks {} { global group; foreach index [array names group] "
+                 "{ set worst INF; foreach port $group($index) { set slack [get_property $port slack_max]; "
+                 "if {$worst eq \"INF\" || ($slack ne \"INF\" && $slack < $worst)} { set worst $slack } }; "
+                 "puts \"slack $index $worst\" } }")
+    lines = sta.run("\n".join(setup))
+    errors = [line for line in lines if line.startswith("Error")]
+    if errors:
+        raise BudgetError("sta: " + " | ".join(errors[:5]))
+
+    def apply_and_time():
+        commands = []
+        for index, (key, side) in enumerate(keys):
+            due = signals[key]["due"]
+            if side == "in":
+                commands.append(f"set_input_delay -max {due:.1f} -clock clk $group({index})")
+            else:
+                commands.append(f"set_output_delay -max {period - due:.1f} -clock clk $group({index})")
+        commands.append("slacks")
+        slack = {}
+        for line in sta.run("\n".join(commands)):
+            words = line.split()
+            if len(words) == 3 and words[0] == "slack":
+                value = float(words[2]) if words[2] != "INF" and abs(float(words[2])) < 1e20 else None
+                slack[keys[int(words[1])]] = value
+        if len(slack) != len(keys):
+            raise BudgetError(f"sta gave {len(slack)} of {len(keys)} group slacks")
+        return slack
+
+    # Each due time moves by half the difference of the worst slacks on its
+    # two sides, so that both blocks keep the same share of the path slack.
+    for step in range(args.steps):
+        slack = apply_and_time()
+        worst = sorted((value, key) for key, value in slack.items() if value is not None)[:args.show]
+        print(f"budgets: step {step + 1}, worst " + ", ".join(
+            f"{key[0]} {key[1]} {value:.1f} (due {signals[key[0]]['due']:.1f})" for value, key in worst), flush=True)
+        moved = 0.0
+        for key, entry in signals.items():
+            if "fixed" in entry:
+                continue
+            sent, taken = slack.get((key, "out")), slack.get((key, "in"))
+            if sent is None and taken is None:
+                continue
+            sent = args.cap if sent is None else min(sent, args.cap)
+            taken = args.cap if taken is None else min(taken, args.cap)
+            due = entry["due"] + args.gain * (taken - sent) / 2
+            due = min(max(due, args.floor), entry["latest"])
+            moved = max(moved, abs(due - entry["due"]))
+            entry["due"] = round(due, 1)
+        if moved < 0.5:
+            break
+    slack = apply_and_time()
+    if args.paths:
+        worst = sorted((value, key) for key, value in slack.items() if value is not None)[:10]
+        commands = []
+        for value, key in worst:
+            index = keys.index(key)
+            flag = "-from" if key[1] == "in" else "-to"
+            commands.append(f"report_checks -path_delay max {flag} $group({index}) -fields {{fanout}} -digits 1")
+        with open(args.paths, "w") as handle:
+            handle.write("\n".join(sta.run("\n".join(commands))) + "\n")
+    sta.close()
+
+    # worst slack of every block at its edge, without wires
+    worst = {}
+    for (key, side), ports in groups.items():
+        value = slack.get((key, side))
+        if value is None:
+            continue
+        for block in {port.split("__")[0] for port in ports}:
+            worst[block] = min(worst.get(block, math.inf), value)
+    with open(args.output_report, "w") as handle:
+        handle.write(f"balance steps {step + 1}\n")
+        for block in sorted(worst):
+            handle.write(f"block {block:12s} worst edge slack {worst[block]:8.1f} ps\n")
+    low = [block for block, value in worst.items() if value < 0.0]
+    if low:
+        raise BudgetError(f"no split of the cycle leaves {' '.join(sorted(low))} a positive slack at its edge")
+
+    rows = [(base, entry) for base, entry in sorted(signals.items()) if not entry.get("local")]
     with open(args.output, "w") as handle:
         handle.write(TABLE_HEAD.format(source=args.source))
         handle.write(f"period    {period:.1f}\nnumbered  {period / 2:.1f}\n\n")
-        width = max(len(row[0]) for row in rows)
-        handle.write(f"# {'signal':{width - 2}s}  {'due':>7s}  {'arrival':>7s}  {'demand':>7s}  "
+        width = max(len(base) for base, _ in rows)
+        handle.write(f"# {'signal':{width - 2}s}  {'due':>7s}  {'send':>7s}  {'receive':>7s}  "
                      f"{'bits':>5s}  senders > receivers\n")
-        for base, due, entry in rows:
-            handle.write(f"{base:{width}s}  {due:7.1f}  {entry['arrival']:7.1f}  {entry['demand']:7.1f}  "
-                         f"{entry['bits']:5d}  {','.join(sorted(entry['senders']))} > "
-                         f"{','.join(sorted(entry['receivers']))}\n")
-    print(f"budgets: {len(rows)} signals, {len(edges)} net bits between blocks, "
-          f"{matched} of them timed in synthesis")
+        for base, entry in rows:
+            sent = slack.get((base, "out"))
+            taken = slack.get((base, "in"))
+            handle.write(f"{base:{width}s}  {entry['due']:7.1f}  "
+                         f"{'-' if sent is None else f'{sent:.1f}':>7s}  "
+                         f"{'-' if taken is None else f'{taken:.1f}':>7s}  {entry['bits']:5d}  "
+                         f"{','.join(sorted(entry['senders']))} > {','.join(sorted(entry['receivers']))}\n")
+    print(f"budgets: {len(rows)} signals, {len(edges)} net bits between blocks, {step + 1} balance steps")
+    with open(args.output_report) as handle:
+        print(handle.read(), end="")
 
 
 TABLE_HEAD = """\
 # ============================================================================
 # budgets.txt : due time of every slice net at a layout block edge
 # ============================================================================
-# Generated by make pnr-budgets (syn/pnr/edge_timing.tcl and
-# syn/pnr/budgets.py table) from {source}.
+# Generated by make pnr-budgets (syn/pnr/budgets.py table) from {source}.
 # A block takes the due time of a signal as the maximum input delay of its
 # input ports and the period less it as the maximum output delay of its
-# output ports. Arrival is the latest WC arrival of the signal at the edge
-# and demand the period less the earliest required time beyond it (ps).
-# Nets named by number (_0260_) are numbered otherwise in the reduced
-# slice, so one that reaches a block of it is due at half the period on
-# both sides, and the other numbered rows hold only for the carving of the
-# commit named above (budgets.py check compares their blocks).
+# output ports. The due times are set so that the worst slack of the
+# sending block at the signal (send) equals that of its receivers
+# (receive), both timed on the synthesized block netlists without wires
+# (ps). Nets named by number (_0260_) are numbered otherwise in the reduced
+# slice, so a block of it takes or sends such a net at half the period, and
+# a net that it takes is due no later than that at the other blocks. The
+# other numbered rows hold only for the carving of the commit named above
+# (budgets.py check compares their blocks).
 """
 
 
@@ -348,6 +479,11 @@ class Block:
             self.by_bit[direction][source] = delay
             self.by_base[direction].setdefault(base_name(source), set()).add(delay)
 
+    def reads(self, name):
+        if not self.reduced:
+            return name in self.by_bit["input"]
+        return base_name(name) in self.by_base["input"] or numbered(name)
+
     def budget(self, names, direction):
         """Delay applied to the slice net of these names, None without one.
 
@@ -378,8 +514,8 @@ def check(args):
     period, half, _, table_blocks = read_table(args.table)
     if abs(period - sdc["period"]) > TOLERANCE:
         raise BudgetError(f"table period {period} differs from the slice period {sdc['period']}")
-    edges = slice_edges(args.slice)
     blocks = {name: Block(name, path, name in args.reduced, half) for name, path in args.ports}
+    edges = slice_edges(args.slice, {name: block.reads for name, block in blocks.items()})
     laid_out = {owner for _, _, sender, receivers in edges.values() for owner in {sender} | receivers}
     if laid_out - {"top", "port"} - set(blocks):
         raise BudgetError(f"no port budgets for {' '.join(sorted(laid_out - {'top', 'port'} - set(blocks)))}")
@@ -397,9 +533,12 @@ def check(args):
                             f"{','.join(sorted(table_blocks[base][1]))}, the slice has "
                             f"{','.join(sorted(found[0]))} > {','.join(sorted(found[1]))} "
                             "(numbering changed, make pnr-budgets)")
-    counts = {"between blocks": 0, "from slice inputs": 0, "to slice outputs": 0, "to or from slice logic": 0}
+    counts = {"between blocks": 0, "from slice inputs": 0, "to slice outputs": 0}
     for bit, (label, _, sender, receivers) in sorted(edges.items(), key=lambda item: item[1][0]):
         if label == "clk":
+            continue
+        if "top" in {sender} | receivers:
+            failures.append(f"{label}: reaches logic outside every layout block")
             continue
         names = [label]
         output = blocks[sender].budget(names, "output") if sender in blocks else None
@@ -412,7 +551,13 @@ def check(args):
                     failures.append(f"{label}: no input budget in {receiver}")
                 elif sender in blocks:
                     counts["between blocks"] += 1
-                    if output is not None and abs(output + delay - period) > TOLERANCE:
+                    # A block of the reduced slice takes a numbered net at half
+                    # the period, which the sender's earlier due time covers.
+                    later = blocks[receiver].reduced and numbered(label) and not blocks[sender].reduced
+                    if later and output is not None and output + delay < period - TOLERANCE:
+                        failures.append(f"{label}: {sender} output {output:.1f} ps + {receiver} input "
+                                        f"{delay:.1f} ps is less than the period")
+                    elif not later and output is not None and abs(output + delay - period) > TOLERANCE:
                         failures.append(f"{label}: {sender} output {output:.1f} ps + {receiver} input "
                                         f"{delay:.1f} ps is not the period")
                 elif sender == "port":
@@ -420,15 +565,11 @@ def check(args):
                     if abs(delay - sdc["input_max"]) > TOLERANCE:
                         failures.append(f"{label}: {receiver} input {delay:.1f} ps, slice input "
                                         f"{sdc['input_max']:.1f} ps")
-                else:
-                    counts["to or from slice logic"] += 1
             elif receiver == "port" and sender in blocks:
                 counts["to slice outputs"] += 1
                 if output is not None and output < sdc["output_max"] - TOLERANCE:
                     failures.append(f"{label}: {sender} output {output:.1f} ps, slice output "
                                     f"{sdc['output_max']:.1f} ps")
-            elif receiver == "top" and sender in blocks:
-                counts["to or from slice logic"] += 1
 
     for name, count in counts.items():
         print(f"budget check: {count:6d} edges {name}")
@@ -449,14 +590,25 @@ def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
 
-    table = commands.add_parser("table", help="budget table from the synthesized slice")
-    table.add_argument("--slice", required=True, help="slice module of the carved netlist (JSON)")
-    table.add_argument("--timing", required=True, help="edge_timing.txt of the synthesized slice")
+    table = commands.add_parser("table", help="budget table balanced on the block netlists")
+    table.add_argument("--slice", required=True, help="slice module with every block moved out (JSON)")
     table.add_argument("--sdc", required=True, help="slice SDC, for the period and port budgets")
-    table.add_argument("--block", nargs=2, action="append", required=True, metavar=("BLOCK", "UNITS"))
+    table.add_argument("--block", nargs=3, action="append", required=True,
+                       metavar=("BLOCK", "NETLIST", "PORT_MAP"), help="synthesized block and its port map")
     table.add_argument("--reduced", nargs="*", default=[], help="blocks cut from the reduced slice")
+    table.add_argument("--libs", nargs="+", required=True, help="WC Liberty files")
+    table.add_argument("--sta", nargs="+", default=["sta", "-no_splash", "-no_init"])
+    table.add_argument("--input-min", type=float, default=50.0)
+    table.add_argument("--output-min", type=float, default=-50.0)
+    table.add_argument("--floor", type=float, default=100.0, help="earliest due time of a signal (ps)")
+    table.add_argument("--cap", type=float, default=1000.0, help="slack taken for a side without a path")
+    table.add_argument("--gain", type=float, default=0.8)
+    table.add_argument("--steps", type=int, default=25)
+    table.add_argument("--paths", help="worst paths at the block edges")
+    table.add_argument("--show", type=int, default=1, help="worst signals printed at each step")
     table.add_argument("--source", required=True, help="run named in the table header")
     table.add_argument("--output", required=True)
+    table.add_argument("--output-report", required=True, help="worst edge slack per block")
 
     ports = commands.add_parser("ports", help="port budgets of one block")
     ports.add_argument("--table", required=True)

@@ -14,10 +14,8 @@ export DESIGN_NICKNAME    = eyd_pnr_$(PNR_UNIT)
 export VERILOG_FILES      = $(WORK_HOME)/eyd_pnr.v
 export SDC_FILE           = $(abspath $(dir $(DESIGN_CONFIG)))/eyd_pnr.sdc
 
-# Port budgets of the block, read by the SDC, and the table they come from,
-# which is named here so that the layout key covers it
+# Port budgets of the block, read by the SDC
 export PNR_PORT_BUDGETS   = $(WORK_HOME)/port_budgets.txt
-export PNR_BUDGET_TABLE   = $(abspath $(dir $(DESIGN_CONFIG)))/budgets.txt
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -75,8 +73,9 @@ export POST_MACRO_PLACE_TCL = $(if $(filter data_array,$(PNR_UNIT)),$(abspath $(
 # keeps the 30 % of the tag pipeline alone. Its 2,221 port bits are fewer
 # than the 2,747 that fit the smaller core of the tag pipeline at 30 %. The
 # data array's three rows of ten macros with their 20 um pin channels fit
-# a core of 35 %. The first detailed routes of the AXI master and of the
-# arbiter block left thousands of M2 end-of-line and spacing violations
+# a core of 35 %. The slice's own logic (glue) has about 930 port bits for
+# 1,500 cells, so its core is set by its pins. The first detailed routes of
+# the AXI master and of the arbiter block left thousands of M2 end-of-line and spacing violations
 # between closely packed cells, so both get a larger core and every block
 # but the data array a lower placement density than the platform's 0.60.
 UTILIZATION_tag_p         = 30
@@ -85,6 +84,7 @@ UTILIZATION_axi_master    = 30
 UTILIZATION_pipe_wd       = 14
 UTILIZATION_out_err       = 15
 UTILIZATION_data_array    = 35
+UTILIZATION_glue          = 4
 
 export CORE_UTILIZATION   = $(or $(UTILIZATION_$(PNR_UNIT)),40)
 DENSITY_data_array        = 0.60
@@ -108,6 +108,11 @@ export SKIP_CTS_REPAIR_TIMING = 0
 # pins of the tag, line buffer and writeback macros to within a fraction of
 # a picosecond, and the incremental route that follows it reopened them by
 # up to 30 ps at BC. Every block is repaired for hold to 40 ps above 0, so
-# the route's change stays inside the margin; the setup slack of every block
-# is hundreds of picoseconds, so the extra delay costs no setup end.
+# the route's change stays inside the margin.
 export HOLD_SLACK_MARGIN  = 40
+
+# The setup repair after cts and after global routing works to 50 ps above
+# 0, and the hold repair keeps that much setup slack, because the detailed
+# route and the extracted parasitics of the final report add delay that the
+# estimates of those steps do not show.
+export SETUP_SLACK_MARGIN = 50

@@ -21,6 +21,13 @@ def digest(text):
     return hashlib.sha256(text.encode()).hexdigest()[:KEY_LENGTH]
 
 
+def renumber(text):
+    """Names that Yosys numbers (net_0232, _0232_) renamed in order of first use."""
+    names = {}
+    return re.sub(r"\bnet_\d+(?:_\d+)?\b|\b_\d+_\b",
+                  lambda match: names.setdefault(match.group(0), f"#{len(names)}"), text)
+
+
 def netlist_key(path):
     """Hash of the block netlist, its modules in name order.
 
@@ -46,8 +53,9 @@ def settings_key(root, block):
     They are resolved in the flow's own makefile, so a value left to the
     platform gets the platform's. An empty value is left out, because the
     flow tests its hooks and adder map for a non-empty value. A file of the
-    checkout named in a value (the SDC, a Tcl hook, the budget table, the
-    block's port budgets in its build folder) adds its contents.
+    checkout named in a value (the SDC, a Tcl hook, the
+    block's port budgets in its build folder) adds its contents, with the
+    numbered names of the port budgets renamed as in the netlist key.
     VERILOG_FILES is the netlist, which has its own key.
     """
     root = os.path.abspath(root)
@@ -79,7 +87,10 @@ def settings_key(root, block):
         for word in words:
             if not os.path.isabs(word) and os.path.isfile(os.path.join(root, word)):
                 with open(os.path.join(root, word)) as handle:
-                    text.append(f"file {word}\n{handle.read()}")
+                    content = handle.read()
+                if word.endswith("port_budgets.txt"):
+                    content = renumber(content)
+                text.append(f"file {word}\n{content}")
     return digest("\n".join(text))
 
 
