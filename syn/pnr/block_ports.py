@@ -74,7 +74,8 @@ for name, port in ports.items():
             first = offset + (len(bits) - index if upto else start)
             label = f"{name}_{first}"
             kept[label] = {"direction": port["direction"], "bits": run}
-            netnames[label] = {"bits": run, "offset": first, "upto": upto}
+            # the flow writes a one-bit bus as a plain wire, so the pin counts from 0
+            netnames[label] = {"bits": run, "offset": 0, "upto": upto}
             source_of[label] = (name, first, upto)
             start = None
 ports = kept
@@ -98,9 +99,11 @@ for name, port in ports.items():
         taken.add(plain)
         renamed += 1
     renamed_ports[plain] = port
+    wire = netnames[plain]
     source, offset, upto = source_of[name]
     sources.append({"port": plain, "source": source, "direction": port["direction"],
-                    "width": len(port["bits"]), "offset": offset, "upto": upto})
+                    "width": len(port["bits"]), "offset": wire.get("offset", 0), "upto": upto,
+                    "source_offset": offset})
 module["ports"] = renamed_ports
 
 with open(out_json, "w") as handle:

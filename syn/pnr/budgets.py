@@ -38,6 +38,11 @@ def bit_names(name, width, offset, upto):
     return [f"{name}[{index}]" for index in indices]
 
 
+def source_shape(port):
+    """Width, offset and order of the slice net bits on a block port."""
+    return port["width"], port.get("source_offset", port["offset"]), port["upto"]
+
+
 def read_sdc_values(path):
     values = {}
     with open(path) as handle:
@@ -207,7 +212,7 @@ def make_table(args):
         for port in read_block_ports(port_map):
             if port["direction"] == "input":
                 shape = (port["width"], port["offset"], port["upto"])
-                bits.update(bit_names(port["source"], *shape))
+                bits.update(bit_names(port["source"], *source_shape(port)))
         bases = {base_name(bit) for bit in bits}
         reads[name] = (lambda bits, bases, small: lambda net: (
             (base_name(net) in bases or numbered(net)) if small else net in bits))(bits, bases, name in reduced)
@@ -442,7 +447,7 @@ def make_ports(args):
             continue
         delay = time if port["direction"] == "input" else period - time
         shape = (port["width"], port["offset"], port["upto"])
-        for bit, source in zip(bit_names(port["port"], *shape), bit_names(port["source"], *shape)):
+        for bit, source in zip(bit_names(port["port"], *shape), bit_names(port["source"], *source_shape(port))):
             lines.append(f"{port['direction']:6s}  {delay:7.1f}  {bit}  {source}")
     if missing:
         raise BudgetError(f"no budget for {len(missing)} ports of the block: {' '.join(missing[:8])}")
