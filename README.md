@@ -82,15 +82,18 @@ cores), and logs go to `build/logs/`. `mesi_random` also runs at seeds 2, 3,
 | `make synth`, `make synth-256`, `make synth-2048`, `make synth-top` | ASAP7 synthesis of one slice and of the top-level logic (outside CI) |
 | `make area` | generic gate count per unit of one slice (outside CI) |
 | `make pnr`, `make pnr-<block>`, `make pnr-status` | layout of one Sets=256 slice block by block on ASAP7, and the last verdict of each block with whether its block netlist or flow settings changed since (outside CI) |
-| `make pnr-budgets` | the port budgets of the layout blocks from the timing of `make synth-256` (outside CI) |
+| `make pnr-budgets` | the port budgets of the layout blocks, balanced on the flow's synthesis of every block (outside CI) |
 | `make gls` | the netlist of `make synth-256` in Icarus from an unknown start (outside CI) |
 
 `make pnr` lays out one Sets=256 slice from one config and SDC, unit by unit
-in eight blocks. The tracker file block is cut from a slice with 8
-trackers and the writeback buffer block from one with 24 entries
-(`syn/README.rst`, Layout). The two blocks on every net between blocks
-share the 3 ns cycle, by port budgets taken from the timing of `make
-synth-256` that sum to the period.
+in nine blocks, the slice module's own logic (`glue`) among them. The
+tracker file block is cut from a slice with 8 trackers and the writeback
+buffer block from one with 24 entries (`syn/README.rst`, Layout). The two
+blocks on every net between blocks share the 3 ns cycle, by port budgets
+that sum to the period and leave the sender and the receivers of each net
+the same worst slack on the synthesized blocks. `make pnr` lays out every
+block and fails unless each has a valid pass; `tag_p` runs on two threads
+and takes about 21 GB.
 
 The test `coverage` runs after every other test and passes with 90 % or more
 of the Verilator line and branch points of `rtl/` and every `cover property`
@@ -149,9 +152,9 @@ model runs.
 | Streaming misses, 80-cycle memory, every victim dirty | 0.4 lines/cycle/slice | 0.500, 1,500 dirty writebacks in 3,000 cycles, at most 41 writes awaiting a response | `make test TEST=perf_stream_dirty` | d818370 |
 | Two rogue agents, longest conforming request, header handshake to last beat of the answer | 4,000 cycles | 1,140 cycles, every injected fault class logged | `make test TEST=rogue_agents SEED=3` | 16ab2ff |
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +190.6 ps, 0 failing ends of 77,215, 433,387 std cells, 511 macros | `make synth-2048` | 1fe23fc |
-| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +185.9 ps, 0 failing ends of 49,863, 384,525 std cells, 91 macros | `make synth-256` | 1fe23fc |
+| Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +197.5 ps, 0 failing ends of 49,863, 384,525 std cells, 91 macros | `make synth-256` | 0958294 |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +137.3 ps, 0 failing ends, 797,116 std cells, 76 macros | `make synth-top` | 204e7b5 |
-| Layout of one Sets=256 slice, eight blocks, WC and BC, port budgets summing to the period on every net between blocks | every net routed, no DRC violation, no negative slack | no block passes against the current budgets: `arb_maint` fails WC setup by 39.5 ps (9 ends) and `trk_file` by 9.8 ps (5 ends), `tag_p` is ended for memory in detailed routing (24.0 GB); the other blocks have no finished run against them (`syn/README.rst`, 8.6) | `make pnr-<block>`, `make pnr-status` | 5ac392d |
+| Layout of one Sets=256 slice, nine blocks, WC and BC, port budgets summing to the period on every net between blocks | every net routed, no DRC violation, no negative slack | no block has a valid pass: the balanced budgets leave every block at least 164.4 ps at its edge without wires (`make pnr-budgets`), and no block has a finished layout against them (`syn/README.rst`, 8.6) | `make pnr-<block>`, `make pnr-status` | f25eca4 |
 | Netlist of `make synth-256` from X in Icarus | known outputs from reset, test passes | passes | `make gls` | 1fe23fc |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
@@ -171,11 +174,10 @@ model runs.
 Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
-has a valid pass for none of its eight blocks.
+has a valid pass for none of its nine blocks.
 
-- `make pnr` does not pass. Against the port budgets of `syn/pnr/budgets.txt`, `arb_maint` fails setup at WC by 39.5 ps on nine ends, the worst a path through the block from `u_trk_file_alloc_id[0]` (due at 2,542.7 ps) to the output `a_op[99]` (due at 2,636.7 ps), and `trk_file` by 9.8 ps on five ends, the worst from `cfg_q[131]` (due at 258.1 ps) to the output `src_full[10]` (due at 522.8 ps). The detailed route of `tag_p` (tag pipeline, stage P and protocol engine, 54,703 nets) was ended by the kernel at 24.0 GB, so that block does not route on this 23 GB machine as one block. `axi_master`, `out_err`, `pipe_wd`, `wb_buf` and `data_array` have no verdict against these budgets, and `data_array` failed detailed routing twice at 7fa0760 (`DRT-0255`, 20.8 GB) before the macro shift of `syn/pnr/macro_clock_side.tcl`, which has had no full run. These runs and the budget table are of 5ac392d. The protocol engine change of 036e03c changes the netlist of `tag_p`, and a run of `wb_buf` against these budgets was stopped before its verdict.
-- The port budgets are split net by net, so a path that runs through a block from an input port to an output port in one cycle gets only the difference of the two due times. Where each net keeps its 150 ps minimum on the side away from the block, or a numbered net that reaches `trk_file` or `wb_buf` is pinned at half the period, that difference can be no more than the synthesized delay of the path (the failing paths of `arb_maint` and `trk_file` above, and `net_0896` to `u_pipe_p_pout` in `tag_p`, -11.6 ps after global routing). No check finds such paths before a layout.
-- The logic of the slice module outside its units (1,470 cells of `make synth-256`, among them the configuration register copy and the duplicate counters) is in no layout block and has no layout run. Its 505 edges to and from blocks are budgeted on the block side only.
+- `make pnr` does not pass, and no block has a layout against the balanced port budgets of `syn/pnr/budgets.txt`. The last layouts were made against the former net-by-net split and settings, which no longer hold: `arb_maint` failed WC setup by 39.5 ps and `trk_file` by 9.8 ps on paths through the block that the split starved, and `tag_p` at commit 0958294 on two threads failed WC setup by 371.8 ps, BC setup by 27.4 ps and BC hold by 48.6 ps (53 max slew violations, 21.4 GB, 171 minutes). Its global route had no overflow and -81.6 ps after repair, so most of that miss arises in or after the detailed route, and the cause was not found. `data_array` failed detailed routing twice at 7fa0760 (`DRT-0255`) before the macro shift of `syn/pnr/macro_clock_side.tcl`, which has had no full run. Plain `make pnr` runs the nine blocks one after another, which takes many hours on this machine.
+- The balanced budgets are timed on the synthesized blocks without wires, and the slice assembled from its laid out blocks has no timing run. Nets that Yosys numbers are due at half the period in `trk_file` and `wb_buf`, the fence bits of the configuration copy (`_0896_`) among them. `syn/pnr/budgets.py` is 646 lines, more than a thin script.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - In the first cycle with `rst_n` low, `m_axi_rready`, `m_axi_bready`, the valid outputs and `irq` still show their state before the reset (`doc/interface.rst`, Reset), so an R or B beat can be taken at the edge that resets the logic behind it. Only `req_ready`, `rsp_in_ready`, `dma_req_ready` and `pready` are gated by `rst_n` itself. The requirement that no port accepts a transfer while the logic behind it is in reset is therefore met at the AXI ready outputs only from that edge on, and no test drives an R or B beat in that cycle.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
@@ -202,4 +204,4 @@ has a valid pass for none of its eight blocks.
 - `mem_set_drop` holds the write responses at the memory model until the recall's 16 reserved Inv-Set lines are in, and sends the 17th line in the cycle in which the SLVERR response is taken, so it meets its case at every seed (seeds 1 to 20 pass). It drives that case once per run and with the error event queue always ready, so an error response that waits behind a held drop record or a full event queue is not driven.
 - The slice tests that flip line buffer bits have no macro build, and the Sets=2048 data array in macro form has run only in a testbench built by hand.
 - The carved synthesis netlist is compared with the flat elaboration structurally, without a formal equivalence check.
-- Each layout block is timed alone against port budgets, and the assembled slice has no timing run. The budgets of the two sides of every net between blocks sum to the period (`budgets.py check`), but they come from the timing of the synthesized slice without wires, and the blocks of the reduced slice find theirs by signal name. A layout verdict is keyed to its block netlist, its flow settings and its port budgets, not to the flow installation or the report scripts.
+- Each layout block is timed alone against port budgets. The budgets of the two sides of every net between blocks sum to the period (`budgets.py check`), and the blocks of the reduced slice find theirs by signal name. A layout verdict is keyed to its block netlist, its flow settings and its own port budgets, not to the flow installation or the report scripts.
