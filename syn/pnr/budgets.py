@@ -211,7 +211,6 @@ def make_table(args):
         bits = set()
         for port in read_block_ports(port_map):
             if port["direction"] == "input":
-                shape = (port["width"], port["offset"], port["upto"])
                 bits.update(bit_names(port["source"], *source_shape(port)))
         bases = {base_name(bit) for bit in bits}
         reads[name] = (lambda bits, bases, small: lambda net: (
