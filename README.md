@@ -177,7 +177,7 @@ of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
 has a valid pass for none of its nine blocks.
 
 - `make pnr` does not pass, and no block has a layout against the balanced port budgets of `syn/pnr/budgets.txt`. The last layouts were made against the former net-by-net split and settings, which no longer hold: `arb_maint` failed WC setup by 39.5 ps and `trk_file` by 9.8 ps on paths through the block that the split starved, and `tag_p` at commit 0958294 on two threads failed WC setup by 371.8 ps, BC setup by 27.4 ps and BC hold by 48.6 ps (53 max slew violations, 21.4 GB, 171 minutes). Its global route had no overflow and -81.6 ps after repair, so most of that miss arises in or after the detailed route, and the cause was not found. `data_array` failed detailed routing twice at 7fa0760 (`DRT-0255`) before the macro shift of `syn/pnr/macro_clock_side.tcl`, which has had no full run. Plain `make pnr` runs the nine blocks one after another, which takes many hours on this machine.
-- The balanced budgets are timed on the synthesized blocks without wires, and the slice assembled from its laid out blocks has no timing run. Nets that Yosys numbers are due at half the period in `trk_file` and `wb_buf`, the fence bits of the configuration copy (`_0896_`) among them. `syn/pnr/budgets.py` is 646 lines, more than a thin script.
+- The balanced budgets are timed on the synthesized blocks without wires, and the slice assembled from its laid out blocks has no timing run. Nets that Yosys numbers are due at half the period in `trk_file` and `wb_buf`, the fence bits of the configuration copy (`_0896_`) among them. `syn/pnr/budgets.py` is 645 lines, more than a thin script.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - In the first cycle with `rst_n` low, `m_axi_rready`, `m_axi_bready`, the valid outputs and `irq` still show their state before the reset (`doc/interface.rst`, Reset), so an R or B beat can be taken at the edge that resets the logic behind it. Only `req_ready`, `rsp_in_ready`, `dma_req_ready` and `pready` are gated by `rst_n` itself. The requirement that no port accepts a transfer while the logic behind it is in reset is therefore met at the AXI ready outputs only from that edge on, and no test drives an R or B beat in that cycle.
 - Style findings of the last read of the RTL not applied: struct fields that are written and never read, and unreset row selects of the RAM wrappers.
