@@ -154,7 +154,7 @@ model runs.
 | Slice at 333 MHz, WC, Sets=2048 | no negative slack | WNS +190.6 ps, 0 failing ends of 77,215, 433,387 std cells, 511 macros | `make synth-2048` | 1fe23fc |
 | Slice at 333 MHz, WC, Sets=256 | no negative slack | WNS +197.5 ps, 0 failing ends of 49,863, 384,525 std cells, 91 macros | `make synth-256` | 0958294 |
 | Top-level logic at 333 MHz, WC, slices as black boxes | no negative slack | WNS +137.3 ps, 0 failing ends, 797,116 std cells, 76 macros | `make synth-top` | 204e7b5 |
-| Layout of one Sets=256 slice, nine blocks, WC and BC, port budgets summing to the period on every net between blocks | every net routed, no DRC violation, no negative slack | only `glue` has a valid pass (WC setup +54.3 ps, BC hold +31.7 ps, 0 DRC); the balanced budgets leave every block at least 164.4 ps at its edge without wires (`make pnr-budgets`), and no other block has a finished layout against them (`syn/README.rst`, 8.6) | `make pnr-<block>`, `make pnr-status` | f25eca4 |
+| Layout of one Sets=256 slice, nine blocks, WC and BC, port budgets summing to the period on every net between blocks | every net routed, no DRC violation, no negative slack | `glue` (WC setup +54.3 ps, BC hold +31.7 ps), `arb_maint` (+44.6 ps, +41.3 ps) and `out_err` (+63.0 ps, +34.1 ps) pass with 0 DRC against the balanced budgets, which leave every block at least 164.4 ps at its edge without wires (`make pnr-budgets`); the other six blocks have no finished layout against them (`syn/README.rst`, 8.6) | `make pnr-<block>`, `make pnr-status` | f25eca4 |
 | Netlist of `make synth-256` from X in Icarus | known outputs from reset, test passes | passes | `make gls` | 1fe23fc |
 | Protocol model, 3 agents, 2 lines, fence release | each run within 5 min | passes, 474,031 states, 52 s | `make model` | 8a45efa |
 | Pipeline model, stages A to O | within 5 min | passes, 1,874,623 states, 187 s | `make model` | 8a45efa |
@@ -174,9 +174,9 @@ model runs.
 Each item is a failing test, a missed target, a feature not built or a
 weakness found without a test, with its reason. The failing tests are those
 of `dv/known_failures.txt`. This tree is not release 1.0, because `make pnr`
-has a valid pass for one of its nine blocks.
+has a valid pass for three of its nine blocks.
 
-- `make pnr` does not pass. Of the nine blocks only `glue` has a layout against the balanced port budgets of `syn/pnr/budgets.txt`, and it passes; `tag_p`, `pipe_wd`, `trk_file`, `wb_buf`, `axi_master` and `data_array` have not been run on them. The last layouts were made against the former net-by-net split and settings, which no longer hold: `arb_maint` failed WC setup by 39.5 ps and `trk_file` by 9.8 ps on paths through the block that the split starved, and `tag_p` at commit 0958294 on two threads failed WC setup by 371.8 ps, BC setup by 27.4 ps and BC hold by 48.6 ps (53 max slew violations, 21.4 GB, 171 minutes). Its global route had no overflow and -81.6 ps after repair, so most of that miss arises in or after the detailed route, and the cause was not found. `data_array` failed detailed routing twice at 7fa0760 (`DRT-0255`) before the macro shift of `syn/pnr/macro_clock_side.tcl`, which has had no full run. Plain `make pnr` runs the nine blocks one after another, which takes many hours on this machine.
+- `make pnr` does not pass. Of the nine blocks only `glue`, `arb_maint` and `out_err` have a layout against the balanced port budgets of `syn/pnr/budgets.txt`, and all three pass; `tag_p`, `pipe_wd`, `trk_file`, `wb_buf`, `axi_master` and `data_array` have not been run on them. The other layouts were made against the former net-by-net split and settings, which no longer hold: `arb_maint` failed WC setup by 39.5 ps there (it passes now) and `trk_file` by 9.8 ps on paths through the block that the split starved, and `tag_p` at commit 0958294 on two threads failed WC setup by 371.8 ps, BC setup by 27.4 ps and BC hold by 48.6 ps (53 max slew violations, 21.4 GB, 171 minutes). Its global route had no overflow and -81.6 ps after repair, so most of that miss arises in or after the detailed route, and the cause was not found. `data_array` failed detailed routing twice at 7fa0760 (`DRT-0255`) before the macro shift of `syn/pnr/macro_clock_side.tcl`, which has had no full run. Plain `make pnr` runs the nine blocks one after another, which takes many hours on this machine.
 - The balanced budgets are timed on the synthesized blocks without wires, and the slice assembled from its laid out blocks has no timing run. Nets that Yosys numbers are due at half the period in `trk_file` and `wb_buf`, the fence bits of the configuration copy (`_0896_`) among them. `syn/pnr/budgets.py` is 645 lines, more than a thin script.
 - The tracker life bound of `doc/interface.rst` (Tracker Progress) is proved at one small size only (4 trackers, two live requests, no victim, `dv/formal/README.rst`). In the random block tests the life checker holds every life to the bound at the longest waits the run has shown, because the waits derived from the testbench models give a bound above 2.7 x 10^8 cycles, and its waits have no term yet for *S*, the time a forward spends in the slice before its timer starts.
 - In the first cycle with `rst_n` low, `m_axi_rready`, `m_axi_bready`, the valid outputs and `irq` still show their state before the reset (`doc/interface.rst`, Reset), so an R or B beat can be taken at the edge that resets the logic behind it. Only `req_ready`, `rsp_in_ready`, `dma_req_ready` and `pready` are gated by `rst_n` itself. The requirement that no port accepts a transfer while the logic behind it is in reset is therefore met at the AXI ready outputs only from that edge on, and no test drives an R or B beat in that cycle.
