@@ -75,9 +75,10 @@ export POST_MACRO_PLACE_TCL = $(if $(filter data_array,$(PNR_UNIT)),$(abspath $(
 # data array's three rows of ten macros with their 20 um pin channels fit
 # a core of 35 %. The slice's own logic (glue) has about 930 port bits for
 # 1,500 cells, so its core is set by its pins. The first detailed routes of
-# the AXI master and of the arbiter block left thousands of M2 end-of-line and spacing violations
-# between closely packed cells, so both get a larger core and every block
-# but the data array a lower placement density than the platform's 0.60.
+# the AXI master and of the arbiter block left thousands of M2 end-of-line
+# and spacing violations between closely packed cells, so both get a larger
+# core and every block but the data array a lower placement density than
+# the platform's 0.60.
 UTILIZATION_tag_p         = 30
 UTILIZATION_arb_maint     = 30
 UTILIZATION_axi_master    = 30
